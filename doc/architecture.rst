@@ -1,0 +1,365 @@
+==============================
+Henna-FIB microarchitecture
+==============================
+
+.. sectnum::
+
+Design
+======
+
+Henna-FIB has two halves that meet only at the memory banks. The lookup
+pipeline is a fixed chain of 32 register stages that never stalls. The update
+engine turns route commands into word writes, orders them, and places them
+into bank cycles that lookups leave free. Every lookup-visible array is split
+into eight banks, and in every cycle a lookup wins its bank.
+
+The block runs on one clock (``clk_i``, 600 MHz) with one asynchronous
+active-low reset, released through a two-stage synchronizer. The data flow is
+shown below.
+
+.. code-block:: text
+
+   lookup ─► front end ─► L16 ─► L24 ─► L32 ─► L40 ─► L48 ─► L56 ─► L64 ─► resolver ─► ECMP ─► result
+                           │      │      │      │      │      │      │        │ next hop  │ group, bucket
+                     ┌─────┴──────┴──────┴──────┴──────┴──────┴──────┴────────┴───────────┴──────┐
+                     │  banked arrays, one scheduler each; a lookup always wins its bank          │
+                     └─────▲───────────────────▲──────────────────────▲───────────────────▲──────┘
+                           │ write queues      │ planner reads        │ cleaning          │ scrub
+   AXI4 ─► command FIFO ─► planner ─► sequencer ◄── chunk allocators          scrubber ◄── ECC reports
+                                         │
+                                         ▼
+                             completion FIFO ─► AXI4-Lite registers, interrupt
+
+The units and their modules are listed below.
+
+======================================= ============================= ==========================================
+Unit                                    Modules                       Function
+======================================= ============================= ==========================================
+Command and register interface          ``hf_cmd_axi``, ``hf_csr``    AXI4 window, command FIFO, registers,
+                                                                      completion FIFO, error log, interrupt
+Update planner                          ``hf_planner``                validation, walk, range reads, entry
+                                                                      rules, splits, header rewrites
+Chunk allocator                         ``hf_chunk_alloc``            free lists, chunk metadata, deferred
+                                                                      reclamation and cleaning
+Write queues and sequencer              ``hf_write_queue``,           per-level queues, commit and abort,
+                                        ``hf_sequencer``,             ordering, in-order completion, root
+                                        ``hf_root_hdr``               headers
+Bank scheduler                          ``hf_bank_sched``,            one per array: lookup priority,
+                                        ``hf_array``                  read-modify-write, planner reads,
+                                                                      initialization, cleaning, scrub
+Lookup front end                        ``hf_lookup_fe``              registers the lookup, family, miss
+                                                                      action and bypass
+Level stage                             ``hf_level_stage``            one per level: entry and header read,
+                                                                      correction, walk decision
+Result resolver                         ``hf_resolver``               next-hop read, action, result register
+ECMP resolver                           ``hf_ecmp``                   group read, bucket index, bucket read
+ECC and scrubber                        ``hf_secded_enc``,            encode, correct, report, repair and walk
+                                        ``hf_secded_dec``,
+                                        ``hf_scrubber``
+Memory wrappers                         ``hf_ram_sp``,                macro tiling, eight banks with a lookup
+                                        ``hf_ram_1r1w``,              read path and an update path
+                                        ``hf_banked_ram``
+Reset synchronizer                      ``hf_rst_sync``               two-stage release
+======================================= ============================= ==========================================
+
+Data structures
+===============
+
+Levels
+------
+
+The key is left aligned. A table in IPv4 mode uses key bits 127 to 96 and a
+table in IPv6 mode bits 127 to 64. Level 16 is indexed directly by the table
+and the top 16 key bits. Every deeper level is a pool of 256-entry chunks,
+indexed by a chunk ID and the next key byte. A prefix is stored at the first
+level whose depth reaches its length, expanded over the entries it covers in
+its chunk. The levels are listed below.
+
+======= ==================== ====================== ============== ==========
+Level   Index                Lengths stored         Full pool      Words
+======= ==================== ====================== ============== ==========
+16      table, key[127:112]  1 to 16 (0 is the      direct,        65,536
+                             root header)           4 x 65,536
+24      chunk, key[111:104]  17 to 24               8,192          524,288
+32      chunk, key[103:96]   25 to 32               4,096          262,144
+40      chunk, key[95:88]    33 to 40               2,048          131,072
+48      chunk, key[87:80]    41 to 48               4,096          262,144
+56      chunk, key[79:72]    49 to 56               512            32,768
+64      chunk, key[71:64]    57 to 64               512            32,768
+======= ==================== ====================== ============== ==========
+
+The reduced configuration divides every pool by 16, the next-hop table by 8
+and the ECMP tables by 8 and 16, and keeps the level-16 table.
+
+Entry, word and header
+----------------------
+
+An entry is 22 bits, four entries form an 88-bit word, and the word is stored
+with 8 SECDED check bits. Lane ``i`` of a word holds the entry whose two low
+index bits are ``i``. The entry fields are given below.
+
+============= ===== ==========================================================
+Field         Bits  Meaning
+============= ===== ==========================================================
+``child``     21    Longer prefixes exist below, ``payload`` is a child chunk
+``inherited`` 20    No prefix of this level covers the entry, the route is
+                    the chunk header (or the root header at level 16)
+``length``    19:15 Length within the level, 1 to 16 at level 16, 1 to 8
+                    below
+``payload``   14:0  Next-hop index of an own route, or child chunk ID
+============= ===== ==========================================================
+
+A pivot (``child`` set) keeps its own route in the child's header, so it
+needs no route field. On a pivot, ``inherited`` set means that the child's
+header copies this chunk's header.
+
+A chunk header is 23 bits (``valid``, a 7-bit absolute length, a 15-bit next
+hop) with 6 check bits. It holds the route the chunk inherits from its parent
+entry, or ``valid`` 0. The four root headers (one per table, the /0 route)
+are registers in ``hf_root_hdr``. A clean chunk has every entry
+``inherited`` with other fields 0 and a header with ``valid`` 0.
+
+Resolver tables
+---------------
+
+A next-hop entry is 20 bits with 6 check bits: a type (FORWARD, ECMP, DROP,
+PUNT) and an 18-bit value (adjacency, or group in the low 12 bits). A group
+entry is 29 bits with 7 check bits: an 11-bit count (0, or 16 to 1,024) and
+an 18-bit base. A bucket is an 18-bit adjacency with 6 check bits. The bucket
+of a lookup is ``base + ((hash * count) >> 16)``, which shares the hash space
+evenly among the buckets without a divider.
+
+Banks
+-----
+
+Every lookup-visible array has eight banks. The bank of an access follows
+from its address as given below.
+
+=========================== ======= ======================= ==================
+Array                       Word    Bank                    Rows per bank
+=========================== ======= ======================= ==================
+Level-16 entries            96      key[116:114]            8,192
+Level 24 to 64 entries      96      key byte [4:2]          chunks x 8
+Level 24 to 64 headers      29      chunk ID [2:0]          chunks / 8
+Next-hop table              26      index [2:0]             4,096
+ECMP groups                 36      group [2:0]             512
+ECMP buckets                24      index [2:0]             32,768
+=========================== ======= ======================= ==================
+
+The row of a level-16 entry word is ``{table, key[127:117]}`` and that of a
+deeper entry word ``{chunk, byte[7:5]}``, so a chunk's 64 words spread over
+all eight banks. Each bank is a grid of single-port macros behind
+``hf_ram_sp``, which uses flops for arrays of 4,096 bits or less.
+
+Lookup pipeline
+===============
+
+Stage map
+---------
+
+A lookup sampled at edge t is registered by the front end (cycle 0) and its
+result register is written at the end of cycle 31, so the result is sampled
+at edge t+32. Each level takes three cycles. The cycle map is given below.
+
+======== ================== ==================================================
+Cycle    Module             Work
+======== ================== ==================================================
+0        ``hf_lookup_fe``   register valid, table, key, hash, tag, family,
+                            miss action and bypass
+1-3      level 16           entry access, output mux register, correct and
+                            decide (root header as the inherited route)
+4-6      level 24           entry and header access, mux register, correct
+                            and decide
+7-21     levels 32 to 64    three cycles each
+22       ``hf_resolver``    final decision, next-hop access
+23       ``hf_resolver``    next-hop mux and correction, decode
+24       ``hf_ecmp``        group access
+25       ``hf_ecmp``        group mux and correction
+26       ``hf_ecmp``        partial products of hash and count, with the base
+                            as an extra carry-save row
+27       ``hf_ecmp``        final add, bucket address register
+28-30    ``hf_ecmp``        bucket access, mux register, correction
+31       ``hf_resolver``    result formation into the result register
+======== ================== ==================================================
+
+The access of a stage is driven combinationally from its input register, and
+the scheduler of that array keeps the bank free of update accesses in that
+cycle. A lookup occupies the entry bank selected by its key at every level,
+whether or not it still walks there, so the grant never waits for data. The
+exception is a lookup in an IPv4 table, which occupies no bank at levels 40
+to 64. Header, next-hop, group and bucket banks are occupied only when the
+lookup reads them. Lookups that enter before initialization ends make no
+access and return DROP with length 0.
+
+Walk and result
+---------------
+
+At each level a walking lookup continues when its corrected entry is a pivot.
+Otherwise the level gives its route: the entry's own route when
+``inherited`` is clear, else the chunk header (the root header at level 16).
+The deepest route reached is the longest match, so no lengths are compared.
+A route with ``valid`` 0 is a miss and returns the table's miss action with
+length 0. A pivot at level 64, or at level 32 in an IPv4 table, and any
+uncorrectable word that the lookup uses, give ERROR.
+
+Update engine
+=============
+
+Commands
+--------
+
+Commands arrive as four 64-bit beats through the AXI4 window and wait in a
+512-entry FIFO built on single-port macros, written once per command. The
+planner takes one when initialization is done and the completion FIFO has
+room for every command in flight. Each command gets a sequence number and
+completes exactly once, in sequence order.
+
+Planner
+-------
+
+The planner validates a command, walks from level 16 along pivots to the
+level that holds the prefix, reads every word of the prefix's range, and
+queues writes. The entry rules for a prefix P of within-level length l are
+listed below.
+
+=========== ================================= ================================
+Command     Entry that is not a pivot         Pivot (route in the child header)
+=========== ================================= ================================
+add P       becomes P when ``inherited`` or   child header becomes P when it
+            its length is below l             ranks below P
+delete P    with length l, becomes the        child header of P's length
+            replacement (own when it lies     becomes the replacement
+            within the level, else
+            ``inherited``)
+modify P    with length l, gets the new next  child header of P's length gets
+            hop                               the new next hop
+=========== ================================= ================================
+
+Headers rank by length, and ``valid`` 0 ranks below every length, so adding a
+/0 fills headers that had no route. The status of a route command follows
+what is visible. EXISTS and NOT_FOUND are decided from the range, and a
+prefix whose whole range is held by longer routes is stored nowhere, so add,
+modify and delete of it complete OK with no change. A change of a /0 route
+is decided from the root header alone.
+
+An add whose walk ends on a leaf above P's level splits. It takes one chunk
+per level from below the leaf down to P's level. Every new chunk gets the
+leaf's route as its header, each new chunk above P's level gets one pivot to
+the next, and the last gets P's entries. The new chunks are written in full
+(as FRESH operations) before the leaf is rewritten as a pivot (a LIVE
+operation). When a pool is short but chunks being reclaimed would cover the
+need, the add waits for them, and NO_SPACE is returned only when free and
+reclaiming chunks together fall short.
+
+Header rewrites keep every chunk header equal to the route its parent entry
+resolves to. The children of pivots in P's range are rewritten directly. A
+/0 change rewrites the root header and then reads the table's 16,384
+level-16 words for pivots whose child header must follow.
+
+A command commits once it can no longer fail, after validation, the walk, the
+range reads and allocation. A range of more than one word is checked in one
+read pass and written in a second pass after commit, so queued writes of an
+uncommitted command never fill a queue. A /0 change commits after reading the
+root header, and its scan skips and logs any uncorrectable word.
+
+Every planner read first checks the write queues and waits while a queued or
+in-flight write to the same word exists, so it always sees earlier commands.
+
+Chunk allocator
+---------------
+
+Each level from 24 down has a free list of clean chunk IDs and a metadata
+record per chunk: allocated flag, table, path, header copy, pivot and own
+counts, the mask of words holding inheriting pivots and the mask of words
+written since the chunk was clean. Both carry SECDED. Free plus allocated
+chunks always equal the pool, where allocated includes chunks awaiting
+reclamation. A popped ID whose record is not marked free fails its command
+with ECC_ERROR and is logged. A chunk unlinked by a command is cleaned only
+after that command has completed and 32 more cycles have passed, by
+rewriting its dirty words and header at a priority below command writes, and
+it returns to its free list after its last cleaning write.
+
+Write queues and ordering
+-------------------------
+
+Each level has a 32-operation write queue feeding its entry and header
+arrays, and one more queue serves the next-hop, group and bucket arrays. An
+operation carries its array, bank, row, lanes, data, sequence number and
+class. FRESH operations write chunks no lookup can reach yet, and LIVE
+operations write reachable state. The ordering rules are the following.
+
+1. Operations on one word are performed in sequence order.
+2. No operation is performed before its command commits. An aborted
+   command's operations are discarded and its chunks returned.
+3. A command's LIVE operations wait for all of its FRESH operations.
+4. A LIVE operation waits for every LIVE operation of earlier commands.
+5. A chunk unlinked by a LIVE write is reclaimed only 32 cycles after that
+   write, so no lookup in flight can still reach it.
+6. Completions are posted in sequence order, each after all of the command's
+   operations have been performed.
+7. A LIVE write to the next-hop, group or bucket array waits until 32 cycles
+   have passed since the last LIVE write of any earlier command to an array
+   that lookups read sooner. Without this rule, a lookup that read an old
+   next-hop index could meet that entry already rewritten by a later
+   command and return a value of no version.
+
+Bank scheduler
+--------------
+
+Each array has one scheduler and one update access per cycle, which never
+uses the bank of the lookup in that cycle. The update access goes, in order
+of priority, to the initialization sweep, the write half of a
+read-modify-write, a planner read, the oldest eligible queued operation, a
+cleaning write and a scrub read. A partial entry word is written by
+read-modify-write, one in flight per array, with later writes to that word
+held. A read-modify-write that meets an uncorrectable word writes it back
+still failing and reports it, so lookups keep returning ERROR.
+
+Errors and scrubbing
+====================
+
+Every memory carries SECDED. Lookups correct single-bit errors on the fly and
+report the address. The scrubber compares each report with its pending
+repairs and the last logged address, logs each word once, and issues a
+correcting read-modify-write through the array's scrub slot. It also walks
+every word of every array at the rate set in ``SCRUB_RATE``. A double-bit
+error in a live word stays until the tables are reloaded after a reset,
+because the command set has no raw repair write.
+
+Reset and initialization
+========================
+
+Control state is reset and the arrays are not. After every reset each
+scheduler writes the clean pattern into every row of its array, all eight
+banks at once because lookups make no accesses until then, and each
+allocator fills its free list and metadata. ``INIT_DONE`` is set when all of
+them finish.
+
+Budgets
+=======
+
+The estimates below assume uniformly random lookups, which keep every bank
+busy one cycle in eight, and one update access per array per cycle.
+
+=============================== ===================================== ==========
+Target                          How it is met                         Estimate
+=============================== ===================================== ==========
+Lookup in exactly 32 cycles     fixed stage map, lookups always win   32
+/24 insert, 400 cycles          walk read, pop, one full-word write   about 40
+                                and a header write, commit, level-16
+                                read-modify-write, completion
+Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
+                                banks, each waiting up to 128 cycles
+/0 change, 20,000 cycles        root header from its register, one    about
+                                pass over 16,384 level-16 words on    18,700
+                                one update read path, header writes
+                                of inheriting children
+Single-entry modify, 16 cycles  walk reads, one read-modify-write,    about 16
+                                next command taken as soon as the
+                                previous has queued its writes
+=============================== ===================================== ==========
+
+The /0 estimate leaves little margin, because one update read path serves
+all eight banks of the level-16 array. Separate update read registers per
+bank would scan eight words per cycle and bring the pass to about 2,400
+cycles.

@@ -1,0 +1,597 @@
+=================================
+Henna-FIB interface specification
+=================================
+
+.. sectnum::
+
+Overview
+========
+
+Henna-FIB is a longest-prefix-match engine for IPv4 and IPv6 forwarding. It
+holds four route tables, accepts one lookup in every clock cycle and returns
+each result exactly 32 cycles later. Lookups are never stalled or dropped.
+Route commands arrive through an AXI4 window, are applied in the memory bank
+cycles that lookups leave free, and complete through a FIFO read over
+AXI4-Lite. A lookup always returns the longest match of a table version that
+existed during its flight, so route changes are hitless.
+
+This document specifies everything seen at the ports and registers. The
+microarchitecture is described in the Henna-FIB architecture document.
+
+Configurations
+--------------
+
+The same RTL builds three configurations, selected by a define at
+elaboration. The sizes that software and tests see are given below.
+
+=========================== ============ ============== ======================
+Item                        Full         Reduced        Formal
+=========================== ============ ============== ======================
+Define                      (none)       HF_CFG_REDUCED HF_CFG_FORMAL
+Tables                      4            4              4
+Key width (bits)            128          128            4
+Levels                      7            7              2
+Level-24 chunks             8,192        512            4 (second level)
+Level-32 chunks             4,096        256            (none)
+Level-40 chunks             2,048        128            (none)
+Level-48 chunks             4,096        256            (none)
+Level-56 chunks             512          32             (none)
+Level-64 chunks             512          32             (none)
+Next-hop entries            32,768       4,096          16
+ECMP groups                 4,096        512            8
+ECMP buckets                262,144      16,384         64
+=========================== ============ ============== ======================
+
+The formal configuration exists only for proofs and has no register port
+behaviour of its own.
+
+Clock and reset
+===============
+
+The block has one clock and one asynchronous active-low reset.
+
+============ ===== ===== ===================================================
+Port         Dir   Width Description
+============ ===== ===== ===================================================
+``clk_i``    in    1     Clock for every port, 600 MHz
+``rst_ni``   in    1     Asynchronous reset, active low
+============ ===== ===== ===================================================
+
+Reset behaviour
+---------------
+
+``rst_ni`` may be asserted at any time. While it is low, every output that
+signals a transfer is low (``result_valid_o``, every AXI ``*ready`` and
+``*valid`` output, and ``irq_o``). Lookups and bus transfers presented during
+reset are ignored. Every lookup and command in flight is lost, the command and
+completion FIFOs are emptied, the error log and counters are cleared, and all
+registers return to their reset values. The route tables, next-hop table and
+ECMP tables are cleared by the initialization sweep that follows every reset,
+so every route is lost and software must reload the tables.
+
+The block has a single clock domain, so no reset of a part of the block alone
+exists.
+
+Let edge R be the first rising edge of ``clk_i`` at which ``rst_ni`` is
+sampled high. The release is synchronized through two stages, and the first
+transfers are accepted as follows.
+
+=================== ========================================================
+Port                First transfer accepted
+=================== ========================================================
+Lookup port         a lookup sampled at edge R+2 or later
+Command window      a handshake sampled at edge R+3 or later (every
+                    ``*ready`` output is low before that)
+Register port       a handshake sampled at edge R+3 or later
+=================== ========================================================
+
+Initialization
+--------------
+
+After reset the block writes the clean pattern into every word of every
+array and fills the chunk free lists. This takes one cycle per row of the
+deepest bank (8,192 cycles in the reduced configuration and 65,536 in the
+full configuration, plus a few cycles). The end is shown by ``INIT_DONE`` in
+the ``STATUS`` register and by the ``INIT_DONE`` interrupt cause. During
+initialization lookups are accepted and return ``DROP`` with length 0 and
+adjacency 0, exactly 32 cycles later. Commands are accepted into the command
+FIFO and are executed after initialization ends.
+
+Lookup and result ports
+=======================
+
+The lookup port has no backpressure. A lookup is presented by asserting
+``lookup_valid_i`` for one cycle with its fields.
+
+====================== ===== ===== =========================================
+Port                   Dir   Width Description
+====================== ===== ===== =========================================
+``lookup_valid_i``     in    1     A lookup is present in this cycle
+``lookup_table_i``     in    2     Route table, 0 to 3
+``lookup_key_i``       in    128   Key, left aligned (IPv4 address in bits
+                                   127 to 96, upper 64 bits of an IPv6
+                                   address in bits 127 to 64)
+``lookup_hash_i``      in    16    Flow hash for ECMP member selection
+``lookup_tag_i``       in    12    Tag returned with the result
+====================== ===== ===== =========================================
+
+Every accepted lookup produces exactly one result. A lookup sampled at edge t
+has its result sampled at edge t+32, so results leave in lookup order with
+the same spacing as the lookups.
+
+====================== ===== ===== =========================================
+Port                   Dir   Width Description
+====================== ===== ===== =========================================
+``result_valid_o``     out   1     A result is present in this cycle
+``result_tag_o``       out   12    Tag of the lookup
+``result_action_o``    out   2     0 FORWARD, 1 DROP, 2 PUNT, 3 ERROR
+``result_adj_o``       out   18    Adjacency index
+``result_length_o``    out   8     Matched prefix length, 0 to 64
+====================== ===== ===== =========================================
+
+When ``result_valid_o`` is low, the other result outputs hold no meaning.
+
+Match rule
+----------
+
+A table in IPv4 mode matches on key bits 127 to 96 and holds prefixes of
+length 0 to 32. A table in IPv6 mode matches on key bits 127 to 64 and holds
+prefixes of length 0 to 64. Key bits below the family's width are ignored.
+The route taken is the longest prefix of the table that covers the key. The
+result is formed from that route as follows.
+
+======================== ============== ========== ===========================
+Route found              Action         Adjacency  Length
+======================== ============== ========== ===========================
+None (miss)              table's miss   0          0
+                         action (DROP
+                         or PUNT)
+Next hop type FORWARD    FORWARD        value      prefix length
+Next hop type ECMP       FORWARD        bucket     prefix length
+Next hop type DROP       DROP           0          prefix length
+Next hop type PUNT       PUNT           0          prefix length
+ECMP group with count 0  ERROR          0          0
+Uncorrectable word used  ERROR          0          0
+Before ``INIT_DONE``     DROP           0          0
+======================== ============== ========== ===========================
+
+For an ECMP next hop with group g, count n and base b, the bucket read is
+``b + ((hash * n) >> 16)``, where hash is the 16-bit flow hash, and the
+adjacency is the bucket's content.
+
+An uncorrectable (double-bit) error in any word that the lookup used gives
+ERROR. The words used are the entry word at each level walked, the chunk
+header that gave the route, and the next-hop, group and bucket words read.
+Single-bit errors are corrected and never change a result.
+
+Hitless updates
+---------------
+
+Let the table version after command k be the table contents once commands 1
+to k have completed, in command order. Every result equals the longest match
+of some version that existed between the lookup's sampling edge and its
+result edge. A result never mixes two versions, for example the entry of one
+version with the next-hop content of another.
+
+Command window
+==============
+
+Commands are written through an AXI4 subordinate port with 64-bit data.
+
+==================== ===== ===== ============================================
+Port                 Dir   Width Description
+==================== ===== ===== ============================================
+``cmd_awid_i``       in    4     Write burst ID
+``cmd_awaddr_i``     in    12    Write address (ignored)
+``cmd_awlen_i``      in    8     Beats minus one
+``cmd_awsize_i``     in    3     Beat size, must be 3 (8 bytes)
+``cmd_awburst_i``    in    2     FIXED, INCR or WRAP, all handled alike
+``cmd_awvalid_i``    in    1
+``cmd_awready_o``    out   1
+``cmd_wdata_i``      in    64    Command beat
+``cmd_wstrb_i``      in    8     Byte strobes, all must be set
+``cmd_wlast_i``      in    1
+``cmd_wvalid_i``     in    1
+``cmd_wready_o``     out   1
+``cmd_bid_o``        out   4
+``cmd_bresp_o``      out   2     OKAY, or SLVERR after a partial-strobe beat
+``cmd_bvalid_o``     out   1
+``cmd_bready_i``     in    1
+``cmd_arid_i``       in    4     Read bursts are answered with errors
+``cmd_araddr_i``     in    12
+``cmd_arlen_i``      in    8
+``cmd_arsize_i``     in    3
+``cmd_arburst_i``    in    2
+``cmd_arvalid_i``    in    1
+``cmd_arready_o``    out   1
+``cmd_rid_o``        out   4
+``cmd_rdata_o``      out   64    Always 0
+``cmd_rresp_o``      out   2     Always SLVERR
+``cmd_rlast_o``      out   1
+``cmd_rvalid_o``     out   1
+``cmd_rready_i``     in    1
+==================== ===== ===== ============================================
+
+The window is a push port. Each accepted beat with all eight strobes set is
+the next beat of the command being assembled, whatever its address, burst
+type or position in its burst. The fourth beat completes the command and
+places it into the 512-entry command FIFO. A command may span bursts and a
+burst may carry several commands.
+
+A beat with any strobe low is accepted but not used, and the burst's write
+response is SLVERR. A burst with ``cmd_awsize_i`` other than 3 is handled as
+if every beat had a strobe low. Every other burst gets OKAY. ``cmd_bid_o``
+returns the burst's ID.
+
+When the command FIFO is full, ``cmd_wready_o`` is low, so no beat is lost.
+Read bursts are answered with ``cmd_arlen_i`` + 1 beats of data 0 with
+SLVERR, the last with ``cmd_rlast_o`` set.
+
+Command format
+==============
+
+A command is 256 bits, sent as four 64-bit beats. Beat 0 carries bits 63 to
+0. Fields that a command does not use are ignored, and so are all bits marked
+reserved.
+
+========= ======= ================= ==========================================
+Beat      Bits    Field             Use
+========= ======= ================= ==========================================
+0         7:0     ``opcode``        Command type
+0         9:8     ``table``         Route table
+0         31:16   ``tag``           Software tag, returned in the completion
+0         38:32   ``length``        Prefix length
+0         45:40   ``array``         Readback array code
+1         63:0    ``prefix``        Key bits 127 to 64 of the prefix
+2         14:0    ``nh``            Next-hop index (add, modify), replacement
+                                    next hop (delete)
+2         15      ``repl_valid``    Delete: a replacement route exists
+2         22:16   ``repl_length``   Delete: replacement prefix length
+3         23:0    ``index``         Table index for writes and readback
+3         63:32   ``data``          Data for next-hop, group and bucket writes
+========= ======= ================= ==========================================
+
+The opcodes are listed below.
+
+======== ================ ===================================================
+Opcode   Command          Effect
+======== ================ ===================================================
+0x01     ADD              Add prefix/length with next hop ``nh``
+0x02     DELETE           Delete prefix/length, replacing it with the
+                          replacement route where it was visible
+0x03     MODIFY           Give prefix/length the next hop ``nh``
+0x04     NH_WRITE         Write next-hop entry ``index``
+0x05     GROUP_WRITE      Write ECMP group ``index``
+0x06     BUCKET_WRITE     Write ECMP bucket ``index``
+0x07     READBACK         Read one word of one array
+0x08     BARRIER          Complete after all earlier work has settled
+other    (none)           Completes with BAD_OPCODE
+======== ================ ===================================================
+
+Route commands
+--------------
+
+ADD, DELETE and MODIFY name a prefix by ``table``, ``prefix`` and
+``length``. Prefix bits beyond ``length`` are ignored. The replacement of a
+DELETE is the longest remaining prefix of the table that covers the deleted
+one, as kept by the control plane. The block stores no prefix that is not
+visible to some key, so software must give the correct replacement.
+
+A prefix is visible when at least one key matches it and no longer prefix.
+The status of a route command is decided by what is visible.
+
+============ ============================================ ===================
+Command      Condition                                    Status and effect
+============ ============================================ ===================
+ADD          the prefix is visible                        EXISTS, no change
+ADD          every key of the prefix matches a longer     OK, no change
+             prefix
+ADD          otherwise                                    OK, the prefix
+                                                          becomes the match
+                                                          of every key it
+                                                          covers that had no
+                                                          longer match
+DELETE       the prefix is visible                        OK, its keys now
+                                                          match the
+                                                          replacement (or
+                                                          miss)
+DELETE       every key of the prefix matches a longer     OK, no change
+             prefix
+DELETE       otherwise                                    NOT_FOUND
+MODIFY       the prefix is visible                        OK, next hop
+                                                          changed
+MODIFY       every key of the prefix matches a longer     OK, no change
+             prefix
+MODIFY       otherwise                                    NOT_FOUND
+============ ============================================ ===================
+
+A route command is rejected with BAD_ARG, and changes nothing, when any of
+the following holds.
+
+* ``length`` exceeds 32 in an IPv4 table or 64 in an IPv6 table.
+* ADD or MODIFY has ``nh`` at or above the number of next-hop entries.
+* DELETE has ``repl_valid`` set and ``repl_length`` not below ``length``, or
+  ``nh`` at or above the number of next-hop entries.
+
+An ADD that needs new chunks and finds a chunk pool too small fails with
+NO_SPACE and changes nothing. Chunks that are being reclaimed count as free,
+so such an ADD waits for them rather than failing. A route command whose
+path or range contains an uncorrectable word fails with ECC_ERROR and changes
+nothing, except for a change of a /0 route, whose status is decided by the
+root route alone. Such a change skips an uncorrectable level-16 word, which
+keeps returning ERROR to lookups, and logs it.
+
+Table writes
+------------
+
+NH_WRITE, GROUP_WRITE and BUCKET_WRITE write one entry of the next-hop, ECMP
+group and ECMP bucket tables. Their fields are given below.
+
+============== ==================== ==========================================
+Command        ``index``            ``data``
+============== ==================== ==========================================
+NH_WRITE       next-hop index       [19:18] type (0 FORWARD, 1 ECMP, 2 DROP,
+                                    3 PUNT), [17:0] adjacency, or the group
+                                    in [11:0] for ECMP
+GROUP_WRITE    group number         [28:18] bucket count, [17:0] base
+BUCKET_WRITE   bucket index         [17:0] adjacency
+============== ==================== ==========================================
+
+A table write is rejected with BAD_ARG when ``index`` is at or above the
+table's size, when an ECMP next hop names a group at or above the number of
+groups, or when a group's count is neither 0 nor 16 to 1,024, or its base plus
+count exceeds the number of buckets. A group with count 0 is unprogrammed and
+gives ERROR to lookups that reach it.
+
+Readback
+--------
+
+READBACK returns one item in the completion's data field. The item is named
+by ``array`` and ``index`` as below. Any other array code, or an index beyond
+the array, gives BAD_ARG.
+
+========= ======================= ======================== ===================
+Code      Array                   ``index``                Data bits
+========= ======================= ======================== ===================
+0x00      level-16 entries        [15:0] key bits 127-112, 21:0 entry
+                                  table from ``table``
+0x01-0x06 level 24 to 64 entries  [22:8] chunk, [7:0]      21:0 entry
+                                  entry
+0x08      root route              table from ``table``     22:0 header
+0x09-0x0E level 24 to 64 headers  chunk                    22:0 header
+0x10      next-hop table          entry                    19:0 next hop
+0x11      ECMP groups             group                    28:0 group
+0x12      ECMP buckets            bucket                   17:0 adjacency
+========= ======================= ======================== ===================
+
+An entry is ``{child, inherited, length[4:0], payload[14:0]}`` and a header
+is ``{valid, length[6:0], next_hop[14:0]}``, most significant bit first. A
+readback sees every earlier command. An uncorrectable item gives ECC_ERROR
+with data 0.
+
+Barrier
+-------
+
+A BARRIER completes once every earlier command has completed, every lookup
+sampled before that point has left the pipeline, and every chunk freed by an
+earlier command is back in its free list.
+
+Completions
+===========
+
+Every command completes exactly once, in command order, with a 64-bit record
+placed into the 256-entry completion FIFO.
+
+======== =========== =========================================================
+Bits     Field       Description
+======== =========== =========================================================
+15:0     ``tag``     Software tag of the command
+23:16    ``opcode``  Opcode as received
+27:24    ``status``  Status code
+31:28    (zero)
+63:32    ``data``    Readback data, 0 for every other command
+======== =========== =========================================================
+
+The status codes are listed below.
+
+====== ============ ==========================================================
+Code   Name         Meaning
+====== ============ ==========================================================
+0      OK           Done
+1      EXISTS       ADD of a visible prefix
+2      NOT_FOUND    DELETE or MODIFY of a prefix that is not present
+3      NO_SPACE     A chunk pool is too small for the ADD
+4      BAD_ARG      A field is out of range
+5      ECC_ERROR    An uncorrectable word on the command's path
+6      BAD_OPCODE   Undefined opcode
+====== ============ ==========================================================
+
+A command that fails changes nothing that lookups or readback can see, and
+the pool free counts return to their earlier values. A command completes only
+after every write it makes has been performed, so a lookup sampled after its
+record enters the completion FIFO sees the change.
+
+Register port
+=============
+
+The registers are read and written through an AXI4-Lite subordinate port
+with 32-bit data.
+
+=================== ===== ===== ==============================================
+Port                Dir   Width Description
+=================== ===== ===== ==============================================
+``csr_awaddr_i``    in    12    Byte address, bits 1:0 ignored
+``csr_awvalid_i``   in    1
+``csr_awready_o``   out   1
+``csr_wdata_i``     in    32
+``csr_wstrb_i``     in    4     Byte strobes, honoured on writable fields
+``csr_wvalid_i``    in    1
+``csr_wready_o``    out   1
+``csr_bresp_o``     out   2     OKAY, or SLVERR for an unmapped address
+``csr_bvalid_o``    out   1
+``csr_bready_i``    in    1
+``csr_araddr_i``    in    12
+``csr_arvalid_i``   in    1
+``csr_arready_o``   out   1
+``csr_rdata_o``     out   32
+``csr_rresp_o``     out   2     OKAY, or SLVERR for an unmapped address
+``csr_rvalid_o``    out   1
+``csr_rready_i``    in    1
+``irq_o``           out   1     Interrupt, active high level
+=================== ===== ===== ==============================================
+
+One read and one write are handled at a time. The write address and data may
+arrive in either order or together. A read of an unmapped address returns 0
+with SLVERR, and a write to one is ignored with SLVERR. A write to a
+read-only register is ignored with OKAY.
+
+Register map
+------------
+
+The registers are listed below. Reset values are 0 unless given.
+
+============ ============== ========== =======================================
+Offset       Name           Access     Fields
+============ ============== ========== =======================================
+0x000        ID             RO         0x4846_0100
+0x004        CONFIG         RO         [1:0] configuration (0 full, 1
+                                       reduced, 2 formal), [7:4] levels
+0x008        CTRL           WO         [0] COUNTER_CLEAR, [1] ERRLOG_CLEAR,
+                                       act when written with 1, read 0
+0x00C        STATUS         RO         [0] INIT_DONE, [1] CMD_FIFO_FULL,
+                                       [2] CMD_FIFO_EMPTY, [3]
+                                       CPL_FIFO_EMPTY, [4] CPL_FIFO_FULL,
+                                       [5] ERRLOG_EMPTY
+0x010        TABLE_CFG      RW         table t: [8t] IPV6, [8t+1] MISS_PUNT
+0x014        INT_STATUS     RO/W1C     [0] CPL_AVAIL, [1] ERRLOG, [2]
+                                       CMD_ERROR, [3] INIT_DONE, [4]
+                                       WIN_ERROR
+0x018        INT_ENABLE     RW         [4:0] one enable per cause
+0x01C        FIFO_LEVEL     RO         [9:0] command FIFO level, [24:16]
+                                       completion FIFO level
+0x020        CPL_LO         RO         head completion: [31] VALID, [27:24]
+                                       status, [23:16] opcode, [15:0] tag
+0x024        CPL_HI         RO, pops   head completion data
+0x028        ERRLOG_LO      RO         head error record: [31] VALID, [27]
+                                       DOUBLE, [26:25] source, [24:19]
+                                       array, [18:16] bank, [15:0] row
+0x02C        ERRLOG_HI      RO, pops   [7:0] syndrome of the head record
+0x030        ERR_SINGLE     RO         single-bit errors, saturating
+0x034        ERR_DOUBLE     RO         double-bit errors, saturating
+0x038        ERR_OVFL       RO         error records lost, saturating
+0x03C        SCRUB_RATE     RW         [15:0] cycles between scrub reads of
+                                       each array, 0 stops the walk
+0x040        CMD_DONE       RO         completions posted, wrapping
+0x044        CMD_FAILED     RO         completions with a status other than
+                                       OK, wrapping
+0x048        LOOKUPS        RO         lookups accepted, wrapping
+0x050        POOL_FREE_L24  RO         [15:0] free level-24 chunks
+0x054        POOL_FREE_L32  RO         [15:0] free level-32 chunks
+0x058        POOL_FREE_L40  RO         [15:0] free level-40 chunks
+0x05C        POOL_FREE_L48  RO         [15:0] free level-48 chunks
+0x060        POOL_FREE_L56  RO         [15:0] free level-56 chunks
+0x064        POOL_FREE_L64  RO         [15:0] free level-64 chunks
+============ ============== ========== =======================================
+
+``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, ERR_SINGLE,
+ERR_DOUBLE and ERR_OVFL. ``ERRLOG_CLEAR`` empties the error log.
+
+``CPL_LO`` shows the head completion without removing it, and reads 0 when
+the FIFO is empty. A read of ``CPL_HI`` returns the head's data and removes
+the head. When the FIFO is empty it returns 0 and removes nothing. Software
+reads ``CPL_LO`` and then ``CPL_HI`` for each record. ``ERRLOG_LO`` and
+``ERRLOG_HI`` work the same way on the error log.
+
+A ``TABLE_CFG`` write takes effect for lookups sampled and commands started
+after the edge at which its write response is given. Lookups in flight keep
+the configuration they were sampled with. The family of a table must be
+changed only while the table holds no route. A lookup in an IPv4 table that
+meets a chunk pointer below level 32 returns ERROR.
+
+Interrupt
+---------
+
+``irq_o`` is a registered level, the OR of the causes in ``INT_STATUS`` that
+are enabled in ``INT_ENABLE``. The causes are listed below.
+
+===== ============ ====== ====================================================
+Bit   Cause        Kind   Set when
+===== ============ ====== ====================================================
+0     CPL_AVAIL    level  the completion FIFO is not empty
+1     ERRLOG       level  the error log is not empty
+2     CMD_ERROR    W1C    a completion with a status other than OK is posted
+3     INIT_DONE    W1C    initialization ends
+4     WIN_ERROR    W1C    the command window gives SLVERR
+===== ============ ====== ====================================================
+
+Level causes follow their condition and ignore writes. Writing 1 to a W1C
+bit clears it. A cause that is set again in the cycle of the clearing write
+stays set.
+
+Error handling
+==============
+
+Every memory carries SECDED. Single-bit errors are corrected wherever they
+are read and the stored word is repaired. Double-bit errors cannot be
+corrected. A lookup that uses such a word returns ERROR, and a command whose
+path or range contains it fails with ECC_ERROR, until the tables are reloaded
+after a reset, because the command set has no raw repair write. A double-bit
+error in a chunk that is free is rewritten with the clean pattern.
+
+Each error is logged once per word until its repair is done, in a 16-entry
+error log read through ``ERRLOG_LO`` and ``ERRLOG_HI``. A record names the
+array (codes as in the readback table, plus 0x14 command FIFO, 0x15
+completion FIFO, 0x19 to 0x1E level-24 to level-64 free lists and 0x21 to
+0x26 chunk metadata), the bank and row, the syndrome, whether it was a
+double-bit error, and who found it (0 a lookup, 1 a command read, 2 the
+scrubber, 3 a read-modify-write). The scrubber reads every word of every
+array in turn when ``SCRUB_RATE`` is not 0.
+
+Concurrency and ordering
+========================
+
+The outcome of every case in which requests meet on one address or resource
+is given below.
+
+=========================================== ==================================
+Case                                        Outcome
+=========================================== ==================================
+A lookup and a command write on one word    The lookup gets the word before or
+in one cycle                                after the write, and its result is
+                                            the match of a version inside its
+                                            flight window
+Two commands on one word                    Applied in command order, the
+                                            later one sees the earlier one's
+                                            effect
+A next-hop, group or bucket write after a   The write takes effect only after
+route change that stops using the entry     every lookup that could still
+                                            reach the old entry has left
+A window beat when the command FIFO is full Held by ``cmd_wready_o`` low, so
+                                            nothing is lost
+A partial-strobe beat                       Accepted, not used, SLVERR for
+                                            the burst
+A completion pop when the FIFO is empty     Returns 0 and removes nothing
+A CSR write during traffic                  Takes effect at the edge after
+                                            its write response
+A lookup during initialization              Returns DROP, length 0
+A command during initialization             Held in the FIFO until
+                                            initialization ends
+=========================================== ==================================
+
+Timing budgets
+==============
+
+The targets below are measured with uniformly random lookups at one per
+clock.
+
+====================================================== =======================
+Case                                                   Limit
+====================================================== =======================
+Lookup to result                                       exactly 32 cycles
+/24 insert allocating one level-24 chunk, to completion 400 cycles
+The same with lookups hammering one bank of each level 1,200 cycles
+Change of the /0 route, including every inheriting     20,000 cycles
+header
+Single-entry next-hop modifications, average over      16 cycles each
+100,000 commands
+====================================================== =======================

@@ -1,0 +1,23 @@
++incdir+.
+hf_pkg.sv
+hf_rst_sync.sv
+hf_secded_enc.sv
+hf_secded_dec.sv
+hf_ram_sp.sv
+hf_ram_1r1w.sv
+hf_banked_ram.sv
+hf_bank_sched.sv
+hf_array.sv
+hf_write_queue.sv
+hf_sequencer.sv
+hf_root_hdr.sv
+hf_chunk_alloc.sv
+hf_planner.sv
+hf_cmd_axi.sv
+hf_csr.sv
+hf_lookup_fe.sv
+hf_level_stage.sv
+hf_resolver.sv
+hf_ecmp.sv
+hf_scrubber.sv
+hf_top.sv

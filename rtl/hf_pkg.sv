@@ -1,0 +1,511 @@
+// =============================================================================
+// hf_pkg.sv : Henna-FIB shared types and constants
+// =============================================================================
+
+package hf_pkg;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  // One build selects one configuration with a define. HF_CFG_REDUCED shrinks
+  // the chunk pools and the resolver tables for layout. HF_CFG_FORMAL is the
+  // small shape used by the proofs.
+  typedef enum logic [1:0] {
+    CFG_FULL    = 2'd0,
+    CFG_REDUCED = 2'd1,
+    CFG_FORMAL  = 2'd2
+  } hf_cfg_e;
+
+`ifdef HF_CFG_FORMAL
+  localparam hf_cfg_e CFG = CFG_FORMAL;
+`elsif HF_CFG_REDUCED
+  localparam hf_cfg_e CFG = CFG_REDUCED;
+`else
+  localparam hf_cfg_e CFG = CFG_FULL;
+`endif
+
+  localparam bit IS_FORMAL = (CFG == CFG_FORMAL);
+  localparam bit IS_REDUCED = (CFG == CFG_REDUCED);
+
+  // Key and level shape
+  localparam int unsigned KEY_W = IS_FORMAL ? 4 : 128;
+  localparam int unsigned ROOT_BITS = IS_FORMAL ? 2 : 16;
+  localparam int unsigned STRIDE = IS_FORMAL ? 2 : 8;
+  localparam int unsigned NUM_LEVELS = IS_FORMAL ? 2 : 7;
+  localparam int unsigned MAX_DEPTH = ROOT_BITS + (NUM_LEVELS - 1) * STRIDE;
+  localparam int unsigned IPV4_DEPTH = IS_FORMAL ? 4 : 32;
+  localparam int unsigned IPV6_DEPTH = MAX_DEPTH;
+  localparam int unsigned LEVEL_W = 3;
+
+  localparam int unsigned NUM_TABLES = 4;
+  localparam int unsigned TABLE_W = 2;
+
+  // Words, lanes and banks
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned CHUNK_ENTRIES = 1 << STRIDE;
+  localparam int unsigned CHUNK_WORDS = CHUNK_ENTRIES / LANES;
+  localparam int unsigned NUM_BANKS = 8;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned ROW_W = 16;
+
+  // Chunk pools per level; level 0 is direct and has none
+  function automatic int unsigned pool_chunks(int unsigned level);
+    int unsigned full;
+    if (IS_FORMAL) begin
+      return (level == 0) ? 0 : 4;
+    end
+    case (level)
+      1: full = 8192;
+      2: full = 4096;
+      3: full = 2048;
+      4: full = 4096;
+      5: full = 512;
+      6: full = 512;
+      default: full = 0;
+    endcase
+    return IS_REDUCED ? full / 16 : full;
+  endfunction
+
+  // Resolver tables
+  localparam int unsigned NUM_NH = IS_FORMAL ? 16 : (IS_REDUCED ? 4096 : 32768);
+  localparam int unsigned NUM_GROUPS = IS_FORMAL ? 8 : (IS_REDUCED ? 512 : 4096);
+  localparam int unsigned NUM_BUCKETS = IS_FORMAL ? 64 : (IS_REDUCED ? 16384 : 262144);
+
+  // Level depth in bits, and the absolute length of a level's first step
+  function automatic int unsigned level_depth(int unsigned level);
+    return ROOT_BITS + level * STRIDE;
+  endfunction
+
+  // Rows per bank of each lookup-visible array
+  function automatic int unsigned entry_rows(int unsigned level);
+    if (level == 0) begin
+      return ((NUM_TABLES << ROOT_BITS) / LANES) / NUM_BANKS;
+    end
+    return (pool_chunks(level) * CHUNK_WORDS) / NUM_BANKS;
+  endfunction
+
+  function automatic int unsigned header_rows(int unsigned level);
+    return pool_chunks(level) / NUM_BANKS;
+  endfunction
+
+  localparam int unsigned NH_ROWS = NUM_NH / NUM_BANKS;
+  localparam int unsigned GROUP_ROWS = NUM_GROUPS / NUM_BANKS;
+  localparam int unsigned BUCKET_ROWS = NUM_BUCKETS / NUM_BANKS;
+
+  // ===========================================================================
+  // Field widths
+  // ===========================================================================
+
+  localparam int unsigned PAYLOAD_W = 15;
+  localparam int unsigned CHUNK_W = 15;
+  localparam int unsigned NH_IDX_W = 15;
+  localparam int unsigned ELEN_W = 5;
+  localparam int unsigned PLEN_W = 7;
+  localparam int unsigned ADJ_W = 18;
+  localparam int unsigned GROUP_W = 12;
+  localparam int unsigned COUNT_W = 11;
+  localparam int unsigned BUCKET_W = 18;
+  localparam int unsigned HASH_W = 16;
+  localparam int unsigned TAG_W = 12;
+  localparam int unsigned SWTAG_W = 16;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned RLEN_W = 8;
+
+  // SECDED check bits for a data width: Hamming bits plus overall parity
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_w + r + 1) begin
+      r++;
+    end
+    return r + 1;
+  endfunction
+
+  localparam int unsigned ENTRY_W = 22;
+  localparam int unsigned WORD_DATA_W = LANES * ENTRY_W;
+  localparam int unsigned WORD_CHECK_W = secded_check_w(WORD_DATA_W);
+  localparam int unsigned WORD_W = WORD_DATA_W + WORD_CHECK_W;
+
+  localparam int unsigned HDR_DATA_W = 23;
+  localparam int unsigned HDR_W = HDR_DATA_W + secded_check_w(HDR_DATA_W);
+
+  localparam int unsigned NH_DATA_W = 20;
+  localparam int unsigned NH_W = NH_DATA_W + secded_check_w(NH_DATA_W);
+
+  localparam int unsigned GROUPE_DATA_W = 29;
+  localparam int unsigned GROUPE_W = GROUPE_DATA_W + secded_check_w(GROUPE_DATA_W);
+
+  localparam int unsigned BUCKETE_DATA_W = 18;
+  localparam int unsigned BUCKETE_W = BUCKETE_DATA_W + secded_check_w(BUCKETE_DATA_W);
+
+  localparam int unsigned SYND_W = 8;
+
+  // ===========================================================================
+  // Lookup-visible data formats
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                 child;
+    logic                 inherited;
+    logic [ELEN_W-1:0]    length;
+    logic [PAYLOAD_W-1:0] payload;
+  } hf_entry_t;
+
+  // Lane 0 sits in the low bits
+  typedef hf_entry_t [LANES-1:0] hf_word_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [PLEN_W-1:0]   length;
+    logic [NH_IDX_W-1:0] nh;
+  } hf_header_t;
+
+  typedef enum logic [1:0] {
+    NH_FORWARD = 2'd0,
+    NH_ECMP    = 2'd1,
+    NH_DROP    = 2'd2,
+    NH_PUNT    = 2'd3
+  } hf_nh_type_e;
+
+  typedef struct packed {
+    hf_nh_type_e      kind;
+    logic [ADJ_W-1:0] value;
+  } hf_nh_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]  count;
+    logic [BUCKET_W-1:0] base;
+  } hf_group_t;
+
+  typedef struct packed {logic [ADJ_W-1:0] adj;} hf_bucket_t;
+
+  // Freshly cleaned chunk contents
+  localparam hf_entry_t CLEAN_ENTRY = '{
+      child: 1'b0,
+      inherited: 1'b1,
+      length: '0,
+      payload: '0
+  };
+  localparam hf_word_t CLEAN_WORD = {LANES{CLEAN_ENTRY}};
+  localparam hf_header_t CLEAN_HEADER = '0;
+
+  typedef enum logic [1:0] {
+    ACT_FORWARD = 2'd0,
+    ACT_DROP    = 2'd1,
+    ACT_PUNT    = 2'd2,
+    ACT_ERROR   = 2'd3
+  } hf_action_e;
+
+  // ===========================================================================
+  // Array identifiers
+  // ===========================================================================
+
+  // Used in write-queue operations, planner reads, readback and the error log
+  typedef enum logic [5:0] {
+    ARR_ENT_L16    = 6'h00,
+    ARR_ENT_L24    = 6'h01,
+    ARR_ENT_L32    = 6'h02,
+    ARR_ENT_L40    = 6'h03,
+    ARR_ENT_L48    = 6'h04,
+    ARR_ENT_L56    = 6'h05,
+    ARR_ENT_L64    = 6'h06,
+    ARR_HDR_ROOT   = 6'h08,
+    ARR_HDR_L24    = 6'h09,
+    ARR_HDR_L32    = 6'h0a,
+    ARR_HDR_L40    = 6'h0b,
+    ARR_HDR_L48    = 6'h0c,
+    ARR_HDR_L56    = 6'h0d,
+    ARR_HDR_L64    = 6'h0e,
+    ARR_NH         = 6'h10,
+    ARR_GROUP      = 6'h11,
+    ARR_BUCKET     = 6'h12,
+    ARR_CMD_FIFO   = 6'h14,
+    ARR_CPL_FIFO   = 6'h15,
+    ARR_FREE_L24   = 6'h19,
+    ARR_FREE_L32   = 6'h1a,
+    ARR_FREE_L40   = 6'h1b,
+    ARR_FREE_L48   = 6'h1c,
+    ARR_FREE_L56   = 6'h1d,
+    ARR_FREE_L64   = 6'h1e,
+    ARR_META_L24   = 6'h21,
+    ARR_META_L32   = 6'h22,
+    ARR_META_L40   = 6'h23,
+    ARR_META_L48   = 6'h24,
+    ARR_META_L56   = 6'h25,
+    ARR_META_L64   = 6'h26,
+    ARR_NONE       = 6'h3f
+  } hf_array_e;
+
+  function automatic hf_array_e entry_array(int unsigned level);
+    return hf_array_e'(6'(level));
+  endfunction
+
+  function automatic hf_array_e header_array(int unsigned level);
+    return hf_array_e'(6'(8 + level));
+  endfunction
+
+  // Write queues: one per level, then one shared by next hop, group and bucket
+  localparam int unsigned NUM_WQ = NUM_LEVELS + 1;
+  localparam int unsigned WQ_SHARED = NUM_LEVELS;
+  localparam int unsigned WQ_DEPTH = 32;
+
+  // Banked arrays behind the schedulers: entries, headers, then resolver tables
+  localparam int unsigned NUM_HDR_ARRAYS = NUM_LEVELS - 1;
+  localparam int unsigned NUM_SCHED = NUM_LEVELS + NUM_HDR_ARRAYS + 3;
+  localparam int unsigned SCHED_NH = NUM_LEVELS + NUM_HDR_ARRAYS;
+  localparam int unsigned SCHED_GROUP = SCHED_NH + 1;
+  localparam int unsigned SCHED_BUCKET = SCHED_NH + 2;
+
+  // ===========================================================================
+  // Commands and completions
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    OP_ADD          = 8'h01,
+    OP_DELETE       = 8'h02,
+    OP_MODIFY       = 8'h03,
+    OP_NH_WRITE     = 8'h04,
+    OP_GROUP_WRITE  = 8'h05,
+    OP_BUCKET_WRITE = 8'h06,
+    OP_READBACK     = 8'h07,
+    OP_BARRIER      = 8'h08
+  } hf_opcode_e;
+
+  typedef enum logic [3:0] {
+    ST_OK         = 4'd0,
+    ST_EXISTS     = 4'd1,
+    ST_NOT_FOUND  = 4'd2,
+    ST_NO_SPACE   = 4'd3,
+    ST_BAD_ARG    = 4'd4,
+    ST_ECC_ERROR  = 4'd5,
+    ST_BAD_OPCODE = 4'd6
+  } hf_status_e;
+
+  localparam int unsigned BEAT_W = 64;
+  localparam int unsigned CMD_BEATS = 4;
+  localparam int unsigned CMD_W = BEAT_W * CMD_BEATS;
+
+  // Four beats, beat 0 in the low bits. The opcode is a plain byte here so
+  // that undefined codes survive to the planner, which rejects them.
+  typedef struct packed {
+    // beat 3
+    logic [31:0]          data;
+    logic [7:0]           rsvd3;
+    logic [23:0]          index;
+    // beat 2
+    logic [40:0]          rsvd2;
+    logic [PLEN_W-1:0]    repl_length;
+    logic                 repl_valid;
+    logic [NH_IDX_W-1:0]  nh;
+    // beat 1: key bits 127:64
+    logic [63:0]          prefix;
+    // beat 0
+    logic [17:0]          rsvd0_hi;
+    logic [5:0]           array;
+    logic                 rsvd0_mid;
+    logic [PLEN_W-1:0]    length;
+    logic [SWTAG_W-1:0]   tag;
+    logic [5:0]           rsvd0_lo;
+    logic [TABLE_W-1:0]   tbl;
+    logic [7:0]           opcode;
+  } hf_cmd_t;
+
+  localparam int unsigned CPL_W = 64;
+
+  typedef struct packed {
+    logic [31:0]        data;
+    logic [3:0]         rsvd;
+    hf_status_e         status;
+    logic [7:0]         opcode;
+    logic [SWTAG_W-1:0] tag;
+  } hf_cpl_t;
+
+  // ===========================================================================
+  // Update engine
+  // ===========================================================================
+
+  typedef enum logic {
+    WQ_FRESH = 1'b0,
+    WQ_LIVE  = 1'b1
+  } hf_wq_class_e;
+
+  // One word write. Entry words name the lanes to change; every other array
+  // takes the whole word from the low bits of data.
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    hf_wq_class_e           cls;
+    hf_array_e              array;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
+    logic [LANES-1:0]       lanes;
+    logic [WORD_DATA_W-1:0] data;
+  } hf_wq_op_t;
+
+  // One bank access, as seen by a banked array and its scheduler
+  typedef struct packed {
+    logic              req;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+  } hf_bank_acc_t;
+
+  // Planner read of one word of one array
+  typedef struct packed {
+    hf_array_e         array;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+  } hf_rd_req_t;
+
+  typedef struct packed {
+    logic [WORD_DATA_W-1:0] data;
+    logic                   single;
+    logic                   double;
+  } hf_rd_rsp_t;
+
+  // Chunk metadata record, one per chunk of a pool
+  localparam int unsigned PATH_W = MAX_DEPTH - STRIDE;
+  localparam int unsigned CNT_W = STRIDE + 1;
+
+  typedef struct packed {
+    logic                   allocated;
+    logic [TABLE_W-1:0]     tbl;
+    logic [PATH_W-1:0]      path;
+    hf_header_t             header;
+    logic [CNT_W-1:0]       pivots;
+    logic [CNT_W-1:0]       owns;
+    logic [CHUNK_WORDS-1:0] inherit_mask;
+    logic [CHUNK_WORDS-1:0] dirty_mask;
+  } hf_meta_t;
+
+  // ===========================================================================
+  // Lookup pipeline
+  // ===========================================================================
+
+  // Carried from stage to stage down the levels
+  typedef struct packed {
+    logic                 valid;
+    logic [TABLE_W-1:0]   tbl;
+    logic [KEY_W-1:0]     key;
+    logic [HASH_W-1:0]    hash;
+    logic [TAG_W-1:0]     tag;
+    logic                 bypass;
+    logic                 ipv6;
+    logic                 miss_punt;
+    logic                 walking;
+    logic [CHUNK_W-1:0]   chunk;
+    logic                 rt_valid;
+    logic [PLEN_W-1:0]    rt_length;
+    logic [NH_IDX_W-1:0]  rt_nh;
+    logic                 err;
+  } hf_lk_ctx_t;
+
+  // Carried from the resolver through the ECMP stages and back
+  typedef struct packed {
+    logic                valid;
+    logic [TAG_W-1:0]    tag;
+    logic [HASH_W-1:0]   hash;
+    hf_action_e          action;
+    logic [ADJ_W-1:0]    adj;
+    logic [RLEN_W-1:0]   length;
+    logic                ecmp;
+    logic [GROUP_W-1:0]  group;
+  } hf_res_ctx_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [TAG_W-1:0]    tag;
+    hf_action_e          action;
+    logic [ADJ_W-1:0]    adj;
+    logic [RLEN_W-1:0]   length;
+  } hf_result_t;
+
+  // ===========================================================================
+  // Errors and configuration
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SRC_LOOKUP  = 2'd0,
+    SRC_PLANNER = 2'd1,
+    SRC_SCRUB   = 2'd2,
+    SRC_UPDATE  = 2'd3
+  } hf_err_src_e;
+
+  typedef struct packed {
+    logic              valid;
+    hf_err_src_e       source;
+    logic              double;
+    hf_array_e         array;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [SYND_W-1:0] syndrome;
+  } hf_err_rpt_t;
+
+  typedef struct packed {
+    logic ipv6;
+    logic miss_punt;
+  } hf_table_cfg_t;
+
+  // Error report slots gathered by the scrubber
+  localparam int unsigned ERR_LK_ENT = 0;
+  localparam int unsigned ERR_LK_HDR = ERR_LK_ENT + NUM_LEVELS;
+  localparam int unsigned ERR_LK_NH = ERR_LK_HDR + NUM_HDR_ARRAYS;
+  localparam int unsigned ERR_LK_GROUP = ERR_LK_NH + 1;
+  localparam int unsigned ERR_LK_BUCKET = ERR_LK_NH + 2;
+  localparam int unsigned ERR_SCHED = ERR_LK_NH + 3;
+  localparam int unsigned ERR_ALLOC = ERR_SCHED + NUM_SCHED;
+  localparam int unsigned ERR_CMD_FIFO = ERR_ALLOC + 2 * NUM_HDR_ARRAYS;
+  localparam int unsigned ERR_CPL_FIFO = ERR_CMD_FIFO + 1;
+  localparam int unsigned ERR_PLANNER = ERR_CMD_FIFO + 2;
+  localparam int unsigned NUM_ERR = ERR_PLANNER + 1;
+
+  // Cycle at which the result leaves the pipeline
+  localparam int unsigned LOOKUP_LATENCY = 32;
+
+  // ===========================================================================
+  // Register map (byte offsets on the register port)
+  // ===========================================================================
+
+  localparam int unsigned CSR_ADDR_W = 12;
+  localparam int unsigned CSR_DATA_W = 32;
+
+  // Command window
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_ADDR_W = 12;
+
+  localparam logic [CSR_ADDR_W-1:0] CSR_ID         = 12'h000;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CONFIG     = 12'h004;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CTRL       = 12'h008;
+  localparam logic [CSR_ADDR_W-1:0] CSR_STATUS     = 12'h00c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TABLE_CFG  = 12'h010;
+  localparam logic [CSR_ADDR_W-1:0] CSR_INT_STATUS = 12'h014;
+  localparam logic [CSR_ADDR_W-1:0] CSR_INT_ENABLE = 12'h018;
+  localparam logic [CSR_ADDR_W-1:0] CSR_FIFO_LEVEL = 12'h01c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_LO     = 12'h020;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_HI     = 12'h024;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_LO  = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_HI  = 12'h02c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERR_SINGLE = 12'h030;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERR_DOUBLE = 12'h034;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERR_OVFL   = 12'h038;
+  localparam logic [CSR_ADDR_W-1:0] CSR_SCRUB_RATE = 12'h03c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CMD_DONE   = 12'h040;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CMD_FAILED = 12'h044;
+  localparam logic [CSR_ADDR_W-1:0] CSR_LOOKUPS    = 12'h048;
+  localparam logic [CSR_ADDR_W-1:0] CSR_POOL_FREE0 = 12'h050;
+
+  localparam logic [31:0] HF_ID_VALUE = 32'h4846_0100;
+
+  // Interrupt causes, bit positions in INT_STATUS and INT_ENABLE
+  localparam int unsigned IRQ_CPL_AVAIL = 0;
+  localparam int unsigned IRQ_ERRLOG = 1;
+  localparam int unsigned IRQ_CMD_ERROR = 2;
+  localparam int unsigned IRQ_INIT_DONE = 3;
+  localparam int unsigned IRQ_WIN_ERROR = 4;
+  localparam int unsigned NUM_IRQ = 5;
+
+  localparam int unsigned CMD_FIFO_DEPTH = 512;
+  localparam int unsigned CPL_FIFO_DEPTH = 256;
+  localparam int unsigned ERRLOG_DEPTH = 16;
+
+endpackage
