@@ -1,0 +1,22 @@
+# ==============================================================================
+# tools.mk : simulator, synthesis, layout and equivalence commands
+# ==============================================================================
+
+# Simulator
+HF_SIM          := poppy sim
+HF_SIM_FLAGS    :=
+
+# Elaboration check: latches, loops, undriven and multiply driven nets
+HF_ELAB_CMD      = gatesyn lint --top hf_top --rules chip --no-latches \
+                     $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_LIST)
+
+# Full-size synthesis
+HF_SYNTH_CMD     = gatesyn tools/synth.tcl
+
+# Equivalence of a netlist against its RTL
+HF_EQ_CMD        = eqcheck --config
+
+# Layout: the stock flow runs on the router binary
+HF_PNR_ENV       = OPENROAD_EXE=$(shell command -v laypnr)
+
+export HF_SIM
