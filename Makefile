@@ -1,0 +1,68 @@
+# ==============================================================================
+# Makefile : lint, test, elaboration, model checking, synthesis
+# ==============================================================================
+
+include tools/tools.mk
+-include model/model.mk
+
+RTL_LIST     := rtl/hf.f
+MACRO_MODELS := $(sort $(wildcard dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
+BUILD        := build
+CONFIGS      := full reduced
+
+define_full    :=
+define_reduced := -DHF_CFG_REDUCED
+
+.PHONY: all ci lint lint-verilator lint-slang test elab synth clean
+
+all: ci
+
+ci: lint test elab
+
+# ==============================================================================
+# Lint
+# ==============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for cfg in $(CONFIGS); do \
+	  echo "lint verilator $$cfg"; \
+	  verilator --lint-only -Wall --top-module hf_top \
+	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
+	    rtl/lint/verilator.vlt $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
+	done
+
+lint-slang:
+	@for cfg in $(CONFIGS); do \
+	  echo "lint slang $$cfg"; \
+	  slang --quiet --top hf_top -Weverything \
+	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
+	    $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
+	done
+
+# ==============================================================================
+# Simulation
+# ==============================================================================
+
+test:
+	python3 dv/run_tests.py
+
+# ==============================================================================
+# Elaboration by the synthesis front end
+# ==============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(HF_ELAB_CMD)
+
+# ==============================================================================
+# Full-size synthesis (outside CI)
+# ==============================================================================
+
+synth:
+	@mkdir -p $(BUILD)/syn
+	$(HF_SYNTH_CMD)
+
+clean:
+	rm -rf $(BUILD)
