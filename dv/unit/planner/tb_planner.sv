@@ -1,0 +1,1063 @@
+// =============================================================================
+// tb_planner.sv : planner unit testbench with array and queue models
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_planner;
+  import hf_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and design
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
+  logic                                 cmd_valid;
+  hf_cmd_t                              cmd;
+  logic                                 cmd_ready;
+  logic          [           8:0]       cpl_free;
+  logic                                 rd_valid;
+  hf_rd_req_t                           rd_req;
+  logic                                 rd_gnt;
+  logic          [ NUM_SCHED-1:0]       rd_rsp_valid;
+  hf_rd_rsp_t                           rd_rsp          [ NUM_SCHED];
+  hf_header_t    [NUM_TABLES-1:0]       root_hdr;
+  hf_rd_req_t                           hz_req;
+  logic                                 hz_hit;
+  logic          [    NUM_WQ-1:0]       wq_push;
+  hf_wq_op_t                            wq_op;
+  logic          [    NUM_WQ-1:0]       wq_full;
+  logic                                 seq_commit;
+  logic                                 seq_abort;
+  logic          [     SEQ_W-1:0]       seq_id;
+  logic                                 cmd_end;
+  logic          [     SEQ_W-1:0]       cmd_end_seq;
+  hf_cpl_t                              cmd_end_cpl;
+  logic          [           2:0]       inflight;
+  logic                                 done_valid;
+  logic          [     SEQ_W-1:0]       done_seq;
+  logic                                 drained;
+  logic          [NUM_LEVELS-1:0]       pop_req;
+  logic          [NUM_LEVELS-1:0]       pop_valid;
+  logic          [   CHUNK_W-1:0]       pop_id          [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       pop_err;
+  logic          [NUM_LEVELS-1:0]       push;
+  logic          [   CHUNK_W-1:0]       push_id         [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0][15:0] pool_free;
+  logic          [NUM_LEVELS-1:0][15:0] pool_reclaiming;
+  logic          [NUM_LEVELS-1:0]       meta_rd_req;
+  logic          [   CHUNK_W-1:0]       meta_rd_id      [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       meta_rd_valid;
+  hf_meta_t                             meta_rd_data    [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       meta_rd_double;
+  logic          [NUM_LEVELS-1:0]       meta_wr;
+  logic          [   CHUNK_W-1:0]       meta_wr_id      [NUM_LEVELS];
+  hf_meta_t                             meta_wr_data    [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       reclaim;
+  logic          [   CHUNK_W-1:0]       reclaim_id      [NUM_LEVELS];
+  logic          [     SEQ_W-1:0]       reclaim_seq     [NUM_LEVELS];
+  hf_err_rpt_t                          err;
+
+  hf_planner dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .init_done_i      (rst_n),
+      .table_cfg_i      (table_cfg),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .cmd_ready_o      (cmd_ready),
+      .cpl_free_i       (cpl_free),
+      .rd_valid_o       (rd_valid),
+      .rd_req_o         (rd_req),
+      .rd_gnt_i         (rd_gnt),
+      .rd_rsp_valid_i   (rd_rsp_valid),
+      .rd_rsp_i         (rd_rsp),
+      .root_hdr_i       (root_hdr),
+      .hz_req_o         (hz_req),
+      .hz_hit_i         (hz_hit),
+      .wq_push_o        (wq_push),
+      .wq_op_o          (wq_op),
+      .wq_full_i        (wq_full),
+      .seq_commit_o     (seq_commit),
+      .seq_abort_o      (seq_abort),
+      .seq_id_o         (seq_id),
+      .cmd_end_o        (cmd_end),
+      .cmd_end_seq_o    (cmd_end_seq),
+      .cmd_end_cpl_o    (cmd_end_cpl),
+      .inflight_i       (inflight),
+      .done_valid_i     (done_valid),
+      .done_seq_i       (done_seq),
+      .drained_i        (drained),
+      .alloc_pop_req_o  (pop_req),
+      .alloc_pop_valid_i(pop_valid),
+      .alloc_pop_id_i   (pop_id),
+      .alloc_pop_err_i  (pop_err),
+      .alloc_push_o     (push),
+      .alloc_push_id_o  (push_id),
+      .pool_free_i      (pool_free),
+      .pool_reclaiming_i(pool_reclaiming),
+      .meta_rd_req_o    (meta_rd_req),
+      .meta_rd_id_o     (meta_rd_id),
+      .meta_rd_valid_i  (meta_rd_valid),
+      .meta_rd_data_i   (meta_rd_data),
+      .meta_rd_double_i (meta_rd_double),
+      .meta_wr_o        (meta_wr),
+      .meta_wr_id_o     (meta_wr_id),
+      .meta_wr_data_o   (meta_wr_data),
+      .reclaim_o        (reclaim),
+      .reclaim_id_o     (reclaim_id),
+      .reclaim_seq_o    (reclaim_seq),
+      .err_o            (err)
+  );
+
+  int errors = 0;
+
+  function automatic void fail_check(string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endfunction
+
+  // ===========================================================================
+  // Array model
+  // ===========================================================================
+
+  // Unwritten words read as the clean pattern
+  hf_word_t          ent_mem            [NUM_LEVELS] [int];
+  hf_header_t        hdr_mem            [NUM_LEVELS] [int];
+  logic       [31:0] res_mem            [         3] [int];
+  bit                ent_bad            [NUM_LEVELS] [int];
+  hf_header_t        root_q             [NUM_TABLES];
+  int                grant_percent = 88;
+
+  function automatic int addr_key(logic [BANK_W-1:0] bank, logic [ROW_W-1:0] row);
+    return int'(row) * NUM_BANKS + int'(bank);
+  endfunction
+
+  function automatic hf_word_t ent_read(int level, int key);
+    return ent_mem[level].exists(key) ? ent_mem[level][key] : CLEAN_WORD;
+  endfunction
+
+  function automatic hf_header_t hdr_read(int level, int chunk);
+    return hdr_mem[level].exists(chunk) ? hdr_mem[level][chunk] : CLEAN_HEADER;
+  endfunction
+
+  function automatic hf_rd_rsp_t array_read(hf_rd_req_t req, output int sched);
+    hf_rd_rsp_t rsp;
+    int code;
+    int key;
+    code = int'(req.array);
+    key  = addr_key(req.bank, req.row);
+    rsp  = '0;
+    if (code < NUM_LEVELS) begin
+      sched    = code;
+      rsp.data = ent_read(code, key);
+      if (ent_bad[code].exists(key)) begin
+        rsp.double = 1'b1;
+      end
+    end else if (code > 8 && code < 8 + NUM_LEVELS) begin
+      sched    = NUM_LEVELS + code - 9;
+      rsp.data = WORD_DATA_W'(hdr_read(code - 8, key));
+    end else begin
+      sched    = SCHED_NH + code - int'(ARR_NH);
+      rsp.data = res_mem[code-int'(ARR_NH)].exists(key) ? res_mem[code-int'(ARR_NH)][key] : '0;
+    end
+    return rsp;
+  endfunction
+
+  function automatic void apply_op(hf_wq_op_t op);
+    int code;
+    int key;
+    code = int'(op.array);
+    key  = addr_key(op.bank, op.row);
+    if (code < NUM_LEVELS) begin
+      hf_word_t word;
+      hf_word_t data;
+      word = ent_read(code, key);
+      data = hf_word_t'(op.data);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (op.lanes[lane]) begin
+          word[lane] = data[lane];
+        end
+      end
+      ent_mem[code][key] = word;
+    end else if (op.array == ARR_HDR_ROOT) begin
+      root_q[op.row] = hf_header_t'(op.data[HDR_DATA_W-1:0]);
+    end else if (code > 8 && code < 8 + NUM_LEVELS) begin
+      hdr_mem[code-8][key] = hf_header_t'(op.data[HDR_DATA_W-1:0]);
+    end else begin
+      res_mem[code-int'(ARR_NH)][key] = op.data[31:0];
+    end
+  endfunction
+
+  // Three-cycle read pipeline
+  typedef struct {
+    bit         valid;
+    int         sched;
+    hf_rd_rsp_t rsp;
+  } rsp_slot_t;
+
+  rsp_slot_t rsp_pipe[3];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      rd_rsp_valid[s] = rsp_pipe[2].valid && (rsp_pipe[2].sched == s);
+      rd_rsp[s]       = rsp_pipe[2].rsp;
+    end
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      root_hdr[t] = root_q[t];
+    end
+  end
+
+  // ===========================================================================
+  // Write queue, sequencer and allocator models
+  // ===========================================================================
+
+  hf_wq_op_t               wq               [    NUM_WQ] [$];
+  bit                      committed        [int];
+  bit                      aborted          [int];
+  bit                      ended            [int];
+  bit                      started          [int];
+  int                      fresh_left       [int];
+  int                      live_left        [int];
+  hf_cpl_t                 cpl_of           [int];
+  int                      next_cpl = 0;
+  int                      cpl_count = 0;
+  int                      last_live = -100;
+  int                      cycle = 0;
+  hf_cpl_t                 cpl_log          [         $];
+  int                      cpl_cycle        [         $];
+
+  logic      [CHUNK_W-1:0] free_list        [NUM_LEVELS] [$];
+  int                      pop_delay        [NUM_LEVELS];
+  bit                      pop_err_next     [NUM_LEVELS];
+  bit                      allocated        [NUM_LEVELS] [int];
+
+  function automatic bit live_clear(int seq);
+    for (int older = next_cpl; older < seq; older++) begin
+      if (live_left.exists(older) && live_left[older] != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit op_eligible(hf_wq_op_t op, int seq);
+    if (!committed.exists(seq)) begin
+      return 1'b0;
+    end
+    if (op.cls == WQ_FRESH) begin
+      return 1'b1;
+    end
+    return (!fresh_left.exists(seq) || fresh_left[seq] == 0) && live_clear(seq);
+  endfunction
+
+  // Sequence numbers seen by the model are unwrapped
+  function automatic int full_seq(logic [SEQ_W-1:0] seq);
+    int base;
+    base = next_cpl & ~((1 << SEQ_W) - 1);
+    if (int'(seq) < (next_cpl & ((1 << SEQ_W) - 1))) begin
+      base += (1 << SEQ_W);
+    end
+    return base + int'(seq);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Ops performed by the arrays
+      for (int q = 0; q < NUM_WQ; q++) begin
+        if (wq[q].size() > 0 && ($urandom_range(99) < 75)) begin
+          hf_wq_op_t op;
+          int seq;
+          op  = wq[q][0];
+          seq = full_seq(op.seq);
+          if (op_eligible(op, seq)) begin
+            void'(wq[q].pop_front());
+            apply_op(op);
+            if (op.cls == WQ_FRESH) begin
+              fresh_left[seq]--;
+            end else begin
+              live_left[seq]--;
+              last_live = cycle;
+            end
+          end
+        end
+      end
+
+      // Planner reads, after this cycle's writes
+      rsp_pipe[2] <= rsp_pipe[1];
+      rsp_pipe[1] <= rsp_pipe[0];
+      rsp_pipe[0].valid <= 1'b0;
+      if (rd_valid && rd_gnt) begin
+        int sched;
+        hf_rd_rsp_t rsp;
+        rsp = array_read(rd_req, sched);
+        rsp_pipe[0].valid <= 1'b1;
+        rsp_pipe[0].sched <= sched;
+        rsp_pipe[0].rsp   <= rsp;
+      end
+
+      // Pushes, commit, abort and end
+      for (int q = 0; q < NUM_WQ; q++) begin
+        if (wq_push[q]) begin
+          int seq;
+          seq = full_seq(wq_op.seq);
+          if (wq[q].size() >= WQ_DEPTH) fail_check("push to a full queue");
+          if (committed.exists(seq) == 0 && aborted.exists(seq)) fail_check("push after abort");
+          wq[q].push_back(wq_op);
+          started[seq] = 1;
+          if (wq_op.cls == WQ_FRESH) begin
+            if (live_left.exists(seq) && live_left[seq] > 0) fail_check("FRESH op after LIVE");
+            fresh_left[seq] = fresh_left.exists(seq) ? fresh_left[seq] + 1 : 1;
+          end else begin
+            live_left[seq] = live_left.exists(seq) ? live_left[seq] + 1 : 1;
+          end
+        end
+      end
+      if (seq_commit) begin
+        committed[full_seq(seq_id)] = 1;
+        started[full_seq(seq_id)]   = 1;
+      end
+      if (seq_abort) begin
+        int seq;
+        seq = full_seq(seq_id);
+        if (committed.exists(seq)) fail_check("abort after commit");
+        aborted[seq] = 1;
+        started[seq] = 1;
+        for (int q = 0; q < NUM_WQ; q++) begin
+          for (int i = wq[q].size() - 1; i >= 0; i--) begin
+            if (full_seq(wq[q][i].seq) == seq) wq[q].delete(i);
+          end
+        end
+        fresh_left[seq] = 0;
+        live_left[seq]  = 0;
+      end
+      if (cmd_end) begin
+        int seq;
+        seq = full_seq(cmd_end_seq);
+        if (ended.exists(seq)) fail_check("command ended twice");
+        if (!committed.exists(seq) && !aborted.exists(seq))
+          fail_check("end before commit or abort");
+        ended[seq]   = 1;
+        started[seq] = 1;
+        cpl_of[seq]  = cmd_end_cpl;
+        if (!fresh_left.exists(seq)) fresh_left[seq] = 0;
+        if (!live_left.exists(seq)) live_left[seq] = 0;
+      end
+
+      // In-order completion
+      done_valid <= 1'b0;
+      if (ended.exists(next_cpl) && fresh_left[next_cpl] == 0 && live_left[next_cpl] == 0) begin
+        cpl_log.push_back(cpl_of[next_cpl]);
+        cpl_cycle.push_back(cycle);
+        done_valid <= 1'b1;
+        done_seq   <= SEQ_W'(next_cpl);
+        started.delete(next_cpl);
+        next_cpl++;
+      end
+
+      // Allocator
+      pop_valid <= '0;
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        if (push[l]) begin
+          if (!allocated[l].exists(int'(push_id[l]))) fail_check("push of a chunk never popped");
+          allocated[l].delete(int'(push_id[l]));
+          free_list[l].push_front(push_id[l]);
+        end
+        if (meta_wr[l]) begin
+          if (!allocated[l].exists(int'(meta_wr_id[l]))) fail_check("metadata of a free chunk");
+          if (!meta_wr_data[l].allocated) fail_check("metadata not marked allocated");
+        end
+        if (pop_req[l]) begin
+          if (pop_delay[l] != 0) fail_check("second pop outstanding");
+          pop_delay[l] = $urandom_range(4, 1);
+        end else if (pop_delay[l] > 0) begin
+          pop_delay[l]--;
+          if (pop_delay[l] == 0) begin
+            pop_valid[l] <= 1'b1;
+            pop_err[l]   <= pop_err_next[l];
+            pop_id[l]    <= free_list[l][0];
+            if (!pop_err_next[l]) begin
+              allocated[l][int'(free_list[l][0])] = 1;
+            end
+            void'(free_list[l].pop_front());
+            pop_err_next[l] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Inputs that answer this cycle's requests
+  always @(posedge clk) begin
+    #0.2;
+    hz_hit = 1'b0;
+    for (int q = 0; q < NUM_WQ; q++) begin
+      wq_full[q] = (wq[q].size() >= WQ_DEPTH);
+      foreach (wq[q][i]) begin
+        if (wq[q][i].array == hz_req.array && wq[q][i].bank == hz_req.bank &&
+            wq[q][i].row == hz_req.row) begin
+          hz_hit = 1'b1;
+        end
+      end
+    end
+    rd_gnt   = ($urandom_range(99) < grant_percent);
+    inflight = 3'(started.num());
+    drained  = (cycle - last_live > LOOKUP_LATENCY);
+    for (int q = 0; q < NUM_WQ; q++) begin
+      if (wq[q].size() != 0) drained = 1'b0;
+    end
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      pool_free[l] = (l == 0) ? '0 : 16'(free_list[l].size());
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  // Prefix set per table, keyed by length and masked prefix
+  typedef struct {
+    int                  length;
+    logic [63:0]         prefix;
+    logic [NH_IDX_W-1:0] nh;
+  } route_t;
+
+  logic [NH_IDX_W-1:0] routes     [NUM_TABLES] [int][logic [63:0]];
+  bit                  chunks     [NUM_TABLES] [int][logic [63:0]];
+  int                  chunks_used[NUM_LEVELS];
+
+  function automatic logic [63:0] mask_prefix(logic [63:0] prefix, int length);
+    return (length == 0) ? 64'd0 : prefix & ~(64'hffff_ffff_ffff_ffff >> length);
+  endfunction
+
+  function automatic int depth_of(int level);
+    return ROOT_BITS + STRIDE * level;
+  endfunction
+
+  function automatic int target_of(int length);
+    return (length <= ROOT_BITS) ? 0 : (length - ROOT_BITS + STRIDE - 1) / STRIDE;
+  endfunction
+
+  function automatic route_t lpm(int tbl, logic [63:0] key, int max_length);
+    route_t best;
+    best.length = -1;
+    best.prefix = '0;
+    best.nh     = '0;
+    for (int length = max_length; length >= 0; length--) begin
+      logic [63:0] masked;
+      masked = mask_prefix(key, length);
+      if (routes[tbl].exists(length) && routes[tbl][length].exists(masked)) begin
+        best.length = length;
+        best.prefix = masked;
+        best.nh     = routes[tbl][length][masked];
+        return best;
+      end
+    end
+    return best;
+  endfunction
+
+  // Status by the routes that hold the entries of the range
+  function automatic hf_status_e expect_status(int op, int tbl, logic [63:0] prefix, int length);
+    int target;
+    int entry_depth;
+    int entries;
+    bit held;
+    bit shorter;
+    target      = target_of(length);
+    entry_depth = depth_of(target);
+    entries     = 1 << (entry_depth - length);
+    held        = 0;
+    shorter     = 0;
+    for (int e = 0; e < entries; e++) begin
+      logic [63:0] block;
+      route_t route;
+      block = prefix | (64'(e) << (64 - entry_depth));
+      route = lpm(tbl, block, entry_depth);
+      if (route.length == length) held = 1;
+      if (route.length < length) shorter = 1;
+    end
+    if (op == OP_ADD) return held ? ST_EXISTS : ST_OK;
+    if (held) return ST_OK;
+    return shorter ? ST_NOT_FOUND : ST_OK;
+  endfunction
+
+  // Chunks that an add creates, top down, and whether pools cover them
+  function automatic int missing_chunks(int tbl, logic [63:0] prefix, int length, bit apply);
+    int target;
+    int missing;
+    target  = target_of(length);
+    missing = 0;
+    for (int level = 1; level <= target; level++) begin
+      logic [63:0] path;
+      path = mask_prefix(prefix, depth_of(level - 1));
+      if (!(chunks[tbl].exists(level) && chunks[tbl][level].exists(path))) begin
+        missing++;
+        if (apply) begin
+          chunks[tbl][level][path] = 1;
+          chunks_used[level]++;
+        end
+      end
+    end
+    return missing;
+  endfunction
+
+  function automatic bit pools_cover(int tbl, logic [63:0] prefix, int length);
+    int target;
+    target = target_of(length);
+    for (int level = 1; level <= target; level++) begin
+      logic [63:0] path;
+      path = mask_prefix(prefix, depth_of(level - 1));
+      if (!(chunks[tbl].exists(
+              level
+          ) && chunks[tbl][level].exists(
+              path
+          )) && chunks_used[level] >= pool_chunks(
+              level
+          )) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A header change below a chunk with inheriting pivots needs the deeper
+  // push, which the planner does not perform; such commands are not issued.
+  function automatic bit needs_deep_push(int tbl, logic [63:0] prefix, int length);
+    int child_level;
+    child_level = (length == 0) ? 1 : target_of(length) + 1;
+    for (int level = child_level + 1; level < NUM_LEVELS; level++) begin
+      if (chunks[tbl].exists(level)) begin
+        foreach (chunks[tbl][level][path]) begin
+          if (mask_prefix(path, length) == prefix) begin
+            return 1;
+          end
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Command stream
+  // ===========================================================================
+
+  hf_cmd_t cmd_fifo     [$];
+  hf_cpl_t expect_cpl   [$];
+  int      tag_next = 1;
+
+  function automatic hf_cmd_t base_cmd(hf_opcode_e opcode, int tbl);
+    hf_cmd_t c;
+    c        = '0;
+    c.opcode = 8'(opcode);
+    c.tbl    = TABLE_W'(tbl);
+    c.tag    = SWTAG_W'(tag_next);
+    tag_next++;
+    return c;
+  endfunction
+
+  int status_seen[int][int];
+  int default_route_cmds = 0;
+  int wide_range_cmds = 0;
+
+  function automatic void queue_cmd(hf_cmd_t c, hf_status_e status, logic [31:0] data = '0);
+    hf_cpl_t e;
+    status_seen[int'(c.opcode)][int'(status)]++;
+    if (c.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)}) begin
+      if (c.length == 0) default_route_cmds++;
+      else if (depth_of(target_of(int'(c.length))) - int'(c.length) > 2) wide_range_cmds++;
+    end
+    e        = '0;
+    e.tag    = c.tag;
+    e.opcode = c.opcode;
+    e.status = status;
+    e.data   = data;
+    cmd_fifo.push_back(c);
+    expect_cpl.push_back(e);
+  endfunction
+
+  // Prefix command with its expected status; the reference applies it
+  function automatic bit prefix_cmd(hf_opcode_e opcode, int tbl, logic [63:0] prefix, int length,
+                                    int nh, bit check_deep = 1);
+    hf_cmd_t    c;
+    hf_status_e status;
+    route_t     repl;
+    int         max_length;
+    max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
+    prefix     = mask_prefix(prefix, length);
+    c          = base_cmd(opcode, tbl);
+    c.prefix   = prefix;
+    c.length   = PLEN_W'(length);
+    c.nh       = NH_IDX_W'(nh);
+    if (length > max_length) begin
+      queue_cmd(c, ST_BAD_ARG);
+      return 1;
+    end
+    if (check_deep && needs_deep_push(tbl, prefix, length)) begin
+      tag_next--;
+      return 0;
+    end
+    if (length == 0) begin
+      bit present;
+      present = routes[tbl].exists(0) && routes[tbl][0].exists(64'd0);
+      if (opcode == OP_ADD) status = present ? ST_EXISTS : ST_OK;
+      else status = present ? ST_OK : ST_NOT_FOUND;
+    end else begin
+      status = expect_status(opcode, tbl, prefix, length);
+    end
+    if (opcode == OP_DELETE) begin
+      // Replacement: longest remaining route that covers the prefix
+      repl          = lpm(tbl, prefix, length - 1);
+      c.repl_valid  = (repl.length >= 0);
+      c.repl_length = PLEN_W'(repl.length < 0 ? 0 : repl.length);
+      c.nh          = repl.length < 0 ? '0 : repl.nh;
+    end
+    if (opcode == OP_ADD && status == ST_OK && length > 0 && !pools_cover(
+            tbl, prefix, length
+        )) begin
+      status = ST_NO_SPACE;
+    end
+    queue_cmd(c, status);
+    if (status == ST_OK) begin
+      unique case (opcode)
+        OP_ADD: begin
+          routes[tbl][length][prefix] = NH_IDX_W'(nh);
+          if (length > 0) void'(missing_chunks(tbl, prefix, length, 1));
+        end
+        OP_DELETE: begin
+          if (routes[tbl].exists(length)) routes[tbl][length].delete(prefix);
+        end
+        default: begin
+          if (routes[tbl].exists(length) && routes[tbl][length].exists(prefix)) begin
+            routes[tbl][length][prefix] = NH_IDX_W'(nh);
+          end
+        end
+      endcase
+    end
+    return 1;
+  endfunction
+
+  // Cycle-level command source
+  assign cmd_valid = (cmd_fifo.size() > 0);
+  assign cmd       = cmd_valid ? cmd_fifo[0] : '0;
+  assign cpl_free  = 9'd200;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      void'(cmd_fifo.pop_front());
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function automatic void check_completions();
+    while (cpl_log.size() > 0) begin
+      hf_cpl_t got;
+      hf_cpl_t want;
+      got = cpl_log.pop_front();
+      if (expect_cpl.size() == 0) begin
+        fail_check("completion without a command");
+        return;
+      end
+      want = expect_cpl.pop_front();
+      if (got !== want) begin
+        fail_check($sformatf(
+                   "completion tag %0d op %0d: got status %s data %h, want %s data %h",
+                   want.tag,
+                   want.opcode,
+                   got.status.name(),
+                   got.data,
+                   want.status.name(),
+                   want.data
+                   ));
+      end
+    end
+  endfunction
+
+  // Walk the array model as a lookup would
+  function automatic route_t walk(int tbl, logic [63:0] key);
+    route_t     route;
+    int         level;
+    int         chunk;
+    hf_entry_t  entry;
+    hf_header_t header;
+    route.length = -1;
+    route.prefix = '0;
+    route.nh     = '0;
+    level        = 0;
+    chunk        = 0;
+    forever begin
+      logic     [15:0] index;
+      hf_word_t        word;
+      int              key_row;
+      if (level == 0) begin
+        index   = key[63:48];
+        key_row = int'({TABLE_W'(tbl), index[15:5]});
+      end else begin
+        index   = 16'(8'(key >> (48 - 8 * level)));
+        key_row = chunk * 8 + int'(index[7:5]);
+      end
+      word  = ent_read(level, key_row * NUM_BANKS + int'(index[4:2]));
+      entry = word[index[1:0]];
+      if (entry.child) begin
+        if (level == NUM_LEVELS - 1) begin
+          route.length = -2;
+          return route;
+        end
+        level++;
+        chunk = int'(entry.payload);
+        continue;
+      end
+      if (!entry.inherited) begin
+        route.length = (level == 0) ? int'(entry.length) : depth_of(level - 1) + int'(entry.length);
+        route.nh = entry.payload;
+        return route;
+      end
+      header = (level == 0) ? root_q[tbl] : hdr_read(level, chunk);
+      if (header.valid) begin
+        route.length = int'(header.length);
+        route.nh     = header.nh;
+      end
+      return route;
+    end
+  endfunction
+
+  int lookups_checked = 0;
+
+  function automatic void check_key(int tbl, logic [63:0] key);
+    route_t want;
+    route_t got;
+    int     max_length;
+    max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
+    if (!table_cfg[tbl].ipv6) key[31:0] = '0;
+    want = lpm(tbl, key, max_length);
+    got  = walk(tbl, key);
+    lookups_checked++;
+    if (want.length != got.length || (want.length >= 0 && want.nh != got.nh)) begin
+      fail_check($sformatf(
+                 "lookup table %0d key %h: got /%0d nh %0d, want /%0d nh %0d",
+                 tbl,
+                 key,
+                 got.length,
+                 got.nh,
+                 want.length,
+                 want.nh
+                 ));
+    end
+  endfunction
+
+  function automatic void check_lookups(int random_keys);
+    for (int tbl = 0; tbl < 3; tbl++) begin
+      foreach (routes[tbl][length]) begin
+        foreach (routes[tbl][length][prefix]) begin
+          check_key(tbl, prefix);
+          check_key(tbl, prefix | (64'hffff_ffff_ffff_ffff >> length));
+          check_key(tbl, prefix | ({$urandom, $urandom} >> length));
+        end
+      end
+      for (int i = 0; i < random_keys; i++) begin
+        check_key(tbl, {$urandom, $urandom});
+      end
+    end
+  endfunction
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    while ((cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) && guard < 2_000_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+    if (guard >= 2_000_000) fail_check("time-out waiting for completions");
+    check_completions();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Prefixes near a few bases so that routes nest and share chunks
+  logic [63:0] bases[8];
+
+  function automatic logic [63:0] near_prefix(int tbl);
+    logic [63:0] p;
+    p = bases[$urandom_range(7)];
+    if (tbl == 0) begin
+      p[47:32] = 16'($urandom_range(3)) << 8 | 16'($urandom_range(255));
+      p[31:0]  = '0;
+    end else begin
+      p[31:0] = {8'($urandom_range(3)), 24'($urandom)};
+    end
+    return p;
+  endfunction
+
+  function automatic int pick_length(int tbl);
+    int r;
+    r = $urandom_range(99);
+    if (tbl == 0) begin
+      if (r < 3) return 0;
+      if (r < 10) return $urandom_range(15, 8);
+      if (r < 25) return 16;
+      if (r < 45) return $urandom_range(23, 17);
+      if (r < 75) return 24;
+      return $urandom_range(32, 25);
+    end
+    if (r < 20) return $urandom_range(32, 17);
+    if (r < 40) return $urandom_range(48, 33);
+    return $urandom_range(64, 49);
+  endfunction
+
+  task automatic test_resolver_writes();
+    hf_cmd_t c;
+    $display("[tb] resolver writes, readback and argument checks");
+    c = base_cmd(OP_NH_WRITE, 0);
+    c.index = 24'd1234;
+    c.data = 32'h0003_0abc;
+    queue_cmd(c, ST_OK);
+    c = base_cmd(OP_NH_WRITE, 0);
+    c.index = 24'(NUM_NH);
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_NH_WRITE, 0);
+    c.index = 24'd7;
+    c.data = {12'd0, 2'(NH_ECMP), 18'(NUM_GROUPS)};
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_GROUP_WRITE, 0);
+    c.index = 24'd33;
+    c.data = {3'd0, 11'd64, 18'd100};
+    queue_cmd(c, ST_OK);
+    c = base_cmd(OP_GROUP_WRITE, 0);
+    c.index = 24'd34;
+    c.data = {3'd0, 11'd15, 18'd0};
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_GROUP_WRITE, 0);
+    c.index = 24'd35;
+    c.data = {3'd0, 11'd16, 18'(NUM_BUCKETS - 8)};
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_BUCKET_WRITE, 0);
+    c.index = 24'd9999;
+    c.data = 32'h0002_5555;
+    queue_cmd(c, ST_OK);
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'(ARR_NH);
+    c.index = 24'd1234;
+    queue_cmd(c, ST_OK, 32'h0003_0abc);
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'(ARR_GROUP);
+    c.index = 24'd33;
+    queue_cmd(c, ST_OK, {3'd0, 11'd64, 18'd100});
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'(ARR_BUCKET);
+    c.index = 24'd9999;
+    queue_cmd(c, ST_OK, 32'h0002_5555);
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'h13;
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'(ARR_HDR_L24);
+    c.index = 24'(pool_chunks(1));
+    queue_cmd(c, ST_BAD_ARG);
+    c = base_cmd(OP_BARRIER, 0);
+    c.opcode = 8'h2a;
+    queue_cmd(c, ST_BAD_OPCODE);
+    c = base_cmd(OP_BARRIER, 0);
+    queue_cmd(c, ST_OK);
+    wait_quiet();
+  endtask
+
+  task automatic test_random_prefixes(int count);
+    int issued;
+    issued = 0;
+    $display("[tb] random prefix commands: %0d", count);
+    while (issued < count) begin
+      int                tbl;
+      int                length;
+      int                r;
+      hf_opcode_e        opcode;
+      logic       [63:0] prefix;
+      tbl    = $urandom_range(1);
+      length = pick_length(tbl);
+      prefix = near_prefix(tbl);
+      r      = $urandom_range(99);
+      opcode = (r < 55) ? OP_ADD : (r < 80) ? OP_DELETE : OP_MODIFY;
+      // Deletes and modifies mostly hit existing routes
+      if (opcode != OP_ADD && $urandom_range(
+              3
+          ) != 0 && routes[tbl].exists(
+              length
+          ) && routes[tbl][length].num() > 0) begin
+        int pick;
+        int i;
+        pick = $urandom_range(routes[tbl][length].num() - 1);
+        i = 0;
+        foreach (routes[tbl][length][p]) begin
+          if (i == pick) prefix = p;
+          i++;
+        end
+      end
+      if (prefix_cmd(opcode, tbl, prefix, length, $urandom_range(NUM_NH - 1))) begin
+        issued++;
+      end
+      if (cmd_fifo.size() > 64) begin
+        wait_quiet();
+      end
+    end
+    wait_quiet();
+    check_lookups(200);
+  endtask
+
+  task automatic test_errors();
+    hf_cmd_t        c;
+    logic    [63:0] prefix;
+    int             key;
+    $display("[tb] uncorrectable words and pool errors");
+    // Double-bit error in the level-16 word on the walk
+    prefix = 64'h0a63_0500_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, prefix, 24, 77, 0));
+    wait_quiet();
+    key             = int'({2'd0, prefix[63:53]}) * NUM_BANKS + int'(prefix[52:50]);
+    ent_bad[0][key] = 1;
+    c               = base_cmd(OP_MODIFY, 0);
+    c.prefix        = prefix;
+    c.length        = 7'd24;
+    c.nh            = 15'd5;
+    queue_cmd(c, ST_ECC_ERROR);
+    c = base_cmd(OP_READBACK, 0);
+    c.array = 6'(ARR_ENT_L16);
+    c.index = 24'(prefix[63:48]);
+    queue_cmd(c, ST_ECC_ERROR);
+    wait_quiet();
+    ent_bad[0].delete(key);
+    // Pop error on a split returns the other chunk
+    pop_err_next[2] = 1;
+    c               = base_cmd(OP_ADD, 0);
+    c.prefix        = 64'h0b0c_0d0e_0000_0000;
+    c.length        = 7'd32;
+    c.nh            = 15'd9;
+    queue_cmd(c, ST_ECC_ERROR);
+    wait_quiet();
+    if (allocated[1].num() != chunks_used[1]) fail_check("popped chunk not returned");
+  endtask
+
+  // Default route over level-24 chunks, with a flap
+  task automatic test_default_route();
+    logic [63:0] base;
+    $display("[tb] default route changes");
+    base = 64'h2d00_0000_0000_0000;
+    for (int i = 0; i < 40; i++) begin
+      logic [63:0] p;
+      int          length;
+      p      = base | (64'($urandom_range(15)) << 52) | (64'($urandom) << 32);
+      length = (i % 3 == 0) ? $urandom_range(16, 9) : $urandom_range(24, 17);
+      void'(prefix_cmd(OP_ADD, 2, p, length, 100 + i));
+    end
+    void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 5));
+    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 6));
+    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 7));
+    void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 8));
+    wait_quiet();
+    check_lookups(100);
+    void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
+    void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
+    wait_quiet();
+    check_lookups(100);
+    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 9));
+    void'(prefix_cmd(OP_ADD, 2, base, 20, 10));
+    wait_quiet();
+    check_lookups(100);
+  endtask
+
+  task automatic test_modify_rate(int count);
+    logic [63:0] prefixes    [$];
+    int          start_cycle;
+    int          cpl_start;
+    $display("[tb] modify rate over %0d single-entry modifies", count);
+    for (int i = 0; i < 64; i++) begin
+      logic [63:0] p;
+      p = {8'd100 + 8'(i % 4), 8'($urandom), 8'($urandom), 40'd0};
+      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1, 0)) prefixes.push_back(mask_prefix(p, 24));
+    end
+    wait_quiet();
+    cpl_start   = cpl_log.size();
+    start_cycle = cycle;
+    for (int i = 0; i < count; i++) begin
+      void'(prefix_cmd(
+          OP_MODIFY,
+          0,
+          prefixes[$urandom_range(
+              prefixes.size()-1
+          )],
+          24,
+          $urandom_range(
+              NUM_NH - 1
+          ),
+          0
+      ));
+    end
+    while (cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) @(posedge clk);
+    $display("[tb] modify rate: %0d commands in %0d cycles, %0.2f cycles each", count,
+             cycle - start_cycle, real'(cycle - start_cycle) / count);
+    if (cycle - start_cycle > 16 * count) fail_check("modify rate below one per 16 cycles");
+    wait_quiet();
+  endtask
+
+  initial begin
+    int seed;
+    bit quick;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    quick = $test$plusargs("quick");
+    table_cfg = '0;
+    table_cfg[1].ipv6 = 1'b1;
+    for (int t = 0; t < NUM_TABLES; t++) root_q[t] = CLEAN_HEADER;
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      for (int c = 0; c < pool_chunks(l); c++) free_list[l].push_back(CHUNK_W'(c));
+      pop_delay[l]    = 0;
+      pop_err_next[l] = 0;
+      chunks_used[l]  = 0;
+    end
+    for (int i = 0; i < 3; i++) rsp_pipe[i].valid = 0;
+    for (int i = 0; i < 8; i++) bases[i] = {8'($urandom_range(200, 10)), 56'($urandom) << 24};
+    pool_reclaiming = '0;
+    meta_rd_valid   = '0;
+    meta_rd_double  = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) meta_rd_data[l] = '0;
+    pop_valid  = '0;
+    pop_err    = '0;
+    done_valid = 1'b0;
+    done_seq   = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) pop_id[l] = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    test_resolver_writes();
+    test_random_prefixes(quick ? 300 : 3000);
+    test_errors();
+    test_default_route();
+    test_modify_rate(quick ? 200 : 2000);
+    check_lookups(500);
+
+    $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
+    foreach (status_seen[op, st]) begin
+      $display("[tb]   opcode %0d status %0d: %0d", op, st, status_seen[op][st]);
+    end
+    $display("[tb]   default-route commands %0d, multi-word ranges %0d", default_route_cmds,
+             wide_range_cmds);
+    if (errors == 0 && expect_cpl.size() == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "tb_planner failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,197 @@
+// =============================================================================
+// hf_planner_read.sv : planner read port with hazard wait
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_planner_read
+  import hf_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests from the planner, answered in order
+    input  logic       req_valid_i,
+    input  hf_rd_req_t req_i,
+    output logic       req_ready_o,
+    output logic       rsp_valid_o,
+    output hf_rd_rsp_t rsp_o,
+    input  logic       rsp_pop_i,
+    output logic       idle_o,
+
+    // Arrays, write-queue hazard and root headers
+    output logic                        rd_valid_o,
+    output hf_rd_req_t                  rd_req_o,
+    input  logic                        rd_gnt_i,
+    input  logic       [ NUM_SCHED-1:0] rd_rsp_valid_i,
+    input  hf_rd_rsp_t                  rd_rsp_i      [NUM_SCHED],
+    input  hf_header_t [NUM_TABLES-1:0] root_hdr_i,
+    output hf_rd_req_t                  hz_req_o,
+    input  logic                        hz_hit_i
+);
+
+  localparam int unsigned SCHED_W = $clog2(NUM_SCHED);
+  localparam int unsigned OCC_W = $clog2(DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned RSP_LATENCY = 3;
+
+  // Scheduler index of an array; root headers are registers and have none
+  function automatic logic [SCHED_W-1:0] sched_index(hf_array_e array);
+    logic [5:0] code;
+    code = 6'(array);
+    if (code < 6'(NUM_LEVELS)) begin
+      return SCHED_W'(code);
+    end
+    if (code > 6'(ARR_HDR_ROOT) && code < 6'(ARR_NH)) begin
+      return SCHED_W'(code - 6'(ARR_HDR_ROOT) + 6'(NUM_LEVELS) - 6'd1);
+    end
+    return SCHED_W'(code - 6'(ARR_NH) + 6'(SCHED_NH));
+  endfunction
+
+  // ===========================================================================
+  // Hazard stage
+  // ===========================================================================
+
+  logic                   hold_valid_q;
+  hf_rd_req_t             hold_req_q;
+  logic                   issue_valid_q;
+  hf_rd_req_t             issue_req_q;
+  logic                   issue_root;
+  logic                   issue_done;
+  logic                   hold_advance;
+  logic                   req_fire;
+  logic       [OCC_W-1:0] pending_q;
+
+  assign issue_root   = (issue_req_q.array == ARR_HDR_ROOT);
+  assign issue_done   = issue_valid_q && (issue_root || rd_gnt_i);
+  assign hold_advance = hold_valid_q && !hz_hit_i && (!issue_valid_q || issue_done);
+  assign req_ready_o  = (pending_q < OCC_W'(DEPTH)) && (!hold_valid_q || hold_advance);
+  assign req_fire     = req_valid_i && req_ready_o;
+  assign hz_req_o     = hold_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q  <= 1'b0;
+      hold_req_q    <= '0;
+      issue_valid_q <= 1'b0;
+      issue_req_q   <= '0;
+    end else begin
+      if (req_fire) begin
+        hold_valid_q <= 1'b1;
+        hold_req_q   <= req_i;
+      end else if (hold_advance) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (hold_advance) begin
+        issue_valid_q <= 1'b1;
+        issue_req_q   <= hold_req_q;
+      end else if (issue_done) begin
+        issue_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_valid_o = issue_valid_q && !issue_root;
+  assign rd_req_o   = issue_req_q;
+
+  // ===========================================================================
+  // Response tracking
+  // ===========================================================================
+
+  // The array answers exactly three cycles after its grant
+  logic [RSP_LATENCY-1:0]              track_valid_q;
+  logic [RSP_LATENCY-1:0]              track_root_q;
+  logic [RSP_LATENCY-1:0][SCHED_W-1:0] track_sched_q;
+  logic [RSP_LATENCY-1:0][TABLE_W-1:0] track_tbl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= '0;
+      track_root_q  <= '0;
+      track_sched_q <= '0;
+      track_tbl_q   <= '0;
+    end else begin
+      track_valid_q <= {track_valid_q[RSP_LATENCY-2:0], issue_done};
+      track_root_q  <= {track_root_q[RSP_LATENCY-2:0], issue_root};
+      track_sched_q <= {track_sched_q[RSP_LATENCY-2:0], sched_index(issue_req_q.array)};
+      track_tbl_q   <= {track_tbl_q[RSP_LATENCY-2:0], issue_req_q.row[TABLE_W-1:0]};
+    end
+  end
+
+  logic       arrive;
+  hf_rd_rsp_t arrive_rsp;
+
+  assign arrive = track_valid_q[RSP_LATENCY-1];
+
+  always_comb begin
+    arrive_rsp = rd_rsp_i[track_sched_q[RSP_LATENCY-1]];
+    if (track_root_q[RSP_LATENCY-1]) begin
+      arrive_rsp      = '0;
+      arrive_rsp.data = WORD_DATA_W'(root_hdr_i[track_tbl_q[RSP_LATENCY-1]]);
+    end
+  end
+
+  // ===========================================================================
+  // Response FIFO with bypass
+  // ===========================================================================
+
+  hf_rd_rsp_t             fifo_q     [DEPTH];
+  logic       [PTR_W-1:0] wr_ptr_q;
+  logic       [PTR_W-1:0] rd_ptr_q;
+  logic       [OCC_W-1:0] count_q;
+  logic                   fifo_empty;
+  logic                   bypass;
+  logic                   fifo_push;
+  logic                   fifo_pop;
+
+  assign fifo_empty  = (count_q == '0);
+  assign bypass      = fifo_empty && arrive && rsp_pop_i;
+  assign fifo_push   = arrive && !bypass;
+  assign fifo_pop    = rsp_pop_i && !fifo_empty;
+  assign rsp_valid_o = !fifo_empty || arrive;
+  assign rsp_o       = fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
+  assign idle_o      = (pending_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_push) begin
+      fifo_q[wr_ptr_q] <= arrive_rsp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q  <= '0;
+      rd_ptr_q  <= '0;
+      count_q   <= '0;
+      pending_q <= '0;
+    end else begin
+      if (fifo_push) begin
+        wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (fifo_pop) begin
+        rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+      count_q   <= count_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
+      pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_pop_i && rsp_valid_o);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  `HF_ASSERT_STATIC(a_depth_pow2, (DEPTH & (DEPTH - 1)) == 0)
+  `HF_ASSERT(a_req_held, (rd_valid_o && !rd_gnt_i) |=> (rd_valid_o && $stable(rd_req_o)))
+  `HF_ASSERT(
+      a_rsp_on_time,
+      (arrive && !track_root_q[RSP_LATENCY-1]) |-> rd_rsp_valid_i[track_sched_q[RSP_LATENCY-1]])
+  `HF_ASSERT(a_pop_valid, rsp_pop_i |-> rsp_valid_o)
+  `HF_ASSERT(a_fifo_room, fifo_push |-> (count_q < OCC_W'(DEPTH)))
+  `HF_ASSERT(a_pending_cover, count_q <= pending_q)
+
+endmodule
