@@ -1,0 +1,1 @@
+tb_cmd_axi.sv

@@ -1,0 +1,511 @@
+// =============================================================================
+// hf_csr.sv : AXI4-Lite registers, completions, error log, interrupt
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_csr
+  import hf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register port
+    input  logic [CSR_ADDR_W-1:0] awaddr_i,
+    input  logic                  awvalid_i,
+    output logic                  awready_o,
+    input  logic [CSR_DATA_W-1:0] wdata_i,
+    input  logic [           3:0] wstrb_i,
+    input  logic                  wvalid_i,
+    output logic                  wready_o,
+    output logic [           1:0] bresp_o,
+    output logic                  bvalid_o,
+    input  logic                  bready_i,
+    input  logic [CSR_ADDR_W-1:0] araddr_i,
+    input  logic                  arvalid_i,
+    output logic                  arready_o,
+    output logic [CSR_DATA_W-1:0] rdata_o,
+    output logic [           1:0] rresp_o,
+    output logic                  rvalid_o,
+    input  logic                  rready_i,
+    output logic                  irq_o,
+
+    // Status from the engine
+    input  logic                               init_done_i,
+    input  logic        [           9:0]       cmd_level_i,
+    input  logic                               win_err_i,
+    input  logic                               cpl_push_i,
+    input  hf_cpl_t                            cpl_i,
+    output logic        [           8:0]       cpl_free_o,
+    input  logic                               log_push_i,
+    input  hf_err_rpt_t                        log_i,
+    input  logic                               err_single_i,
+    input  logic                               err_double_i,
+    input  logic        [NUM_LEVELS-1:0][15:0] pool_free_i,
+    input  logic                               lookup_accept_i,
+
+    // Configuration
+    output hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_o,
+    output logic          [          15:0] scrub_rate_o,
+    output hf_err_rpt_t                    err_o
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  localparam int unsigned INDEX_W = CSR_ADDR_W - 2;
+  localparam int unsigned CPL_COUNT_W = $clog2(CPL_FIFO_DEPTH + 1);
+  localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
+  localparam int unsigned COUNTER_W = 32;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  localparam index_t IDX_ID = index_t'(CSR_ID >> 2);
+  localparam index_t IDX_CONFIG = index_t'(CSR_CONFIG >> 2);
+  localparam index_t IDX_CTRL = index_t'(CSR_CTRL >> 2);
+  localparam index_t IDX_STATUS = index_t'(CSR_STATUS >> 2);
+  localparam index_t IDX_TABLE_CFG = index_t'(CSR_TABLE_CFG >> 2);
+  localparam index_t IDX_INT_STATUS = index_t'(CSR_INT_STATUS >> 2);
+  localparam index_t IDX_INT_ENABLE = index_t'(CSR_INT_ENABLE >> 2);
+  localparam index_t IDX_FIFO_LEVEL = index_t'(CSR_FIFO_LEVEL >> 2);
+  localparam index_t IDX_CPL_LO = index_t'(CSR_CPL_LO >> 2);
+  localparam index_t IDX_CPL_HI = index_t'(CSR_CPL_HI >> 2);
+  localparam index_t IDX_ERRLOG_LO = index_t'(CSR_ERRLOG_LO >> 2);
+  localparam index_t IDX_ERRLOG_HI = index_t'(CSR_ERRLOG_HI >> 2);
+  localparam index_t IDX_ERR_SINGLE = index_t'(CSR_ERR_SINGLE >> 2);
+  localparam index_t IDX_ERR_DOUBLE = index_t'(CSR_ERR_DOUBLE >> 2);
+  localparam index_t IDX_ERR_OVFL = index_t'(CSR_ERR_OVFL >> 2);
+  localparam index_t IDX_SCRUB_RATE = index_t'(CSR_SCRUB_RATE >> 2);
+  localparam index_t IDX_CMD_DONE = index_t'(CSR_CMD_DONE >> 2);
+  localparam index_t IDX_CMD_FAILED = index_t'(CSR_CMD_FAILED >> 2);
+  localparam index_t IDX_LOOKUPS = index_t'(CSR_LOOKUPS >> 2);
+  localparam index_t IDX_POOL_FREE = index_t'(CSR_POOL_FREE0 >> 2);
+  localparam index_t IDX_POOL_LAST = index_t'(IDX_POOL_FREE + index_t'(NUM_LEVELS - 2));
+
+  // Pool registers start at level 24, pool_free_i[1]
+  function automatic logic is_mapped(index_t index);
+    if (index >= IDX_POOL_FREE && index <= IDX_POOL_LAST) begin
+      return 1'b1;
+    end
+    return index <= IDX_LOOKUPS;
+  endfunction
+
+  // A clear in the same cycle as an event leaves a count of one, so that no
+  // event is lost
+  function automatic logic [COUNTER_W-1:0] count_next(logic [COUNTER_W-1:0] value, logic clear,
+                                                      logic inc, logic saturate);
+    if (clear) begin
+      return COUNTER_W'(inc);
+    end
+    if (saturate && value == '1) begin
+      return value;
+    end
+    return value + COUNTER_W'(inc);
+  endfunction
+
+  // ===========================================================================
+  // Port enable
+  // ===========================================================================
+
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Write channel
+  // ===========================================================================
+
+  // Address and data are held separately, and the write is performed once
+  // both are in. B follows in the next cycle.
+  logic                    aw_held_q;
+  index_t                  aw_index_q;
+  logic                    w_held_q;
+  logic   [CSR_DATA_W-1:0] w_data_q;
+  logic   [           3:0] w_strb_q;
+  logic                    bvalid_q;
+  logic   [           1:0] bresp_q;
+  logic                    do_write;
+  logic   [CSR_DATA_W-1:0] bit_enable;
+
+  assign awready_o = open_q && !aw_held_q && !bvalid_q;
+  assign wready_o  = open_q && !w_held_q && !bvalid_q;
+  assign do_write  = aw_held_q && w_held_q;
+  assign bvalid_o  = bvalid_q;
+  assign bresp_o   = bresp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_held_q  <= 1'b0;
+      aw_index_q <= '0;
+      w_held_q   <= 1'b0;
+      w_data_q   <= '0;
+      w_strb_q   <= '0;
+      bvalid_q   <= 1'b0;
+      bresp_q    <= RESP_OKAY;
+    end else begin
+      if (awvalid_i && awready_o) begin
+        aw_held_q  <= 1'b1;
+        aw_index_q <= awaddr_i[CSR_ADDR_W-1:2];
+      end
+      if (wvalid_i && wready_o) begin
+        w_held_q <= 1'b1;
+        w_data_q <= wdata_i;
+        w_strb_q <= wstrb_i;
+      end
+      if (do_write) begin
+        aw_held_q <= 1'b0;
+        w_held_q  <= 1'b0;
+        bvalid_q  <= 1'b1;
+        bresp_q   <= is_mapped(aw_index_q) ? RESP_OKAY : RESP_SLVERR;
+      end else if (bvalid_q && bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < CSR_DATA_W / 8; b++) begin
+      bit_enable[8*b+:8] = {8{w_strb_q[b]}};
+    end
+  end
+
+  // Per-register write strobes
+  logic                  write_ctrl;
+  logic                  write_table_cfg;
+  logic                  write_int_status;
+  logic                  write_int_enable;
+  logic                  write_scrub_rate;
+  logic [CSR_DATA_W-1:0] write_bits;
+
+  assign write_ctrl       = do_write && (aw_index_q == IDX_CTRL);
+  assign write_table_cfg  = do_write && (aw_index_q == IDX_TABLE_CFG);
+  assign write_int_status = do_write && (aw_index_q == IDX_INT_STATUS);
+  assign write_int_enable = do_write && (aw_index_q == IDX_INT_ENABLE);
+  assign write_scrub_rate = do_write && (aw_index_q == IDX_SCRUB_RATE);
+  assign write_bits       = w_data_q & bit_enable;
+
+  logic counter_clear;
+  logic errlog_clear;
+
+  assign counter_clear = write_ctrl && write_bits[0];
+  assign errlog_clear  = write_ctrl && write_bits[1];
+
+  // ===========================================================================
+  // Control registers
+  // ===========================================================================
+
+  hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_q;
+  logic          [   NUM_IRQ-1:0] int_enable_q;
+  logic          [          15:0] scrub_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_cfg_q  <= '0;
+      int_enable_q <= '0;
+      scrub_rate_q <= '0;
+    end else begin
+      if (write_table_cfg) begin
+        for (int unsigned t = 0; t < NUM_TABLES; t++) begin
+          if (w_strb_q[t]) begin
+            table_cfg_q[t].ipv6      <= w_data_q[8*t];
+            table_cfg_q[t].miss_punt <= w_data_q[8*t+1];
+          end
+        end
+      end
+      if (write_int_enable && w_strb_q[0]) begin
+        int_enable_q <= w_data_q[NUM_IRQ-1:0];
+      end
+      if (write_scrub_rate) begin
+        scrub_rate_q <= (scrub_rate_q & ~bit_enable[15:0]) | write_bits[15:0];
+      end
+    end
+  end
+
+  assign table_cfg_o  = table_cfg_q;
+  assign scrub_rate_o = scrub_rate_q;
+
+  // ===========================================================================
+  // Completion FIFO and error log
+  // ===========================================================================
+
+  logic                          cpl_pop;
+  logic                          cpl_head_valid;
+  hf_cpl_t                       cpl_head;
+  logic        [CPL_COUNT_W-1:0] cpl_level;
+  logic                          log_pop;
+  logic                          log_drop;
+  logic                          log_head_valid;
+  hf_err_rpt_t                   log_head;
+  logic        [LOG_COUNT_W-1:0] log_level;
+
+  hf_cpl_fifo #(
+      .DEPTH(CPL_FIFO_DEPTH),
+      .LEVEL_WIDTH(CPL_COUNT_W)
+  ) u_cpl_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (cpl_push_i),
+      .push_cpl_i  (cpl_i),
+      .pop_i       (cpl_pop),
+      .head_valid_o(cpl_head_valid),
+      .head_o      (cpl_head),
+      .level_o     (cpl_level),
+      .err_o       (err_o)
+  );
+
+  hf_errlog #(
+      .DEPTH(ERRLOG_DEPTH),
+      .LEVEL_WIDTH(LOG_COUNT_W)
+  ) u_errlog (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (log_push_i),
+      .rec_i       (log_i),
+      .drop_o      (log_drop),
+      .pop_i       (log_pop),
+      .clear_i     (errlog_clear),
+      .head_valid_o(log_head_valid),
+      .head_o      (log_head),
+      .level_o     (log_level)
+  );
+
+  assign cpl_free_o = 9'(CPL_FIFO_DEPTH) - 9'(cpl_level);
+
+  // Reserved completion bits and the log's own valid flag are not shown
+  logic unused_ok;
+  assign unused_ok = ^{cpl_head.rsvd, log_head.valid, log_level};
+
+  logic cpl_empty;
+  logic cpl_full;
+  logic cmd_empty;
+  logic cmd_full;
+
+  assign cpl_empty = (cpl_level == '0);
+  assign cpl_full  = (cpl_level == CPL_COUNT_W'(CPL_FIFO_DEPTH));
+  assign cmd_empty = (cmd_level_i == '0);
+  assign cmd_full  = (cmd_level_i == 10'(CMD_FIFO_DEPTH));
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [COUNTER_W-1:0] err_single_q;
+  logic [COUNTER_W-1:0] err_double_q;
+  logic [COUNTER_W-1:0] err_ovfl_q;
+  logic [COUNTER_W-1:0] cmd_done_q;
+  logic [COUNTER_W-1:0] cmd_failed_q;
+  logic [COUNTER_W-1:0] lookups_q;
+  logic                 cpl_failed;
+
+  assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_single_q <= '0;
+      err_double_q <= '0;
+      err_ovfl_q   <= '0;
+      cmd_done_q   <= '0;
+      cmd_failed_q <= '0;
+      lookups_q    <= '0;
+    end else begin
+      err_single_q <= count_next(err_single_q, counter_clear, err_single_i, 1'b1);
+      err_double_q <= count_next(err_double_q, counter_clear, err_double_i, 1'b1);
+      err_ovfl_q   <= count_next(err_ovfl_q, counter_clear, log_drop, 1'b1);
+      cmd_done_q   <= count_next(cmd_done_q, counter_clear, cpl_push_i, 1'b0);
+      cmd_failed_q <= count_next(cmd_failed_q, counter_clear, cpl_failed, 1'b0);
+      lookups_q    <= count_next(lookups_q, counter_clear, lookup_accept_i, 1'b0);
+    end
+  end
+
+  // ===========================================================================
+  // Interrupt
+  // ===========================================================================
+
+  logic [NUM_IRQ-1:0] int_sticky_q;
+  logic [NUM_IRQ-1:0] int_set;
+  logic [NUM_IRQ-1:0] int_clear;
+  logic [NUM_IRQ-1:0] int_status;
+  logic               init_done_q;
+  logic               irq_q;
+
+  // Only the W1C causes are held here. A set wins over a clear in the same cycle.
+  always_comb begin
+    int_set                   = '0;
+    int_set[IRQ_CMD_ERROR]    = cpl_failed;
+    int_set[IRQ_INIT_DONE]    = init_done_i && !init_done_q;
+    int_set[IRQ_WIN_ERROR]    = win_err_i;
+
+    int_clear                 = '0;
+    int_clear[IRQ_CMD_ERROR]  = write_int_status && write_bits[IRQ_CMD_ERROR];
+    int_clear[IRQ_INIT_DONE]  = write_int_status && write_bits[IRQ_INIT_DONE];
+    int_clear[IRQ_WIN_ERROR]  = write_int_status && write_bits[IRQ_WIN_ERROR];
+
+    int_status                = int_sticky_q;
+    int_status[IRQ_CPL_AVAIL] = !cpl_empty;
+    int_status[IRQ_ERRLOG]    = log_head_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_sticky_q <= '0;
+      init_done_q  <= 1'b0;
+      irq_q        <= 1'b0;
+    end else begin
+      int_sticky_q <= (int_sticky_q & ~int_clear) | int_set;
+      init_done_q  <= init_done_i;
+      irq_q        <= |(int_status & int_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ===========================================================================
+  // Read channel
+  // ===========================================================================
+
+  logic                    rvalid_q;
+  logic   [CSR_DATA_W-1:0] rdata_q;
+  logic   [           1:0] rresp_q;
+  logic                    ar_fire;
+  index_t                  rd_index;
+  logic   [CSR_DATA_W-1:0] rd_value;
+
+  assign arready_o = open_q && !rvalid_q;
+  assign ar_fire   = arvalid_i && arready_o;
+  assign rd_index  = araddr_i[CSR_ADDR_W-1:2];
+
+  assign cpl_pop   = ar_fire && (rd_index == IDX_CPL_HI) && cpl_head_valid;
+  assign log_pop   = ar_fire && (rd_index == IDX_ERRLOG_HI) && log_head_valid;
+
+  always_comb begin
+    rd_value = '0;
+    case (rd_index)
+      IDX_ID: rd_value = HF_ID_VALUE;
+      IDX_CONFIG: begin
+        rd_value[1:0] = CFG;
+        rd_value[7:4] = 4'(NUM_LEVELS);
+      end
+      IDX_STATUS: begin
+        rd_value[0] = init_done_i;
+        rd_value[1] = cmd_full;
+        rd_value[2] = cmd_empty;
+        rd_value[3] = cpl_empty;
+        rd_value[4] = cpl_full;
+        rd_value[5] = !log_head_valid;
+      end
+      IDX_TABLE_CFG: begin
+        for (int unsigned t = 0; t < NUM_TABLES; t++) begin
+          rd_value[8*t]   = table_cfg_q[t].ipv6;
+          rd_value[8*t+1] = table_cfg_q[t].miss_punt;
+        end
+      end
+      IDX_INT_STATUS: rd_value[NUM_IRQ-1:0] = int_status;
+      IDX_INT_ENABLE: rd_value[NUM_IRQ-1:0] = int_enable_q;
+      IDX_FIFO_LEVEL: begin
+        rd_value[9:0]   = cmd_level_i;
+        rd_value[24:16] = 9'(cpl_level);
+      end
+      IDX_CPL_LO: begin
+        if (cpl_head_valid) begin
+          rd_value[31]    = 1'b1;
+          rd_value[27:24] = cpl_head.status;
+          rd_value[23:16] = cpl_head.opcode;
+          rd_value[15:0]  = cpl_head.tag;
+        end
+      end
+      IDX_CPL_HI: begin
+        if (cpl_head_valid) begin
+          rd_value = cpl_head.data;
+        end
+      end
+      IDX_ERRLOG_LO: begin
+        if (log_head_valid) begin
+          rd_value[31]    = 1'b1;
+          rd_value[27]    = log_head.double;
+          rd_value[26:25] = log_head.source;
+          rd_value[24:19] = log_head.array;
+          rd_value[18:16] = log_head.bank;
+          rd_value[15:0]  = log_head.row;
+        end
+      end
+      IDX_ERRLOG_HI: begin
+        if (log_head_valid) begin
+          rd_value[SYND_W-1:0] = log_head.syndrome;
+        end
+      end
+      IDX_ERR_SINGLE: rd_value = err_single_q;
+      IDX_ERR_DOUBLE: rd_value = err_double_q;
+      IDX_ERR_OVFL:   rd_value = err_ovfl_q;
+      IDX_SCRUB_RATE: rd_value[15:0] = scrub_rate_q;
+      IDX_CMD_DONE:   rd_value = cmd_done_q;
+      IDX_CMD_FAILED: rd_value = cmd_failed_q;
+      IDX_LOOKUPS:    rd_value = lookups_q;
+      default: begin
+        for (int unsigned l = 1; l < NUM_LEVELS; l++) begin
+          if (rd_index == IDX_POOL_FREE + index_t'(l - 1)) begin
+            rd_value[15:0] = pool_free_i[l];
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q <= 1'b0;
+      rdata_q  <= '0;
+      rresp_q  <= RESP_OKAY;
+    end else begin
+      if (ar_fire) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= rd_value;
+        rresp_q  <= is_mapped(rd_index) ? RESP_OKAY : RESP_SLVERR;
+      end else if (rvalid_q && rready_i) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rvalid_o = rvalid_q;
+  assign rdata_o  = rdata_q;
+  assign rresp_o  = rresp_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HF_ASSERT_STATIC(a_pool_regs_fit, NUM_LEVELS >= 2 && NUM_LEVELS <= 7)
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Manager side
+  `HF_ASSERT(a_aw_hold, awvalid_i && !awready_o |=> awvalid_i && $stable(awaddr_i))
+  `HF_ASSERT(a_w_hold, wvalid_i && !wready_o |=> wvalid_i && $stable({wdata_i, wstrb_i}))
+  `HF_ASSERT(a_ar_hold, arvalid_i && !arready_o |=> arvalid_i && $stable(araddr_i))
+
+  // Subordinate side
+  `HF_ASSERT(a_b_hold, bvalid_o && !bready_i |=> bvalid_o && $stable(bresp_o))
+  `HF_ASSERT(a_r_hold, rvalid_o && !rready_i |=> rvalid_o && $stable({rdata_o, rresp_o}))
+  `HF_ASSERT(a_one_write, bvalid_o |-> !aw_held_q && !w_held_q)
+  `HF_ASSERT(a_unmapped_zero, rvalid_o && rresp_o == RESP_SLVERR |-> rdata_o == '0)
+  `HF_ASSERT(a_cpl_room, cpl_push_i |-> !cpl_full)
+  `HF_ASSERT(a_cpl_pop_valid, cpl_pop |-> cpl_head_valid)
+
+  `HF_ASSERT_KNOWN(a_awready_known, awready_o)
+  `HF_ASSERT_KNOWN(a_wready_known, wready_o)
+  `HF_ASSERT_KNOWN(a_bvalid_known, bvalid_o)
+  `HF_ASSERT_KNOWN(a_arready_known, arready_o)
+  `HF_ASSERT_KNOWN(a_rvalid_known, rvalid_o)
+  `HF_ASSERT_KNOWN(a_rdata_known, rvalid_o ? rdata_o : '0)
+  `HF_ASSERT_KNOWN(a_irq_known, irq_o)
+  `HF_ASSERT_KNOWN(a_cfg_known, table_cfg_o)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
