@@ -1,0 +1,503 @@
+// =============================================================================
+// hf_bank_sched.sv : update access scheduler for one banked array
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_bank_sched
+  import hf_pkg::*;
+#(
+    parameter hf_array_e   ARRAY  = ARR_ENT_L16,
+    parameter int unsigned DATA_W = WORD_DATA_W,
+    parameter int unsigned CODE_W = WORD_W,
+    parameter int unsigned ROWS   = 1024,
+    // The top sets the lanes per array, shadowing the package word shape
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LANES  = 4
+    /* verilator lint_on VARHIDDEN */
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup bank in this cycle
+    input logic              lk_req_i,
+    input logic [BANK_W-1:0] lk_bank_i,
+
+    // Write queue head; its sequence number and class are the sequencer's
+    input  logic                   op_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_wq_op_t              op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   op_eligible_i,
+    input  logic      [CODE_W-1:0] op_code_i,
+    output logic                   op_done_o,
+
+    // Planner reads
+    input  logic       rd_valid_i,
+    input  hf_rd_req_t rd_req_i,
+    output logic       rd_gnt_o,
+    output logic       rd_rsp_valid_o,
+    output hf_rd_rsp_t rd_rsp_o,
+
+    // Cleaning and scrub
+    input  hf_bank_acc_t              clean_i,
+    input  logic         [CODE_W-1:0] clean_code_i,
+    output logic                      clean_gnt_o,
+    input  hf_bank_acc_t              scrub_i,
+    output logic                      scrub_gnt_o,
+
+    // Update port of the banked RAM
+    output hf_bank_acc_t              up_acc_o,
+    output logic                      up_we_o,
+    output logic         [CODE_W-1:0] up_wdata_o,
+
+    // Decoded update read data, two cycles after the read
+    input logic [DATA_W-1:0] up_data_i,
+    input logic [SYND_W-1:0] up_syndrome_i,
+    input logic              up_single_i,
+    input logic              up_double_i,
+
+    // Read-modify-write merge, encoded by the array
+    output logic [DATA_W-1:0] merge_data_o,
+    input  logic [CODE_W-1:0] merge_code_i,
+
+    output logic        init_done_o,
+    output hf_err_rpt_t err_o
+);
+
+  localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned INIT_W = ROW_BITS + BANK_W;
+  localparam int unsigned LANE_DATA_W = DATA_W / LANES;
+  localparam int unsigned NUM_REQ = 5;
+
+  // Two check bits flipped on purpose keep an uncorrectable word failing
+  localparam logic [CODE_W-1:0] POISON = CODE_W'(2'b11) << DATA_W;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  // Update requests in priority order
+  typedef enum logic [2:0] {
+    REQ_RMW_WRITE = 3'd0,
+    REQ_READ      = 3'd1,
+    REQ_OP        = 3'd2,
+    REQ_CLEAN     = 3'd3,
+    REQ_SCRUB     = 3'd4
+  } req_e;
+
+  typedef enum logic [1:0] {
+    KIND_READ  = 2'd0,
+    KIND_OP    = 2'd1,
+    KIND_SCRUB = 2'd2
+  } read_kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    req_e              src;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic              we;
+    logic [CODE_W-1:0] wdata;
+  } cand_t;
+
+  typedef struct packed {
+    logic              valid;
+    read_kind_e        kind;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+  } read_tag_t;
+
+  typedef struct packed {
+    logic              busy;
+    logic              ready;
+    logic              is_op;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [CODE_W-1:0] wdata;
+  } rmw_t;
+
+  // ===========================================================================
+  // Initialization sweep
+  // ===========================================================================
+
+  logic [INIT_W-1:0] init_q;
+  logic              init_done_q;
+  logic              init_fire;
+  logic              init_last;
+  logic [BANK_W-1:0] init_bank;
+  logic [ ROW_W-1:0] init_row;
+
+  assign init_bank = init_q[BANK_W-1:0];
+  assign init_row  = ROW_W'(init_q[INIT_W-1:BANK_W]);
+  assign init_last = (init_bank == BANK_W'(NUM_BANKS - 1)) && (init_row == ROW_W'(ROWS - 1));
+  assign init_fire = !init_done_q && !(lk_req_i && (lk_bank_i == init_bank));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q      <= '0;
+      init_done_q <= 1'b0;
+    end else if (init_fire) begin
+      init_q <= init_q + 1'b1;
+      if (init_last) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // ===========================================================================
+  // Grant
+  // ===========================================================================
+
+  // Candidates were chosen last cycle. The second one never shares a bank
+  // with the first, so one compare against the lookup bank each is enough.
+  cand_t cand_q[2];
+  logic  use0;
+  logic  use1;
+  cand_t grant;
+
+  assign use0 = cand_q[0].valid && !(lk_req_i && (lk_bank_i == cand_q[0].bank));
+  assign use1 = !use0 && cand_q[1].valid && !(lk_req_i && (lk_bank_i == cand_q[1].bank));
+
+  always_comb begin
+    grant       = use0 ? cand_q[0] : cand_q[1];
+    grant.valid = use0 || use1;
+  end
+
+  rmw_t rmw_q;
+
+  always_comb begin
+    up_acc_o   = '0;
+    up_we_o    = 1'b0;
+    up_wdata_o = grant.wdata;
+    if (!init_done_q) begin
+      up_acc_o.req  = init_fire;
+      up_acc_o.bank = init_bank;
+      up_acc_o.row  = init_row;
+      up_we_o       = init_fire;
+      up_wdata_o    = clean_code_i;
+    end else begin
+      up_acc_o.req  = grant.valid;
+      up_acc_o.bank = grant.bank;
+      up_acc_o.row  = grant.row;
+      up_we_o       = grant.valid && grant.we;
+    end
+  end
+
+  assign op_done_o = grant.valid &&
+      (((grant.src == REQ_OP) && grant.we) || ((grant.src == REQ_RMW_WRITE) && rmw_q.is_op));
+  assign rd_gnt_o = grant.valid && (grant.src == REQ_READ);
+  assign clean_gnt_o = grant.valid && (grant.src == REQ_CLEAN);
+  assign scrub_gnt_o = grant.valid && (grant.src == REQ_SCRUB);
+
+  // ===========================================================================
+  // Read pipeline
+  // ===========================================================================
+
+  read_tag_t              tag1_q;
+  read_tag_t              tag2_q;
+  read_tag_t              tag3_q;
+  logic      [DATA_W-1:0] data3_q;
+  logic      [SYND_W-1:0] syndrome3_q;
+  logic                   single3_q;
+  logic                   double3_q;
+  read_tag_t              tag0;
+
+  always_comb begin
+    tag0       = '0;
+    tag0.valid = grant.valid && !grant.we;
+    tag0.bank  = grant.bank;
+    tag0.row   = grant.row;
+    case (grant.src)
+      REQ_OP:    tag0.kind = KIND_OP;
+      REQ_SCRUB: tag0.kind = KIND_SCRUB;
+      default:   tag0.kind = KIND_READ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag1_q <= '0;
+      tag2_q <= '0;
+      tag3_q <= '0;
+    end else begin
+      tag1_q <= tag0;
+      tag2_q <= tag1_q;
+      tag3_q <= tag2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag2_q.valid) begin
+      data3_q     <= up_data_i;
+      syndrome3_q <= up_syndrome_i;
+      single3_q   <= up_single_i;
+      double3_q   <= up_double_i;
+    end
+  end
+
+  // Planner response
+  always_comb begin
+    rd_rsp_valid_o  = tag3_q.valid && (tag3_q.kind == KIND_READ);
+    rd_rsp_o        = '0;
+    rd_rsp_o.data   = WORD_DATA_W'(data3_q);
+    rd_rsp_o.single = single3_q;
+    rd_rsp_o.double = double3_q;
+  end
+
+  // Error report
+  always_comb begin
+    err_o          = '0;
+    err_o.valid    = tag3_q.valid && (single3_q || double3_q);
+    err_o.double   = double3_q;
+    err_o.array    = ARRAY;
+    err_o.bank     = tag3_q.bank;
+    err_o.row      = tag3_q.row;
+    err_o.syndrome = syndrome3_q;
+    case (tag3_q.kind)
+      KIND_OP:    err_o.source = SRC_UPDATE;
+      KIND_SCRUB: err_o.source = SRC_SCRUB;
+      default:    err_o.source = SRC_PLANNER;
+    endcase
+  end
+
+  // ===========================================================================
+  // Read-modify-write
+  // ===========================================================================
+
+  // The head stays in its queue until the write half, so its lanes and data
+  // are taken from the queue rather than copied.
+  logic rmw_read_done;
+  logic scrub_clean;
+
+  assign rmw_read_done = tag3_q.valid && (tag3_q.kind != KIND_READ);
+  assign scrub_clean   = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q;
+
+  always_comb begin
+    merge_data_o = data3_q;
+    if (tag3_q.kind == KIND_OP) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (op_i.lanes[lane]) begin
+          merge_data_o[lane*LANE_DATA_W+:LANE_DATA_W] = op_i.data[lane*LANE_DATA_W+:LANE_DATA_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rmw_q <= '0;
+    end else begin
+      if (grant.valid && !grant.we && (grant.src != REQ_READ)) begin
+        rmw_q.busy  <= 1'b1;
+        rmw_q.ready <= 1'b0;
+        rmw_q.is_op <= (grant.src == REQ_OP);
+        rmw_q.bank  <= grant.bank;
+        rmw_q.row   <= grant.row;
+      end else if (grant.valid && (grant.src == REQ_RMW_WRITE)) begin
+        rmw_q.busy  <= 1'b0;
+        rmw_q.ready <= 1'b0;
+        rmw_q.is_op <= 1'b0;
+      end else if (scrub_clean) begin
+        rmw_q.busy <= 1'b0;
+      end else if (rmw_read_done) begin
+        rmw_q.ready <= 1'b1;
+        rmw_q.wdata <= double3_q ? (merge_code_i ^ POISON) : merge_code_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Candidate choice
+  // ===========================================================================
+
+  logic                           op_mine;
+  logic                           op_full;
+  logic                           rmw_ends;
+  logic [NUM_REQ-1:0]             req_base;
+  logic [NUM_REQ-1:0][BANK_W-1:0] req_bank;
+  logic [NUM_REQ-1:0][ ROW_W-1:0] req_row;
+  logic [NUM_REQ-1:0]             req_we;
+  logic [NUM_REQ-1:0][CODE_W-1:0] req_wdata;
+
+  assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);
+  assign op_full  = (LANES == 1) || (&op_i.lanes);
+  assign rmw_ends = scrub_clean;
+
+  always_comb begin
+    req_base[REQ_RMW_WRITE]  = rmw_q.busy && rmw_q.ready;
+    req_base[REQ_READ]       = rd_valid_i && (rd_req_i.array == ARRAY);
+    req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
+    req_base[REQ_CLEAN]      = clean_i.req;
+    req_base[REQ_SCRUB]      = scrub_i.req;
+    req_base                 = init_done_q ? req_base : '0;
+
+    req_bank[REQ_RMW_WRITE]  = rmw_q.bank;
+    req_row[REQ_RMW_WRITE]   = rmw_q.row;
+    req_we[REQ_RMW_WRITE]    = 1'b1;
+    req_wdata[REQ_RMW_WRITE] = rmw_q.wdata;
+
+    req_bank[REQ_READ]       = rd_req_i.bank;
+    req_row[REQ_READ]        = rd_req_i.row;
+    req_we[REQ_READ]         = 1'b0;
+    req_wdata[REQ_READ]      = '0;
+
+    req_bank[REQ_OP]         = op_i.bank;
+    req_row[REQ_OP]          = op_i.row;
+    req_we[REQ_OP]           = op_full;
+    req_wdata[REQ_OP]        = op_code_i;
+
+    req_bank[REQ_CLEAN]      = clean_i.bank;
+    req_row[REQ_CLEAN]       = clean_i.row;
+    req_we[REQ_CLEAN]        = 1'b1;
+    req_wdata[REQ_CLEAN]     = clean_code_i;
+
+    req_bank[REQ_SCRUB]      = scrub_i.bank;
+    req_row[REQ_SCRUB]       = scrub_i.row;
+    req_we[REQ_SCRUB]        = 1'b0;
+    req_wdata[REQ_SCRUB]     = '0;
+  end
+
+  // Next cycle's candidates are worked out for each grant outcome of this
+  // cycle (none, first, second) and the outcome selects one set at the end,
+  // so the late lookup bank only drives the final mux.
+  localparam int unsigned NUM_HYP = 3;
+
+  logic [NUM_HYP-1:0][1:0] hyp_valid;
+  req_e                    hyp_src   [NUM_HYP][2];
+
+  for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
+    logic               taken_valid;
+    req_e               taken_src;
+    logic               taken_we;
+    logic [ BANK_W-1:0] taken_bank;
+    logic [  ROW_W-1:0] taken_row;
+    logic               rmw_busy;
+    logic [ BANK_W-1:0] rmw_bank;
+    logic [  ROW_W-1:0] rmw_row;
+    logic [NUM_REQ-1:0] avail;
+
+    always_comb begin
+      taken_valid = 1'b0;
+      taken_src   = REQ_RMW_WRITE;
+      taken_we    = 1'b0;
+      taken_bank  = '0;
+      taken_row   = '0;
+      if (h > 0) begin
+        taken_valid = cand_q[(h>0)?h-1:0].valid;
+        taken_src   = cand_q[(h>0)?h-1:0].src;
+        taken_we    = cand_q[(h>0)?h-1:0].we;
+        taken_bank  = cand_q[(h>0)?h-1:0].bank;
+        taken_row   = cand_q[(h>0)?h-1:0].row;
+      end
+
+      // Read-modify-write slot after this cycle
+      rmw_busy = rmw_q.busy && !rmw_ends && !(taken_valid && (taken_src == REQ_RMW_WRITE));
+      rmw_bank = rmw_q.bank;
+      rmw_row  = rmw_q.row;
+      if (taken_valid && !taken_we && (taken_src != REQ_READ)) begin
+        rmw_busy = 1'b1;
+        rmw_bank = taken_bank;
+        rmw_row  = taken_row;
+      end
+
+      // A granted request still shows on its inputs this cycle
+      avail = req_base;
+      if (taken_valid) begin
+        avail[taken_src] = 1'b0;
+      end
+
+      // Hold writes to the word under read-modify-write, and further RMW reads
+      if (rmw_busy) begin
+        if (!op_full || ((req_bank[REQ_OP] == rmw_bank) && (req_row[REQ_OP] == rmw_row))) begin
+          avail[REQ_OP] = 1'b0;
+        end
+        if ((req_bank[REQ_CLEAN] == rmw_bank) && (req_row[REQ_CLEAN] == rmw_row)) begin
+          avail[REQ_CLEAN] = 1'b0;
+        end
+        avail[REQ_SCRUB] = 1'b0;
+      end
+
+      // First: highest priority. Second: highest priority in another bank.
+      hyp_valid[h]  = '0;
+      hyp_src[h][0] = REQ_RMW_WRITE;
+      hyp_src[h][1] = REQ_RMW_WRITE;
+      for (int r = NUM_REQ - 1; r >= 0; r--) begin
+        if (avail[r]) begin
+          hyp_valid[h][0] = 1'b1;
+          hyp_src[h][0]   = req_e'(r);
+        end
+      end
+      for (int r = NUM_REQ - 1; r >= 0; r--) begin
+        if (avail[r] && hyp_valid[h][0] && (req_bank[r] != req_bank[hyp_src[h][0]])) begin
+          hyp_valid[h][1] = 1'b1;
+          hyp_src[h][1]   = req_e'(r);
+        end
+      end
+    end
+  end
+
+  cand_t cand_d[2];
+
+  always_comb begin
+    int unsigned outcome;
+    outcome = use0 ? 1 : (use1 ? 2 : 0);
+    for (int k = 0; k < 2; k++) begin
+      req_e src;
+      src             = hyp_src[outcome][k];
+      cand_d[k].valid = hyp_valid[outcome][k];
+      cand_d[k].src   = src;
+      cand_d[k].bank  = req_bank[src];
+      cand_d[k].row   = req_row[src];
+      cand_d[k].we    = req_we[src];
+      cand_d[k].wdata = req_wdata[src];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q[0] <= '0;
+      cand_q[1] <= '0;
+    end else begin
+      cand_q[0] <= cand_d[0];
+      cand_q[1] <= cand_d[1];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HF_ASSERT_STATIC(a_lane_split, LANE_DATA_W * LANES == DATA_W)
+  `HF_ASSERT_STATIC(a_rows_fit, ROW_BITS <= ROW_W)
+
+  `HF_ASSERT(a_bank_free, (up_acc_o.req && lk_req_i) |-> (up_acc_o.bank != lk_bank_i))
+  `HF_ASSERT(a_cands_apart,
+             (cand_q[0].valid && cand_q[1].valid) |-> (cand_q[0].bank != cand_q[1].bank))
+  `HF_ASSERT(a_rd_latency, rd_gnt_o |-> ##3 rd_rsp_valid_o)
+  `HF_ASSERT(a_rd_held,
+             (rd_valid_i && rd_req_i.array == ARRAY && !rd_gnt_o) |=> (rd_valid_i && $stable
+             (rd_req_i)))
+  `HF_ASSERT(
+      a_rd_gnt_valid,
+      rd_gnt_o |-> rd_valid_i && rd_req_i.array == ARRAY && rd_req_i.bank == up_acc_o.bank && rd_req_i.row == up_acc_o.row)
+  `HF_ASSERT(a_clean_held, (clean_i.req && !clean_gnt_o) |=> (clean_i.req && $stable(clean_i)))
+  `HF_ASSERT(a_scrub_held, (scrub_i.req && !scrub_gnt_o) |=> (scrub_i.req && $stable(scrub_i)))
+  `HF_ASSERT(
+      a_done_eligible,
+      op_done_o |-> op_valid_i && op_i.array == ARRAY && op_i.bank == up_acc_o.bank && op_i.row == up_acc_o.row)
+  `HF_ASSERT(
+      a_head_held,
+      (rmw_q.busy && rmw_q.is_op) |-> op_valid_i && op_i.array == ARRAY && op_i.bank == rmw_q.bank && op_i.row == rmw_q.row)
+  `HF_ASSERT(a_one_rmw, (grant.valid && !grant.we && grant.src != REQ_READ) |-> !rmw_q.busy)
+  `HF_ASSERT(
+      a_rmw_word_held,
+      (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
+  `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
+  `HF_ASSERT(a_row_range, up_acc_o.req |-> (up_acc_o.row < ROW_W'(ROWS)))
+  `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)
+  `HF_ASSERT_KNOWN(a_done_known, op_done_o)
+
+endmodule

@@ -1,0 +1,155 @@
+// =============================================================================
+// hf_write_queue.sv : ordered word-write queue with hazard CAM
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_write_queue
+  import hf_pkg::*;
+#(
+    parameter int unsigned DEPTH = WQ_DEPTH
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      push_i,
+    input  hf_wq_op_t push_op_i,
+    output logic      full_o,
+
+    input logic             abort_i,
+    input logic [SEQ_W-1:0] abort_seq_i,
+
+    output logic      head_valid_o,
+    output hf_wq_op_t head_o,
+    input  logic      pop_i,
+
+    input  hf_rd_req_t hz_req_i,
+    output logic       hz_hit_o
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned FILL_W = PTR_W + 1;
+
+  // ===========================================================================
+  // Storage and pointers
+  // ===========================================================================
+
+  hf_wq_op_t              entry_q     [DEPTH];
+  logic      [ PTR_W-1:0] rd_ptr_q;
+  logic      [ PTR_W-1:0] rd_ptr_d;
+  logic      [ PTR_W-1:0] wr_ptr_q;
+  logic      [ PTR_W-1:0] wr_ptr_d;
+  logic      [FILL_W-1:0] count_q;
+  logic      [FILL_W-1:0] count_d;
+
+  logic      [ DEPTH-1:0] occupied;
+  logic      [ DEPTH-1:0] abort_match;
+  logic      [FILL_W-1:0] abort_count;
+  logic      [ PTR_W-1:0] tail_ptr;
+  logic                   do_push;
+
+  // Slot i holds an op when its distance from the read pointer is below count
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [PTR_W-1:0] distance;
+      distance    = PTR_W'(i) - rd_ptr_q;
+      occupied[i] = (FILL_W'(distance) < count_q);
+    end
+  end
+
+  // Aborted ops sit at the tail, so dropping them rewinds the write pointer
+  always_comb begin
+    abort_count = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      abort_match[i] = abort_i && occupied[i] && (entry_q[i].seq == abort_seq_i);
+      abort_count    = abort_count + FILL_W'(abort_match[i]);
+    end
+  end
+
+  assign tail_ptr = wr_ptr_q - PTR_W'(abort_count);
+  assign do_push  = push_i && !(abort_i && (push_op_i.seq == abort_seq_i));
+
+  always_comb begin
+    rd_ptr_d = rd_ptr_q;
+    wr_ptr_d = tail_ptr;
+    count_d  = count_q - abort_count;
+
+    if (pop_i) begin
+      rd_ptr_d = rd_ptr_q + 1'b1;
+    end
+    if (do_push) begin
+      wr_ptr_d = tail_ptr + 1'b1;
+    end
+    count_d = count_d + FILL_W'(do_push) - FILL_W'(pop_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      rd_ptr_q <= rd_ptr_d;
+      wr_ptr_q <= wr_ptr_d;
+      count_q  <= count_d;
+    end
+  end
+
+  // Op payloads are datapath and need no reset
+  always_ff @(posedge clk_i) begin
+    if (do_push) begin
+      entry_q[tail_ptr] <= push_op_i;
+    end
+  end
+
+  assign full_o       = (count_q == FILL_W'(DEPTH));
+  assign head_valid_o = (count_q != '0);
+  assign head_o       = entry_q[rd_ptr_q];
+
+  // ===========================================================================
+  // Hazard CAM
+  // ===========================================================================
+
+  logic [DEPTH-1:0] hz_match;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      hz_match[i] = occupied[i] &&
+          (entry_q[i].array == hz_req_i.array) &&
+          (entry_q[i].bank == hz_req_i.bank) &&
+          (entry_q[i].row == hz_req_i.row);
+    end
+  end
+
+  assign hz_hit_o = |hz_match;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Every aborted op lies within the last abort_count slots before the tail
+  logic abort_is_tail;
+
+  always_comb begin
+    abort_is_tail = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [PTR_W-1:0] from_tail;
+      from_tail = wr_ptr_q - PTR_W'(i) - 1'b1;
+      if (abort_match[i] && (FILL_W'(from_tail) >= abort_count)) begin
+        abort_is_tail = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `HF_ASSERT_STATIC(a_depth_pow2, DEPTH == (1 << PTR_W))
+  `HF_ASSERT(a_no_push_full, push_i |-> !full_o)
+  `HF_ASSERT(a_no_pop_empty, pop_i |-> head_valid_o)
+  `HF_ASSERT(a_abort_tail_only, abort_i |-> abort_is_tail)
+  `HF_ASSERT(a_abort_keeps_popped, (abort_i && pop_i) |-> (head_o.seq != abort_seq_i))
+  `HF_ASSERT(a_no_push_aborted, (abort_i && push_i) |-> (push_op_i.seq != abort_seq_i))
+  `HF_ASSERT(a_count_range, count_q <= FILL_W'(DEPTH))
+  `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
+
+endmodule
