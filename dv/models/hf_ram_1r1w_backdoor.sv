@@ -1,0 +1,88 @@
+// =============================================================================
+// hf_ram_1r1w_backdoor.sv : backdoor for one register-file RAM wrapper
+// =============================================================================
+
+// Each instance has its own ARRAY, so every class below belongs to
+// exactly one wrapper instance and its upward names reach that instance only.
+module hf_ram_1r1w_backdoor
+  import hf_pkg::*;
+#(
+    parameter hf_array_e   ARRAY       = ARR_NONE,
+    parameter int unsigned BANK        = 0,
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned DEPTH       = 256,
+    parameter bit          USE_FLOPS   = 1'b1,
+    parameter int unsigned MACRO_DEPTH = 1,
+    parameter int unsigned MACRO_W     = 1,
+    parameter int unsigned DEEP        = 1,
+    parameter int unsigned WIDE        = 1
+) ();
+
+  // ===========================================================================
+  // Flop array
+  // ===========================================================================
+
+  if (ARRAY != ARR_NONE && USE_FLOPS) begin : g_flops
+    /* verilator lint_off DECLFILENAME */
+    class storage_c extends hf_mem_backdoor_pkg::hf_storage;
+      function new();
+        super.new(DEPTH, WIDTH);
+      endfunction
+
+      virtual function hf_mem_backdoor_pkg::word_t read_row(int unsigned row);
+        return hf_mem_backdoor_pkg::word_t'(hf_ram_1r1w.g_flops.mem_q[row]);
+      endfunction
+
+      virtual function void write_row(int unsigned row, hf_mem_backdoor_pkg::word_t value);
+        hf_ram_1r1w.g_flops.mem_q[row] = value[WIDTH-1:0];
+      endfunction
+    endclass
+    /* verilator lint_on DECLFILENAME */
+
+    storage_c storage;
+    hf_mem_backdoor_pkg::hf_flop_memory memory;
+
+    initial begin
+      storage = new();
+      memory  = new(hf_mem_backdoor_pkg::wrapper_path($sformatf("%m")), ARRAY, BANK, storage);
+      hf_mem_backdoor_pkg::register_memory(memory);
+    end
+  end
+
+  // ===========================================================================
+  // Macro tiles
+  // ===========================================================================
+
+  if (ARRAY != ARR_NONE && !USE_FLOPS) begin : g_macros
+    for (genvar d = 0; d < DEEP; d++) begin : g_deep
+      for (genvar w = 0; w < WIDE; w++) begin : g_wide
+        /* verilator lint_off DECLFILENAME */
+        class storage_c extends hf_mem_backdoor_pkg::hf_storage;
+          function new();
+            super.new(MACRO_DEPTH, MACRO_W);
+          endfunction
+
+          virtual function hf_mem_backdoor_pkg::word_t read_row(int unsigned row);
+            return hf_mem_backdoor_pkg::word_t'(
+                hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
+          endfunction
+
+          virtual function void write_row(int unsigned row, hf_mem_backdoor_pkg::word_t value);
+            hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
+                value[MACRO_W-1:0];
+          endfunction
+        endclass
+        /* verilator lint_on DECLFILENAME */
+
+        storage_c storage;
+
+        initial begin
+          storage = new();
+          hf_mem_backdoor_pkg::register_tile($sformatf("%m"), ARRAY, BANK, WIDTH, DEPTH,
+                                             MACRO_DEPTH, MACRO_W, DEEP, WIDE, d, w, storage);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+hf_mem_backdoor_pkg.sv
+hf_fakeram_model.sv
+hf_fakeregfile_model.sv
+fakeram7_2048x39.sv
+fakeram7_256x256.sv
+fakeram7_256x34.sv
+fakeram7_256x32.sv
+fakeram7_128x64.sv
+fakeram7_64x256.sv
+fakeram7_64x28.sv
+fakeram7_64x25.sv
+fakeram7_64x21.sv
+fakeregfile_128x64.sv
+fakeregfile_64x64.sv
+fakeregfile_32x46.sv
+hf_ram_sp_backdoor.sv
+hf_ram_1r1w_backdoor.sv
+hf_mem_bind.sv
