@@ -103,6 +103,7 @@ module hf_array
 
   hf_bank_acc_t              up_acc;
   logic                      up_we;
+  logic                      up_all;
   logic         [CODE_W-1:0] up_wdata;
 
   hf_bank_sched #(
@@ -133,6 +134,7 @@ module hf_array
       .scrub_gnt_o   (scrub_gnt_o),
       .up_acc_o      (up_acc),
       .up_we_o       (up_we),
+      .up_all_o      (up_all),
       .up_wdata_o    (up_wdata),
       .up_data_i     (up_data),
       .up_syndrome_i (up_syndrome),
@@ -160,6 +162,7 @@ module hf_array
       .lk_rdata_o(lk_rdata_o),
       .up_acc_i  (up_acc),
       .up_we_i   (up_we),
+      .up_all_i  (up_all),
       .up_wdata_i(up_wdata),
       .up_rdata_o(up_rdata)
   );

@@ -49,6 +49,7 @@ module hf_bank_sched
     // Update port of the banked RAM
     output hf_bank_acc_t              up_acc_o,
     output logic                      up_we_o,
+    output logic                      up_all_o,
     output logic         [CODE_W-1:0] up_wdata_o,
 
     // Decoded update read data, two cycles after the read
@@ -66,7 +67,7 @@ module hf_bank_sched
 );
 
   localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned INIT_W = ROW_BITS + BANK_W;
+  localparam int unsigned INIT_W = ROW_BITS;
   localparam int unsigned LANE_DATA_W = DATA_W / LANES;
   localparam int unsigned NUM_REQ = 5;
 
@@ -121,17 +122,17 @@ module hf_bank_sched
   // Initialization sweep
   // ===========================================================================
 
+  // Lookups make no access before init done, so every bank takes the same
+  // row in one cycle
   logic [INIT_W-1:0] init_q;
   logic              init_done_q;
   logic              init_fire;
   logic              init_last;
-  logic [BANK_W-1:0] init_bank;
   logic [ ROW_W-1:0] init_row;
 
-  assign init_bank = init_q[BANK_W-1:0];
-  assign init_row  = ROW_W'(init_q[INIT_W-1:BANK_W]);
-  assign init_last = (init_bank == BANK_W'(NUM_BANKS - 1)) && (init_row == ROW_W'(ROWS - 1));
-  assign init_fire = !init_done_q && !(lk_req_i && (lk_bank_i == init_bank));
+  assign init_row  = ROW_W'(init_q);
+  assign init_last = (init_row == ROW_W'(ROWS - 1));
+  assign init_fire = !init_done_q && !lk_req_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,12 +172,13 @@ module hf_bank_sched
   always_comb begin
     up_acc_o   = '0;
     up_we_o    = 1'b0;
+    up_all_o   = 1'b0;
     up_wdata_o = grant.wdata;
     if (!init_done_q) begin
       up_acc_o.req  = init_fire;
-      up_acc_o.bank = init_bank;
       up_acc_o.row  = init_row;
       up_we_o       = init_fire;
+      up_all_o      = init_fire;
       up_wdata_o    = clean_code_i;
     end else begin
       up_acc_o.req  = grant.valid;

@@ -18,6 +18,7 @@ module hf_banked_ram
     output logic         [WIDTH-1:0] lk_rdata_o,
     input  hf_bank_acc_t             up_acc_i,
     input  logic                     up_we_i,
+    input  logic                     up_all_i,
     input  logic         [WIDTH-1:0] up_wdata_i,
     output logic         [WIDTH-1:0] up_rdata_o
 );
@@ -39,7 +40,7 @@ module hf_banked_ram
     logic up_hit;
 
     assign lk_hit       = lk_acc_i.req && (lk_acc_i.bank == BANK_W'(b));
-    assign up_hit       = up_acc_i.req && (up_acc_i.bank == BANK_W'(b));
+    assign up_hit       = up_acc_i.req && (up_all_i || (up_acc_i.bank == BANK_W'(b)));
     assign bank_req[b]  = lk_hit || up_hit;
     assign bank_we[b]   = !lk_hit && up_hit && up_we_i;
     assign bank_addr[b] = lk_hit ? ADDR_W'(lk_acc_i.row) : ADDR_W'(up_acc_i.row);
@@ -118,6 +119,7 @@ module hf_banked_ram
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+  `HF_ASSERT(a_broadcast_write, up_all_i |-> up_we_i && !lk_acc_i.req)
   `HF_ASSERT(a_no_bank_conflict,
              !(lk_acc_i.req && up_acc_i.req && (lk_acc_i.bank == up_acc_i.bank)))
   `HF_ASSERT(a_lk_row_range, lk_acc_i.req |-> (32'(lk_acc_i.row) < ROWS))

@@ -55,6 +55,7 @@ module tb_ram;
         .lk_rdata_o(lk_rdata),
         .up_acc_i  (up_acc),
         .up_we_i   (up_we),
+        .up_all_i  (1'b0),
         .up_wdata_i(up_wdata),
         .up_rdata_o(up_rdata)
     );
