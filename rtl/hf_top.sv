@@ -126,6 +126,7 @@ module hf_top
   logic                           log_push;
   logic                           err_single_inc;
   logic                           err_double_inc;
+  logic [LOST_W-1:0]              err_lost;
 
   // Command path
   logic                           cmd_valid;
@@ -269,6 +270,7 @@ module hf_top
     .log_i           (log_rec),
     .err_single_i    (err_single_inc),
     .err_double_i    (err_double_inc),
+    .err_lost_i      (err_lost),
     .pool_free_i     (pool_free),
     .lookup_accept_i (lookup_accept),
     .table_cfg_o     (table_cfg),
@@ -709,7 +711,8 @@ module hf_top
     .log_push_o   (log_push),
     .log_o        (log_rec),
     .single_inc_o (err_single_inc),
-    .double_inc_o (err_double_inc)
+    .double_inc_o (err_double_inc),
+    .lost_count_o (err_lost)
   );
 
   // ===========================================================================

@@ -68,6 +68,7 @@ module tb_csr;
   hf_err_rpt_t                          log_rec;
   logic                                 err_single;
   logic                                 err_double;
+  logic        [LOST_W-1:0]             err_lost;
   logic          [NUM_LEVELS-1:0][15:0] pool_free;
   logic                                 lookup_accept;
   hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
@@ -108,6 +109,7 @@ module tb_csr;
       .log_i          (log_rec),
       .err_single_i   (err_single),
       .err_double_i   (err_double),
+      .err_lost_i     (err_lost),
       .pool_free_i    (pool_free),
       .lookup_accept_i(lookup_accept),
       .table_cfg_o    (table_cfg),
@@ -138,6 +140,7 @@ module tb_csr;
     hf_err_rpt_t                 log_rec;
     bit                          err_single;
     bit                          err_double;
+    int unsigned                 err_lost;
     logic [NUM_LEVELS-1:0][15:0] pool_free;
     bit                          lookup_accept;
   } edge_t;
@@ -387,6 +390,9 @@ module tb_csr;
     end
     m_single = saturating(m_single, ev.err_single);
     m_double = saturating(m_double, ev.err_double);
+    for (int unsigned count = 0; count < ev.err_lost; count++) begin
+      m_ovfl = saturating(m_ovfl, 1'b1);
+    end
     m_lookups += 32'(ev.lookup_accept);
     if (ev.win_err) m_sticky[4] = 1'b1;
     if (ev.init_done && !m_init_last) m_sticky[3] = 1'b1;
@@ -419,6 +425,7 @@ module tb_csr;
     current.log_rec       = log_rec;
     current.err_single    = err_single;
     current.err_double    = err_double;
+    current.err_lost      = err_lost;
     current.pool_free     = pool_free;
     current.lookup_accept = lookup_accept;
 
@@ -608,6 +615,7 @@ module tb_csr;
     log_rec       = '0;
     err_single    = 1'b0;
     err_double    = 1'b0;
+    err_lost      = '0;
     lookup_accept = 1'b0;
   endtask
 
@@ -641,6 +649,7 @@ module tb_csr;
       log_rec       = random_log();
       err_single    = ($urandom_range(99) < event_pct);
       err_double    = ($urandom_range(99) < event_pct);
+      err_lost      = ($urandom_range(99) < event_pct) ? LOST_W'($urandom_range(3)) : '0;
       lookup_accept = $urandom;
       if ($urandom_range(15) == 0)
         cmd_level = ($urandom_range(3) == 0) ? 10'd512 : $urandom_range(512);
