@@ -6,7 +6,7 @@ include tools/tools.mk
 -include model/model.mk
 
 RTL_LIST     := rtl/hf.f
-MACRO_MODELS := $(sort $(wildcard dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
+MACRO_MODELS := $(sort $(wildcard dv/models/hf_fake*_model.sv dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
 BUILD        := build
 CONFIGS      := full reduced
 
@@ -30,13 +30,13 @@ lint-verilator:
 	  echo "lint verilator $$cfg"; \
 	  verilator --lint-only -Wall --top-module hf_top \
 	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
-	    rtl/lint/verilator.vlt $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
+	    rtl/lint/waivers.vlt $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
 	done
 
 lint-slang:
 	@for cfg in $(CONFIGS); do \
 	  echo "lint slang $$cfg"; \
-	  slang --quiet --top hf_top -Weverything \
+	  slang --quiet --top hf_top -Werror \
 	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
 	    $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
 	done

@@ -98,7 +98,11 @@ module hf_banked_ram
 
     assign lk_rdata_o = lk_rdata_q;
   end else begin : g_lk_comb
-    assign lk_rdata_o = bank_rdata[lk_bank_q];
+    // The read strobe only gates the output register
+    logic unused_lk_rd;
+
+    assign unused_lk_rd = lk_rd_q;
+    assign lk_rdata_o   = bank_rdata[lk_bank_q];
   end
 
   logic [WIDTH-1:0] up_rdata_q;

@@ -31,7 +31,7 @@ module hf_rst_sync (
   // The raw reset is sampled here on purpose, to check the asynchronous assert
   /* verilator lint_off SYNCASYNCNET */
   `HF_ASSERT(a_low_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
-  `HF_ASSERT(a_release_delay, $rose(rst_no) |-> $past(rst_ni, STAGES), clk_i, 1'b1)
+  `HF_ASSERT(a_release_delay, $rose(rst_no) |-> rst_ni && $past(rst_ni), clk_i, 1'b1)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -20,7 +20,7 @@ module hf_scrubber
     output hf_err_rpt_t                          log_o,
     output logic                                 single_inc_o,
     output logic                                 double_inc_o,
-    output logic         [$clog2(NUM_ERR+1)-1:0] lost_count_o
+    output logic         [LOST_W-1:0]            lost_count_o
 );
 
   localparam int unsigned ERR_IDX_W = $clog2(NUM_ERR);
@@ -472,7 +472,6 @@ module hf_scrubber
     end
   end
 
-  localparam int unsigned LOST_W = $clog2(NUM_ERR + 1);
 
   assign lost_count_o = LOST_W'($countones(lost_q));
 

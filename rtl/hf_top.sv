@@ -170,7 +170,9 @@ module hf_top
   logic [SEQ_W-1:0]               done_seq;
   logic                           drained;
 
-  // Chunk allocator, one slot per level (slot 0 unused)
+  // Chunk allocator, one slot per level. Slot 0 stands for the direct level,
+  // which has no pool, so its requests are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LEVELS-1:0]          alloc_pop_req;
   logic [NUM_LEVELS-1:0]          alloc_pop_valid;
   logic [CHUNK_W-1:0]             alloc_pop_id   [NUM_LEVELS];
@@ -188,6 +190,7 @@ module hf_top
   logic [NUM_LEVELS-1:0]          reclaim;
   logic [CHUNK_W-1:0]             reclaim_id     [NUM_LEVELS];
   logic [SEQ_W-1:0]               reclaim_seq    [NUM_LEVELS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cleaning and scrub slots per scheduler
   hf_bank_acc_t                   clean_acc      [NUM_SCHED];
