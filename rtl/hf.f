@@ -11,9 +11,15 @@ hf_array.sv
 hf_write_queue.sv
 hf_sequencer.sv
 hf_root_hdr.sv
+hf_reclaim_wait.sv
 hf_chunk_alloc.sv
+hf_planner_read.sv
+hf_planner_eval.sv
 hf_planner.sv
+hf_cmd_fifo.sv
 hf_cmd_axi.sv
+hf_cpl_fifo.sv
+hf_errlog.sv
 hf_csr.sv
 hf_lookup_fe.sv
 hf_level_stage.sv
