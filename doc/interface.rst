@@ -223,9 +223,12 @@ response is SLVERR. A burst with ``cmd_awsize_i`` other than 3 is handled as
 if every beat had a strobe low. Every other burst gets OKAY. ``cmd_bid_o``
 returns the burst's ID.
 
-When the command FIFO is full, ``cmd_wready_o`` is low, so no beat is lost.
-Read bursts are answered with ``cmd_arlen_i`` + 1 beats of data 0 with
-SLVERR, the last with ``cmd_rlast_o`` set.
+One write burst is handled at a time, so the next write address is accepted
+after the previous write response has been accepted. When the command FIFO
+is full and three beats of the next command are held, ``cmd_wready_o`` is
+low until an entry frees, so no beat is ever lost. Read bursts are answered
+with ``cmd_arlen_i`` + 1 beats of data 0 with SLVERR, the last with
+``cmd_rlast_o`` set.
 
 Command format
 ==============
@@ -406,6 +409,9 @@ Code   Name         Meaning
 6      BAD_OPCODE   Undefined opcode
 ====== ============ ==========================================================
 
+A completion record found uncorrectable in the completion FIFO is returned
+with its stored tag and opcode, status ECC_ERROR and data 0.
+
 A command that fails changes nothing that lookups or readback can see, and
 the pool free counts return to their earlier values. A command completes only
 after every write it makes has been performed, so a lookup sampled after its
@@ -441,9 +447,12 @@ Port                Dir   Width Description
 =================== ===== ===== ==============================================
 
 One read and one write are handled at a time. The write address and data may
-arrive in either order or together. A read of an unmapped address returns 0
-with SLVERR, and a write to one is ignored with SLVERR. A write to a
-read-only register is ignored with OKAY.
+arrive in either order or together. A write takes effect at the edge after
+both have been accepted, and its response follows one cycle later. A read is
+answered in the cycle after its address is accepted. A read of an unmapped
+address returns 0 with SLVERR, and a write to one is ignored with SLVERR. A
+write to a read-only register is ignored with OKAY. Bits that act on a write
+of 1 (in ``CTRL`` and ``INT_STATUS``) act only when byte strobe 0 is set.
 
 Register map
 ------------
@@ -494,7 +503,11 @@ Offset       Name           Access     Fields
 ============ ============== ========== =======================================
 
 ``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, ERR_SINGLE,
-ERR_DOUBLE and ERR_OVFL. ``ERRLOG_CLEAR`` empties the error log.
+ERR_DOUBLE and ERR_OVFL, and an event in the same cycle is counted after the
+clear. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
+same cycle is kept. A record that arrives while the log is full is lost and
+counted in ERR_OVFL, even when a pop happens in the same cycle. ERR_OVFL also
+counts error reports that the scrubber could not take in their cycle.
 
 ``CPL_LO`` shows the head completion without removing it, and reads 0 when
 the FIFO is empty. A read of ``CPL_HI`` returns the head's data and removes
