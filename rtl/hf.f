@@ -27,3 +27,5 @@ hf_resolver.sv
 hf_ecmp.sv
 hf_scrubber.sv
 hf_top.sv
+hf_push_fifo.sv
+hf_push.sv

@@ -133,7 +133,7 @@ module hf_planner
   // Command intake
   // ===========================================================================
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_DECODE,
     S_WALK,
@@ -147,6 +147,10 @@ module hf_planner
     S_SPLIT_EMIT,
     S_READBACK,
     S_BARRIER,
+    S_META_WB,
+    S_COLLAPSE,
+    S_RECLAIM,
+    S_COL_META,
     S_END
   } state_e;
 
@@ -363,25 +367,47 @@ module hf_planner
   // Read port
   // ===========================================================================
 
-  logic       read_valid;
-  hf_rd_req_t read_req;
-  logic       read_ready;
-  logic       rsp_valid;
-  hf_rd_rsp_t rsp;
-  logic       rsp_pop;
-  logic       read_idle;
+  // The push engine has priority on the shared port. Responses return in
+  // order, and the owner bit of the tag routes each to its consumer.
+  localparam int unsigned PUSH_TAG_W = 1 + LEVEL_W + WORD_IDX_W;
+  localparam int unsigned RD_TAG_W = 1 + PUSH_TAG_W;
+
+  logic                        read_valid;
+  hf_rd_req_t                  read_req;
+  logic                        read_ready;
+  logic                        main_read_valid;
+  hf_rd_req_t                  main_read_req;
+  logic                        main_ready;
+  logic                        rsp_any;
+  logic                        rsp_valid;
+  hf_rd_rsp_t                  rsp;
+  logic       [  RD_TAG_W-1:0] rsp_tag;
+  logic                        rsp_pop;
+  logic                        read_idle;
+  logic                        push_rd_valid;
+  hf_rd_req_t                  push_rd_req;
+  logic       [PUSH_TAG_W-1:0] push_rd_tag;
+  logic                        push_rsp_pop;
+
+  assign read_valid = push_rd_valid || main_read_valid;
+  assign read_req   = push_rd_valid ? push_rd_req : main_read_req;
+  assign main_ready = read_ready && !push_rd_valid;
+  assign rsp_valid  = rsp_any && !rsp_tag[RD_TAG_W-1];
 
   hf_planner_read #(
-      .DEPTH(8)
+      .DEPTH(8),
+      .RD_TAG_W(RD_TAG_W)
   ) u_read (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_valid_i   (read_valid),
       .req_i         (read_req),
+      .req_tag_i     ({push_rd_valid, push_rd_valid ? push_rd_tag : PUSH_TAG_W'(0)}),
       .req_ready_o   (read_ready),
-      .rsp_valid_o   (rsp_valid),
+      .rsp_valid_o   (rsp_any),
       .rsp_o         (rsp),
-      .rsp_pop_i     (rsp_pop),
+      .rsp_tag_o     (rsp_tag),
+      .rsp_pop_i     (rsp_pop || push_rsp_pop),
       .idle_o        (read_idle),
       .rd_valid_o    (rd_valid_o),
       .rd_req_o      (rd_req_o),
@@ -411,6 +437,7 @@ module hf_planner
   logic       [  LANES-1:0] range_lanes_q;
   logic       [WORDS_W-1:0] issue_count_q;
   logic       [WORDS_W-1:0] eval_count_q;
+  logic                     seed_room;
   logic                     issue_stop_q;
   logic                     held_q;
   logic                     shorter_q;
@@ -437,9 +464,9 @@ module hf_planner
   assign range_req = entry_addr(target_q, cmd_q.tbl, chunk_q, issue_index);
   assign eval_addr = entry_addr(target_q, cmd_q.tbl, chunk_q, eval_index);
   assign range_issue = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE}) && !issue_stop_q &&
-      (issue_count_q < range_words_q);
-  assign read_valid = one_valid_q || one_now || range_issue;
-  assign read_req = one_valid_q ? one_req_q : one_now ? one_now_req : range_req;
+      (issue_count_q < range_words_q) && seed_room;
+  assign main_read_valid = one_valid_q || one_now || range_issue;
+  assign main_read_req = one_valid_q ? one_req_q : one_now ? one_now_req : range_req;
 
   // Entry rules on the word at the head of the response stream
   hf_word_t             rsp_word;
@@ -498,16 +525,31 @@ module hf_planner
 
   assign hdr_first = emit_hdr_pend_q & ~(emit_hdr_pend_q - 1'b1);
 
-  hf_rd_req_t hdr_addr;
+  hf_rd_req_t                hdr_addr;
+  logic       [  LANE_W-1:0] hdr_lane;
+  logic       [   IDX_W-1:0] emit_hdr_index_q;
+  logic       [   IDX_W-1:0] emit_load_index;
+  logic                      seed_push;
+  logic       [   IDX_W-1:0] seed_index;
+  logic       [ CHUNK_W-1:0] seed_chunk;
+  logic       [         5:0] seed_free;
+  logic                      engine_op_valid;
+  hf_wq_op_t                 engine_op;
+  logic       [WQ_IDX_W-1:0] engine_op_queue;
+  logic                      engine_op_ready;
 
   always_comb begin
     hdr_addr = header_addr(emit_hdr_level_q, emit_hdr_chunk_q[0]);
+    hdr_lane = '0;
     for (int lane = LANES - 1; lane > 0; lane--) begin
       if (hdr_first[lane]) begin
         hdr_addr = header_addr(emit_hdr_level_q, emit_hdr_chunk_q[lane]);
+        hdr_lane = LANE_W'(lane);
       end
     end
   end
+
+  assign seed_chunk = emit_hdr_chunk_q[hdr_lane];
 
   always_comb begin
     push_valid = emit_op_valid_q || (emit_hdr_pend_q != '0);
@@ -519,12 +561,20 @@ module hf_planner
     end
   end
 
-  assign push_fire = push_valid && !wq_full_i[push_queue];
-  assign wq_op_o   = push_op;
+  // A child header write also hands its chunk to the push engine
+  assign push_fire = push_valid && !wq_full_i[push_queue] && (emit_op_valid_q || (seed_free != '0));
+  assign seed_push = push_fire && !emit_op_valid_q;
+  assign seed_index = emit_hdr_index_q | IDX_W'(hdr_lane);
+  assign engine_op_ready = !push_fire && !wq_full_i[engine_op_queue];
+  assign wq_op_o = push_fire ? push_op : engine_op;
 
   always_comb begin
     wq_push_o = '0;
-    wq_push_o[push_queue] = push_fire;
+    if (push_fire) begin
+      wq_push_o[push_queue] = 1'b1;
+    end else if (engine_op_valid && engine_op_ready) begin
+      wq_push_o[engine_op_queue] = 1'b1;
+    end
   end
 
   // The emitter takes a new load once its last pending op leaves
@@ -540,7 +590,9 @@ module hf_planner
       emit_hdr_pend_q  <= '0;
       emit_hdr_chunk_q <= '0;
       emit_hdr_level_q <= '0;
+      emit_hdr_index_q <= '0;
     end else if (emit_load) begin
+      emit_hdr_index_q <= emit_load_index;
       emit_op_valid_q  <= emit_load_op;
       emit_op_q        <= emit_load_op_data;
       emit_op_queue_q  <= emit_load_queue;
@@ -572,6 +624,7 @@ module hf_planner
   logic       [   LEVEL_W-1:0]              emit_level_q;
   logic       [   WORDS_W-1:0]              emit_step_q;
   logic                                     pool_short;
+  hf_meta_t                                 split_data     [NUM_LEVELS];
   logic                                     pool_dead;
 
   always_comb begin
@@ -699,12 +752,322 @@ module hf_planner
         meta.inherit_mask[word_index] = 1'b1;
         meta.dirty_mask[word_index]   = 1'b1;
       end
-      meta_wr_data_o[level] = meta;
-      meta_wr_id_o[level] = new_id_q[level];
-      alloc_push_id_o[level] = new_id_q[level];
+      split_data[level] = meta;
     end
   end
   // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Walk record
+  // ===========================================================================
+
+  // Words and chunks met on the walk, for the split link and collapse
+  hf_word_t [NUM_LEVELS-1:0]              walk_word_q;
+  logic     [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_word_q  <= '0;
+      walk_chunk_q <= '0;
+    end else if (state_q == S_WALK && rsp_valid) begin
+      walk_word_q[walk_level_q]  <= rsp_word;
+      walk_chunk_q[walk_level_q] <= chunk_q;
+    end
+  end
+
+  function automatic logic [CNT_W-1:0] count_owns(hf_word_t word);
+    logic [CNT_W-1:0] count;
+    count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      count = count + CNT_W'(!word[lane].child && !word[lane].inherited);
+    end
+    return count;
+  endfunction
+
+  function automatic logic inherit_word(hf_word_t word);
+    logic any;
+    any = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      any = any | (word[lane].child && word[lane].inherited);
+    end
+    return any;
+  endfunction
+
+  function automatic logic [63:0] chunk_path(logic [63:0] prefix, logic [LEVEL_W-1:0] level);
+    return prefix & ~(64'hffff_ffff_ffff_ffff >> level_base(level));
+  endfunction
+
+  // ===========================================================================
+  // Metadata read-modify-write
+  // ===========================================================================
+
+  // One record read at a time; the answer comes two cycles after the read
+  logic     [NUM_LEVELS-1:0] main_mrd;
+  logic     [   CHUNK_W-1:0] main_mrd_id;
+  logic     [   LEVEL_W-1:0] mrd_level_d;
+  logic     [   LEVEL_W-1:0] mrd_level_q;
+  logic     [           1:0] mrd_stage_q;
+  hf_meta_t                  rec_q;
+  logic                      rec_bad_q;
+  logic                      rec_ready_q;
+  logic                      rec_want_q;
+  logic                      rec_want_d;
+  hf_meta_t                  rec_d;
+
+  // Record writes of the planner itself
+  logic                      mwr_d;
+  logic     [   LEVEL_W-1:0] mwr_level_d;
+  logic     [   CHUNK_W-1:0] mwr_id_d;
+  hf_meta_t                  mwr_data_d;
+  logic                      mwr_q;
+  logic     [   LEVEL_W-1:0] mwr_level_q;
+  logic     [   CHUNK_W-1:0] mwr_id_q;
+  hf_meta_t                  mwr_data_q;
+  logic     [NUM_LEVELS-1:0] split_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrd_level_q <= '0;
+      mrd_stage_q <= '0;
+      rec_q       <= '0;
+      rec_bad_q   <= 1'b0;
+      rec_ready_q <= 1'b0;
+      rec_want_q  <= 1'b0;
+      mwr_q       <= 1'b0;
+      mwr_level_q <= '0;
+      mwr_id_q    <= '0;
+      mwr_data_q  <= '0;
+    end else begin
+      mrd_stage_q <= {mrd_stage_q[0], (main_mrd != '0)};
+      rec_want_q  <= rec_want_d;
+      rec_q       <= rec_d;
+      if (main_mrd != '0) begin
+        mrd_level_q <= mrd_level_d;
+        rec_ready_q <= 1'b0;
+      end else if (mrd_stage_q[1]) begin
+        rec_q       <= meta_rd_data_i[mrd_level_q];
+        rec_bad_q   <= meta_rd_double_i[mrd_level_q];
+        rec_ready_q <= 1'b1;
+      end
+      mwr_q       <= mwr_d;
+      mwr_level_q <= mwr_level_d;
+      mwr_id_q    <= mwr_id_d;
+      mwr_data_q  <= mwr_data_d;
+    end
+  end
+
+  // Record of the range chunk after one evaluated word
+  hf_meta_t range_rec;
+
+  always_comb begin
+    logic [WORD_IDX_W-1:0] word;
+    word                         = eval_index[LANE_W+:WORD_IDX_W];
+    range_rec                    = rec_q;
+    range_rec.owns               = rec_q.owns + count_owns(eval_word) - count_owns(rsp_word);
+    range_rec.inherit_mask[word] = inherit_word(eval_word);
+    range_rec.dirty_mask[word]   = 1'b1;
+  end
+
+  // Record of the split leaf's chunk once the leaf is a pivot
+  hf_meta_t leaf_rec;
+
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    logic [WORD_IDX_W-1:0] word;
+    logic [IDX_W-1:0] index;
+    hf_word_t linked;
+    index                       = key_index(prefix_q, leaf_level_q);
+    word                        = index[LANE_W+:WORD_IDX_W];
+    linked                      = walk_word_q[leaf_level_q];
+    linked[leaf_lane_q].child   = 1'b1;
+    leaf_rec                    = rec_q;
+    leaf_rec.pivots             = rec_q.pivots + 1'b1;
+    leaf_rec.owns               = rec_q.owns - CNT_W'(!leaf_entry_q.inherited);
+    leaf_rec.inherit_mask[word] = inherit_word(linked);
+    leaf_rec.dirty_mask[word]   = 1'b1;
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Collapse
+  // ===========================================================================
+
+  localparam int unsigned RECLAIM_SLOTS = 8;
+
+  logic       [   LEVEL_W-1:0] col_level_q;
+  logic       [   LEVEL_W-1:0] col_level_d;
+  logic       [   CHUNK_W-1:0] col_chunk_q;
+  logic       [   CHUNK_W-1:0] col_chunk_d;
+  hf_header_t                  col_header_q;
+  hf_header_t                  col_header_d;
+  logic       [   LEVEL_W-1:0] parent_level;
+  logic                        col_own;
+  hf_entry_t                   col_leaf;
+  hf_wq_op_t                   unlink_op;
+  hf_meta_t                    parent_rec;
+  logic       [NUM_LEVELS-1:0] reclaim_d;
+  logic       [NUM_LEVELS-1:0] reclaim_q;
+
+  // The parent entry takes the chunk's header route: its own when the route
+  // lies within the parent's level, else the parent's inherited header.
+  always_comb begin
+    logic [IDX_W-1:0] index;
+    logic [WORD_IDX_W-1:0] word;
+    hf_word_t data;
+    hf_word_t after;
+    parent_level = col_level_q - 1'b1;
+    index = key_index(prefix_q, parent_level);
+    word = index[LANE_W+:WORD_IDX_W];
+    col_own = col_header_q.valid && (col_header_q.length > level_base(parent_level));
+    col_leaf.child = 1'b0;
+    col_leaf.inherited = !col_own;
+    col_leaf.length = col_own ? ELEN_W'(col_header_q.length - level_base(parent_level)) : '0;
+    col_leaf.payload = col_own ? col_header_q.nh : '0;
+    data = '0;
+    data[index[LANE_W-1:0]] = col_leaf;
+    unlink_op = make_op(
+      seq_q,
+      WQ_LIVE,
+      entry_addr(
+        parent_level, cmd_q.tbl, walk_chunk_q[parent_level], index
+      ),
+      LANES'(1) << index[LANE_W-1:0],
+      WORD_DATA_W'(data)
+    );
+    after = walk_word_q[parent_level];
+    after[index[LANE_W-1:0]] = col_leaf;
+    parent_rec = rec_q;
+    parent_rec.pivots = rec_q.pivots - 1'b1;
+    parent_rec.owns = rec_q.owns + CNT_W'(col_own);
+    parent_rec.inherit_mask[word] = inherit_word(after);
+    parent_rec.dirty_mask[word] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_level_q  <= '0;
+      col_chunk_q  <= '0;
+      col_header_q <= '0;
+      reclaim_q    <= '0;
+    end else begin
+      col_level_q  <= col_level_d;
+      col_chunk_q  <= col_chunk_d;
+      col_header_q <= col_header_d;
+      reclaim_q    <= reclaim_d;
+    end
+  end
+
+  assign reclaim_o = reclaim_q;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      reclaim_id_o[level]  = col_chunk_q;
+      reclaim_seq_o[level] = seq_q;
+    end
+  end
+
+  // ===========================================================================
+  // Header push engine
+  // ===========================================================================
+
+  logic                         rebuild_pend_q;
+  logic                         rebuild_pend_d;
+  logic        [   LEVEL_W-1:0] rebuild_level_q;
+  logic        [   LEVEL_W-1:0] rebuild_level_d;
+  logic        [   CHUNK_W-1:0] rebuild_chunk_q;
+  logic        [   CHUNK_W-1:0] rebuild_chunk_d;
+  logic                         rebuild_fire;
+  logic        [NUM_LEVELS-1:0] engine_mrd;
+  logic        [   CHUNK_W-1:0] engine_mrd_id    [NUM_LEVELS];
+  logic        [NUM_LEVELS-1:0] engine_mwr;
+  logic        [   CHUNK_W-1:0] engine_mwr_id    [NUM_LEVELS];
+  hf_meta_t                     engine_mwr_data  [NUM_LEVELS];
+  hf_err_rpt_t                  engine_err;
+  logic                         engine_err_ready;
+  logic                         engine_idle;
+  logic                         engine_rsp_valid;
+
+  assign engine_rsp_valid = rsp_any && rsp_tag[RD_TAG_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_pend_q  <= 1'b0;
+      rebuild_level_q <= '0;
+      rebuild_chunk_q <= '0;
+    end else begin
+      rebuild_pend_q  <= rebuild_pend_d;
+      rebuild_level_q <= rebuild_level_d;
+      rebuild_chunk_q <= rebuild_chunk_d;
+    end
+  end
+
+  hf_push #(
+      .SEED_DEPTH (32),
+      .CHILD_DEPTH(8),
+      .SEED_CNT_W (6),
+      .WQ_IDX_W   (WQ_IDX_W),
+      .RD_TAG_W   (PUSH_TAG_W)
+  ) u_push (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seq_i           (seq_q),
+      .tbl_i           (cmd_q.tbl),
+      .header_i        (new_header_q),
+      .seed_level_i    (target_q + 1'b1),
+      .seed_path_i     (chunk_path(prefix_q, target_q)),
+      .seed_valid_i    (seed_push),
+      .seed_chunk_i    (seed_chunk),
+      .seed_index_i    (seed_index),
+      .seed_free_o     (seed_free),
+      .rebuild_valid_i (rebuild_fire),
+      .rebuild_level_i (rebuild_level_q),
+      .rebuild_chunk_i (rebuild_chunk_q),
+      .rebuild_path_i  (chunk_path(prefix_q, rebuild_level_q)),
+      .rd_valid_o      (push_rd_valid),
+      .rd_req_o        (push_rd_req),
+      .rd_tag_o        (push_rd_tag),
+      .rd_ready_i      (read_ready),
+      .rsp_valid_i     (engine_rsp_valid),
+      .rsp_i           (rsp),
+      .rsp_tag_i       (rsp_tag[PUSH_TAG_W-1:0]),
+      .rsp_pop_o       (push_rsp_pop),
+      .op_valid_o      (engine_op_valid),
+      .op_o            (engine_op),
+      .op_queue_o      (engine_op_queue),
+      .op_ready_i      (engine_op_ready),
+      .meta_rd_o       (engine_mrd),
+      .meta_rd_id_o    (engine_mrd_id),
+      .meta_rd_valid_i (meta_rd_valid_i),
+      .meta_rd_data_i  (meta_rd_data_i),
+      .meta_rd_double_i(meta_rd_double_i),
+      .meta_wr_o       (engine_mwr),
+      .meta_wr_id_o    (engine_mwr_id),
+      .meta_wr_data_o  (engine_mwr_data),
+      .err_o           (engine_err),
+      .err_ready_i     (engine_err_ready),
+      .idle_o          (engine_idle)
+  );
+
+  // Within one command the engine works below the range level and the
+  // planner at or above it, so their record ports never meet on a level.
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      meta_rd_req_o[level] = main_mrd[level] || engine_mrd[level];
+      meta_rd_id_o[level] = main_mrd[level] ? main_mrd_id : engine_mrd_id[level];
+      meta_wr_o[level]      = split_wr_q[level] || engine_mwr[level] ||
+          (mwr_q && (mwr_level_q == LEVEL_W'(level)));
+      meta_wr_id_o[level] = new_id_q[level];
+      meta_wr_data_o[level] = split_data[level];
+      if (engine_mwr[level]) begin
+        meta_wr_id_o[level]   = engine_mwr_id[level];
+        meta_wr_data_o[level] = engine_mwr_data[level];
+      end else if (mwr_q && (mwr_level_q == LEVEL_W'(level))) begin
+        meta_wr_id_o[level]   = mwr_id_q;
+        meta_wr_data_o[level] = mwr_data_q;
+      end
+      alloc_push_id_o[level] = new_id_q[level];
+    end
+  end
 
   // ===========================================================================
   // Control
@@ -744,8 +1107,13 @@ module hf_planner
   logic        [   LEVEL_W-1:0] emit_level_d;
   logic        [   WORDS_W-1:0] emit_step_d;
 
+  state_e                       meta_after;
+  assign meta_after = rec_want_q ? S_META_WB : S_END;
+  assign seed_room = !(state_q inside {S_RANGE_ONE, S_WRITE}) ||
+      (32'(seed_free) >= LANES * (32'(issue_count_q - eval_count_q) + 2));
+
   // Range finished when every issued read has been answered
-  logic                         range_drained;
+  logic range_drained;
   assign range_drained = (eval_count_q == issue_count_q) && !range_issue && !one_valid_q;
 
   // Failure and range start requests from the state machine
@@ -761,7 +1129,7 @@ module hf_planner
     hf_header_t rsp_header;
 
     state_d           = state_q;
-    one_valid_d       = one_valid_q && !read_ready;
+    one_valid_d       = one_valid_q && !main_ready;
     one_req_d         = one_req_q;
     walk_level_d      = walk_level_q;
     chunk_d           = chunk_q;
@@ -797,6 +1165,7 @@ module hf_planner
     emit_load_hdr     = '0;
     emit_load_chunk   = '0;
     emit_load_level   = '0;
+    emit_load_index   = '0;
     one_now           = 1'b0;
     one_now_req       = '0;
     fail_req          = 1'b0;
@@ -804,6 +1173,23 @@ module hf_planner
     start_req         = 1'b0;
     start_chunk       = '0;
     start_single      = 1'b0;
+    main_mrd          = '0;
+    main_mrd_id       = '0;
+    mrd_level_d       = mrd_level_q;
+    rec_want_d        = rec_want_q;
+    rec_d             = rec_q;
+    mwr_d             = 1'b0;
+    mwr_level_d       = '0;
+    mwr_id_d          = '0;
+    mwr_data_d        = '0;
+    col_level_d       = col_level_q;
+    col_chunk_d       = col_chunk_q;
+    col_header_d      = col_header_q;
+    reclaim_d         = '0;
+    rebuild_pend_d    = rebuild_pend_q;
+    rebuild_level_d   = rebuild_level_q;
+    rebuild_chunk_d   = rebuild_chunk_q;
+    rebuild_fire      = 1'b0;
 
     walk_index        = key_index(prefix_q, walk_level_q);
     walk_entry        = rsp_word[walk_index[LANE_W-1:0]];
@@ -812,8 +1198,9 @@ module hf_planner
     unique case (state_q)
       S_IDLE: begin
         if (take) begin
-          state_d  = S_DECODE;
-          status_d = ST_OK;
+          state_d    = S_DECODE;
+          rec_want_d = 1'b0;
+          status_d   = ST_OK;
           data_d   = '0;
           scan_d   = 1'b0;
         end
@@ -869,6 +1256,12 @@ module hf_planner
               start_req    = 1'b1;
               start_chunk  = walk_entry.payload;
               start_single = (range_words_q == WORDS_W'(1));
+              if (is_add || is_delete) begin
+                main_mrd[target_q] = 1'b1;
+                main_mrd_id        = walk_entry.payload;
+                mrd_level_d        = target_q;
+                rec_want_d         = 1'b1;
+              end
             end else begin
               walk_level_d = walk_level_q + 1'b1;
               chunk_d = walk_entry.payload;
@@ -889,6 +1282,11 @@ module hf_planner
             split_header_d.valid  = 1'b1;
             split_header_d.length = level_base(walk_level_q) + PLEN_W'(walk_entry.length);
             split_header_d.nh     = walk_entry.payload;
+            if (walk_level_q != '0) begin
+              main_mrd[walk_level_q] = 1'b1;
+              main_mrd_id            = chunk_q;
+              mrd_level_d            = walk_level_q;
+            end
             if (walk_entry.inherited) begin
               one_now = 1'b1;
               if (walk_level_q == '0) begin
@@ -935,7 +1333,11 @@ module hf_planner
               emit_load_chunk[lane] = eval_word[lane].payload;
             end
             emit_load_level = target_q + 1'b1;
-            state_d         = S_END;
+            emit_load_index = eval_index;
+            state_d         = meta_after;
+            if (eval_write_lanes != '0) begin
+              rec_d = range_rec;
+            end
           end
         end
       end
@@ -993,9 +1395,13 @@ module hf_planner
               emit_load_chunk[lane] = eval_word[lane].payload;
             end
             emit_load_level = target_q + 1'b1;
+            emit_load_index = eval_index;
+            if (eval_write_lanes != '0) begin
+              rec_d = range_rec;
+            end
           end
           if (eval_count_q + 1'b1 == range_words_q) begin
-            state_d = S_END;
+            state_d = meta_after;
           end
         end
       end
@@ -1064,8 +1470,20 @@ module hf_planner
             fail_req = 1'b1;
             fail_status = ST_ECC_ERROR;
           end else begin
-            commit_d     = 1'b1;
-            meta_wr_d    = split_need;
+            commit_d  = 1'b1;
+            meta_wr_d = split_need;
+            if (leaf_level_q != '0) begin
+              if (rec_bad_q) begin
+                rebuild_pend_d  = 1'b1;
+                rebuild_level_d = leaf_level_q;
+                rebuild_chunk_d = walk_chunk_q[leaf_level_q];
+              end else begin
+                mwr_d       = 1'b1;
+                mwr_level_d = leaf_level_q;
+                mwr_id_d    = walk_chunk_q[leaf_level_q];
+                mwr_data_d  = leaf_rec;
+              end
+            end
             emit_level_d = leaf_level_q + 1'b1;
             emit_step_d  = '0;
             state_d      = S_SPLIT_EMIT;
@@ -1128,12 +1546,88 @@ module hf_planner
         end
       end
 
+      // Range chunk record; a delete that empties the chunk collapses it
+      S_META_WB: begin
+        if (rec_ready_q) begin
+          state_d = S_END;
+          if (rec_bad_q) begin
+            rebuild_pend_d  = 1'b1;
+            rebuild_level_d = target_q;
+            rebuild_chunk_d = chunk_q;
+          end else begin
+            mwr_d       = 1'b1;
+            mwr_level_d = target_q;
+            mwr_id_d    = chunk_q;
+            mwr_data_d  = rec_q;
+            if (is_delete && (rec_q.owns == '0) && (rec_q.pivots == '0)) begin
+              col_level_d  = target_q;
+              col_chunk_d  = chunk_q;
+              col_header_d = rec_q.header;
+              state_d      = S_COLLAPSE;
+            end
+          end
+        end
+      end
+
+      // Unlink once the allocator has a wait slot for the chunk
+      S_COLLAPSE: begin
+        if (emit_free && (pool_reclaiming_i[col_level_q] < 16'(RECLAIM_SLOTS - 1))) begin
+          emit_load         = 1'b1;
+          emit_load_op      = 1'b1;
+          emit_load_op_data = unlink_op;
+          emit_load_queue   = WQ_IDX_W'(parent_level);
+          state_d           = S_RECLAIM;
+        end
+      end
+
+      // The chunk goes to the allocator only after its unlink is queued
+      S_RECLAIM: begin
+        if (emit_idle) begin
+          reclaim_d[col_level_q] = 1'b1;
+          state_d = S_END;
+          if (parent_level != '0) begin
+            main_mrd[parent_level] = 1'b1;
+            main_mrd_id            = walk_chunk_q[parent_level];
+            mrd_level_d            = parent_level;
+            state_d                = S_COL_META;
+          end
+        end
+      end
+
+      // Parent record, and the parent in turn when it is left empty
+      S_COL_META: begin
+        if (rec_ready_q && !reclaim_q[col_level_q]) begin
+          state_d = S_END;
+          if (rec_bad_q) begin
+            rebuild_pend_d  = 1'b1;
+            rebuild_level_d = parent_level;
+            rebuild_chunk_d = walk_chunk_q[parent_level];
+          end else begin
+            mwr_d       = 1'b1;
+            mwr_level_d = parent_level;
+            mwr_id_d    = walk_chunk_q[parent_level];
+            mwr_data_d  = parent_rec;
+            if ((parent_rec.owns == '0) && (parent_rec.pivots == '0)) begin
+              col_level_d  = parent_level;
+              col_chunk_d  = walk_chunk_q[parent_level];
+              col_header_d = parent_rec.header;
+              state_d      = S_COLLAPSE;
+            end
+          end
+        end
+      end
+
       // Wait for the last push and the last response of the command
       S_END: begin
         if (rsp_valid) begin
           rsp_pop = 1'b1;
         end
-        if (emit_free && !emit_load && read_idle && !one_valid_q) begin
+        if (rebuild_pend_q && emit_idle) begin
+          rebuild_fire   = 1'b1;
+          rebuild_pend_d = 1'b0;
+        end
+        if (emit_free && !emit_load && !seed_push && read_idle && !one_valid_q && engine_idle &&
+            !rebuild_pend_q && !mwr_q) begin
           end_fire = 1'b1;
           state_d  = S_IDLE;
         end
@@ -1143,12 +1637,12 @@ module hf_planner
     endcase
 
     // Range reads taken by the port
-    if (range_issue && read_ready && !one_valid_q && !one_now) begin
+    if (range_issue && main_ready && !one_valid_q && !one_now) begin
       issue_count_d = issue_count_d + 1'b1;
     end
 
     // A single read not taken at once is held until the port accepts it
-    if (one_now && !read_ready) begin
+    if (one_now && !main_ready) begin
       one_valid_d = 1'b1;
       one_req_d   = one_now_req;
     end
@@ -1274,14 +1768,14 @@ module hf_planner
     if (!rst_ni) begin
       alloc_pop_req_o <= '0;
       alloc_push_o    <= '0;
-      meta_wr_o       <= '0;
+      split_wr_q      <= '0;
       pop_pend_q      <= '0;
       pop_err_q       <= '0;
       new_id_q        <= '0;
     end else begin
       alloc_pop_req_o <= pop_req_d;
       alloc_push_o    <= push_back_d;
-      meta_wr_o       <= meta_wr_d;
+      split_wr_q      <= meta_wr_d;
       if (pop_req_d != '0) begin
         pop_err_q <= '0;
       end
@@ -1292,18 +1786,6 @@ module hf_planner
         end
       end
       pop_pend_q <= (pop_pend_q & ~alloc_pop_valid_i) | pop_req_d;
-    end
-  end
-
-  // Metadata reads and reclaim belong to collapse, which this planner does
-  // not perform: a delete leaves its chunks allocated.
-  assign meta_rd_req_o = '0;
-  assign reclaim_o     = '0;
-  always_comb begin
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      meta_rd_id_o[level]  = '0;
-      reclaim_id_o[level]  = '0;
-      reclaim_seq_o[level] = '0;
     end
   end
 
@@ -1327,12 +1809,13 @@ module hf_planner
     end
   end
 
-  assign err_o         = err_q;
-  assign seq_commit_o  = seq_commit_q;
-  assign seq_abort_o   = seq_abort_q;
-  assign seq_id_o      = seq_q;
-  assign cmd_end_o     = cmd_end_q;
-  assign cmd_end_seq_o = seq_q;
+  assign err_o            = err_q.valid ? err_q : engine_err;
+  assign engine_err_ready = !err_q.valid;
+  assign seq_commit_o     = seq_commit_q;
+  assign seq_abort_o      = seq_abort_q;
+  assign seq_id_o         = seq_q;
+  assign cmd_end_o        = cmd_end_q;
+  assign cmd_end_seq_o    = seq_q;
 
   always_comb begin
     cmd_end_cpl_o        = '0;
@@ -1365,7 +1848,7 @@ module hf_planner
   // Completions and metadata reads serve collapse, which is not built here.
   // Reserved command fields and the unused bits of addresses are dropped.
   logic unused;
-  assign unused = ^{done_valid_i, done_seq_i, meta_rd_valid_i, meta_rd_double_i, emit_idle,
+  assign unused = ^{done_valid_i, done_seq_i,
                     cmd_q.rsvd3, cmd_q.rsvd2, cmd_q.rsvd0_hi, cmd_q.rsvd0_mid, cmd_q.rsvd0_lo,
                     cmd_q.data[31:29], cmd_q.index[23], rsp.single};
 

@@ -7,19 +7,22 @@
 module hf_planner_read
   import hf_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned RD_TAG_W = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Requests from the planner, answered in order
-    input  logic       req_valid_i,
-    input  hf_rd_req_t req_i,
-    output logic       req_ready_o,
-    output logic       rsp_valid_o,
-    output hf_rd_rsp_t rsp_o,
-    input  logic       rsp_pop_i,
-    output logic       idle_o,
+    input  logic                      req_valid_i,
+    input  hf_rd_req_t                req_i,
+    input  logic       [RD_TAG_W-1:0] req_tag_i,
+    output logic                      req_ready_o,
+    output logic                      rsp_valid_o,
+    output hf_rd_rsp_t                rsp_o,
+    output logic       [RD_TAG_W-1:0] rsp_tag_o,
+    input  logic                      rsp_pop_i,
+    output logic                      idle_o,
 
     // Arrays, write-queue hazard and root headers
     output logic                        rd_valid_o,
@@ -54,15 +57,17 @@ module hf_planner_read
   // Hazard stage
   // ===========================================================================
 
-  logic                   hold_valid_q;
-  hf_rd_req_t             hold_req_q;
-  logic                   issue_valid_q;
-  hf_rd_req_t             issue_req_q;
-  logic                   issue_root;
-  logic                   issue_done;
-  logic                   hold_advance;
-  logic                   req_fire;
-  logic       [OCC_W-1:0] pending_q;
+  logic                      hold_valid_q;
+  hf_rd_req_t                hold_req_q;
+  logic       [RD_TAG_W-1:0] hold_tag_q;
+  logic                      issue_valid_q;
+  hf_rd_req_t                issue_req_q;
+  logic       [RD_TAG_W-1:0] issue_tag_q;
+  logic                      issue_root;
+  logic                      issue_done;
+  logic                      hold_advance;
+  logic                      req_fire;
+  logic       [   OCC_W-1:0] pending_q;
 
   assign issue_root   = (issue_req_q.array == ARR_HDR_ROOT);
   assign issue_done   = issue_valid_q && (issue_root || rd_gnt_i);
@@ -75,18 +80,22 @@ module hf_planner_read
     if (!rst_ni) begin
       hold_valid_q  <= 1'b0;
       hold_req_q    <= '0;
+      hold_tag_q    <= '0;
       issue_valid_q <= 1'b0;
       issue_req_q   <= '0;
+      issue_tag_q   <= '0;
     end else begin
       if (req_fire) begin
         hold_valid_q <= 1'b1;
         hold_req_q   <= req_i;
+        hold_tag_q   <= req_tag_i;
       end else if (hold_advance) begin
         hold_valid_q <= 1'b0;
       end
       if (hold_advance) begin
         issue_valid_q <= 1'b1;
         issue_req_q   <= hold_req_q;
+        issue_tag_q   <= hold_tag_q;
       end else if (issue_done) begin
         issue_valid_q <= 1'b0;
       end
@@ -101,10 +110,11 @@ module hf_planner_read
   // ===========================================================================
 
   // The array answers exactly three cycles after its grant
-  logic [RSP_LATENCY-1:0]              track_valid_q;
-  logic [RSP_LATENCY-1:0]              track_root_q;
-  logic [RSP_LATENCY-1:0][SCHED_W-1:0] track_sched_q;
-  logic [RSP_LATENCY-1:0][TABLE_W-1:0] track_tbl_q;
+  logic [RSP_LATENCY-1:0]               track_valid_q;
+  logic [RSP_LATENCY-1:0]               track_root_q;
+  logic [RSP_LATENCY-1:0][ SCHED_W-1:0] track_sched_q;
+  logic [RSP_LATENCY-1:0][ TABLE_W-1:0] track_tbl_q;
+  logic [RSP_LATENCY-1:0][RD_TAG_W-1:0] track_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,11 +122,13 @@ module hf_planner_read
       track_root_q  <= '0;
       track_sched_q <= '0;
       track_tbl_q   <= '0;
+      track_tag_q   <= '0;
     end else begin
       track_valid_q <= {track_valid_q[RSP_LATENCY-2:0], issue_done};
       track_root_q  <= {track_root_q[RSP_LATENCY-2:0], issue_root};
       track_sched_q <= {track_sched_q[RSP_LATENCY-2:0], sched_index(issue_req_q.array)};
       track_tbl_q   <= {track_tbl_q[RSP_LATENCY-2:0], issue_req_q.row[TABLE_W-1:0]};
+      track_tag_q   <= {track_tag_q[RSP_LATENCY-2:0], issue_tag_q};
     end
   end
 
@@ -137,14 +149,15 @@ module hf_planner_read
   // Response FIFO with bypass
   // ===========================================================================
 
-  hf_rd_rsp_t             fifo_q     [DEPTH];
-  logic       [PTR_W-1:0] wr_ptr_q;
-  logic       [PTR_W-1:0] rd_ptr_q;
-  logic       [OCC_W-1:0] count_q;
-  logic                   fifo_empty;
-  logic                   bypass;
-  logic                   fifo_push;
-  logic                   fifo_pop;
+  hf_rd_rsp_t                fifo_q     [DEPTH];
+  logic       [RD_TAG_W-1:0] tag_fifo_q [DEPTH];
+  logic       [   PTR_W-1:0] wr_ptr_q;
+  logic       [   PTR_W-1:0] rd_ptr_q;
+  logic       [   OCC_W-1:0] count_q;
+  logic                      fifo_empty;
+  logic                      bypass;
+  logic                      fifo_push;
+  logic                      fifo_pop;
 
   assign fifo_empty  = (count_q == '0);
   assign bypass      = fifo_empty && arrive && rsp_pop_i;
@@ -152,11 +165,13 @@ module hf_planner_read
   assign fifo_pop    = rsp_pop_i && !fifo_empty;
   assign rsp_valid_o = !fifo_empty || arrive;
   assign rsp_o       = fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
+  assign rsp_tag_o   = fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
   assign idle_o      = (pending_q == '0);
 
   always_ff @(posedge clk_i) begin
     if (fifo_push) begin
-      fifo_q[wr_ptr_q] <= arrive_rsp;
+      fifo_q[wr_ptr_q]     <= arrive_rsp;
+      tag_fifo_q[wr_ptr_q] <= track_tag_q[RSP_LATENCY-1];
     end
   end
 

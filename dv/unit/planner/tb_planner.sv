@@ -236,6 +236,57 @@ module tb_planner;
   bit                      pop_err_next     [NUM_LEVELS];
   bit                      allocated        [NUM_LEVELS] [int];
 
+  // Chunk records, reclamation and cleaning
+  typedef struct {
+    int level;
+    int id;
+    int seq;
+    int ready;
+  } reclaim_t;
+
+  hf_meta_t meta_mem    [NUM_LEVELS] [int];
+  bit       meta_bad    [NUM_LEVELS] [int];
+  reclaim_t reclaim_list[         $];
+  bit       mrd_p1      [NUM_LEVELS];
+  hf_meta_t mrd_data1   [NUM_LEVELS];
+  bit       mrd_bad1    [NUM_LEVELS];
+  int       reuse_last  [NUM_LEVELS];
+
+  function automatic int reclaim_count(int level);
+    int count;
+    count = 0;
+    foreach (reclaim_list[i]) if (reclaim_list[i].level == level) count++;
+    return count;
+  endfunction
+
+  function automatic bit reclaiming(int level, int id);
+    foreach (reclaim_list[i]) begin
+      if (reclaim_list[i].level == level && reclaim_list[i].id == id) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Word w of chunk c is bank w[2:0], row {c, w[5:3]}
+  function automatic int chunk_word_key(int chunk, int word);
+    return chunk * CHUNK_WORDS + word;
+  endfunction
+
+  // Cleaning rewrites only the words the record marks dirty, as the
+  // allocator does, so a missing dirty bit leaves a stale word behind
+  function automatic void clean_chunk(int level, int id);
+    hf_meta_t meta;
+    meta = meta_mem[level].exists(id) ? meta_mem[level][id] : '0;
+    for (int w = 0; w < CHUNK_WORDS; w++) begin
+      if (meta.dirty_mask[w] || meta_bad[level].exists(id))
+        ent_mem[level].delete(chunk_word_key(id, w));
+    end
+    hdr_mem[level].delete(id);
+    meta_mem[level].delete(id);
+    meta_bad[level].delete(id);
+    allocated[level].delete(id);
+    free_list[level].push_back(CHUNK_W'(id));
+  endfunction
+
   function automatic bit live_clear(int seq);
     for (int older = next_cpl; older < seq; older++) begin
       if (live_left.exists(older) && live_left[older] != 0) begin
@@ -361,6 +412,47 @@ module tb_planner;
         next_cpl++;
       end
 
+      // Records: read two cycles ahead of the answer, before this cycle's writes
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        meta_rd_valid[l]  <= mrd_p1[l];
+        meta_rd_data[l]   <= mrd_data1[l];
+        meta_rd_double[l] <= mrd_p1[l] && mrd_bad1[l];
+        mrd_p1[l] = meta_rd_req[l];
+        if (meta_rd_req[l]) begin
+          int id;
+          id = int'(meta_rd_id[l]);
+          if (meta_wr[l]) fail_check("record read and write in one cycle");
+          if (!allocated[l].exists(id))
+            fail_check($sformatf("record read of free chunk %0d/%0d", l, id));
+          mrd_data1[l] = meta_mem[l].exists(id) ? meta_mem[l][id] : '0;
+          mrd_bad1[l]  = meta_bad[l].exists(id);
+        end
+        if (meta_wr[l]) begin
+          meta_mem[l][int'(meta_wr_id[l])] = meta_wr_data[l];
+          meta_bad[l].delete(int'(meta_wr_id[l]));
+        end
+        if (reclaim[l]) begin
+          reclaim_t r;
+          r.level = l;
+          r.id    = int'(reclaim_id[l]);
+          r.seq   = full_seq(reclaim_seq[l]);
+          r.ready = -1;
+          if (!allocated[l].exists(r.id)) fail_check("reclaim of a free chunk");
+          if (reclaiming(l, r.id)) fail_check("chunk reclaimed twice");
+          if (reclaim_count(l) >= 8) fail_check("more than eight chunks wait for reclamation");
+          reclaim_list.push_back(r);
+        end
+      end
+      for (int i = reclaim_list.size() - 1; i >= 0; i--) begin
+        if (reclaim_list[i].ready < 0 && next_cpl > reclaim_list[i].seq) begin
+          reclaim_list[i].ready = cycle + LOOKUP_LATENCY + $urandom_range(40, 4);
+        end else if (reclaim_list[i].ready >= 0 && cycle >= reclaim_list[i].ready) begin
+          clean_chunk(reclaim_list[i].level, reclaim_list[i].id);
+          reuse_last[reclaim_list[i].level] = reclaim_list[i].id;
+          reclaim_list.delete(i);
+        end
+      end
+
       // Allocator
       pop_valid <= '0;
       for (int l = 1; l < NUM_LEVELS; l++) begin
@@ -413,7 +505,8 @@ module tb_planner;
       if (wq[q].size() != 0) drained = 1'b0;
     end
     for (int l = 0; l < NUM_LEVELS; l++) begin
-      pool_free[l] = (l == 0) ? '0 : 16'(free_list[l].size());
+      pool_free[l]       = (l == 0) ? '0 : 16'(free_list[l].size());
+      pool_reclaiming[l] = (l == 0) ? '0 : 16'(reclaim_count(l));
     end
   end
 
@@ -487,30 +580,29 @@ module tb_planner;
     return shorter ? ST_NOT_FOUND : ST_OK;
   endfunction
 
-  // Chunks that an add creates, top down, and whether pools cover them
-  function automatic int missing_chunks(int tbl, logic [63:0] prefix, int length, bit apply);
-    int target;
-    int missing;
-    target  = target_of(length);
-    missing = 0;
-    for (int level = 1; level <= target; level++) begin
-      logic [63:0] path;
-      path = mask_prefix(prefix, depth_of(level - 1));
-      if (!(chunks[tbl].exists(level) && chunks[tbl][level].exists(path))) begin
-        missing++;
-        if (apply) begin
-          chunks[tbl][level][path] = 1;
-          chunks_used[level]++;
+  // A chunk exists while some route below its path is longer than the
+  // depth above it; collapse keeps the design to that rule.
+  function automatic void recount_chunks();
+    for (int level = 1; level < NUM_LEVELS; level++) chunks_used[level] = 0;
+    for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
+      chunks[tbl].delete();
+      foreach (routes[tbl][length]) begin
+        foreach (routes[tbl][length][prefix]) begin
+          for (int level = 1; level <= target_of(length) && level < NUM_LEVELS; level++) begin
+            logic [63:0] path;
+            path = mask_prefix(prefix, depth_of(level - 1));
+            if (!(chunks[tbl].exists(level) && chunks[tbl][level].exists(path))) begin
+              chunks[tbl][level][path] = 1;
+              chunks_used[level]++;
+            end
+          end
         end
       end
     end
-    return missing;
   endfunction
 
   function automatic bit pools_cover(int tbl, logic [63:0] prefix, int length);
-    int target;
-    target = target_of(length);
-    for (int level = 1; level <= target; level++) begin
+    for (int level = 1; level <= target_of(length); level++) begin
       logic [63:0] path;
       path = mask_prefix(prefix, depth_of(level - 1));
       if (!(chunks[tbl].exists(
@@ -524,23 +616,6 @@ module tb_planner;
       end
     end
     return 1;
-  endfunction
-
-  // A header change below a chunk with inheriting pivots needs the deeper
-  // push, which the planner does not perform; such commands are not issued.
-  function automatic bit needs_deep_push(int tbl, logic [63:0] prefix, int length);
-    int child_level;
-    child_level = (length == 0) ? 1 : target_of(length) + 1;
-    for (int level = child_level + 1; level < NUM_LEVELS; level++) begin
-      if (chunks[tbl].exists(level)) begin
-        foreach (chunks[tbl][level][path]) begin
-          if (mask_prefix(path, length) == prefix) begin
-            return 1;
-          end
-        end
-      end
-    end
-    return 0;
   endfunction
 
   // ===========================================================================
@@ -583,7 +658,7 @@ module tb_planner;
 
   // Prefix command with its expected status; the reference applies it
   function automatic bit prefix_cmd(hf_opcode_e opcode, int tbl, logic [63:0] prefix, int length,
-                                    int nh, bit check_deep = 1);
+                                    int nh);
     hf_cmd_t    c;
     hf_status_e status;
     route_t     repl;
@@ -597,10 +672,6 @@ module tb_planner;
     if (length > max_length) begin
       queue_cmd(c, ST_BAD_ARG);
       return 1;
-    end
-    if (check_deep && needs_deep_push(tbl, prefix, length)) begin
-      tag_next--;
-      return 0;
     end
     if (length == 0) begin
       bit present;
@@ -627,7 +698,6 @@ module tb_planner;
       unique case (opcode)
         OP_ADD: begin
           routes[tbl][length][prefix] = NH_IDX_W'(nh);
-          if (length > 0) void'(missing_chunks(tbl, prefix, length, 1));
         end
         OP_DELETE: begin
           if (routes[tbl].exists(length)) routes[tbl][length].delete(prefix);
@@ -638,6 +708,7 @@ module tb_planner;
           end
         end
       endcase
+      recount_chunks();
     end
     return 1;
   endfunction
@@ -754,7 +825,7 @@ module tb_planner;
   endfunction
 
   function automatic void check_lookups(int random_keys);
-    for (int tbl = 0; tbl < 3; tbl++) begin
+    for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
       foreach (routes[tbl][length]) begin
         foreach (routes[tbl][length][prefix]) begin
           check_key(tbl, prefix);
@@ -764,6 +835,84 @@ module tb_planner;
       end
       for (int i = 0; i < random_keys; i++) begin
         check_key(tbl, {$urandom, $urandom});
+      end
+    end
+  endfunction
+
+  // Chunk records against the array model, and allocated against reachable
+  int meta_checked = 0;
+
+  function automatic void mark_reachable(int level, int chunk, ref bit seen[NUM_LEVELS][int]);
+    if (level >= NUM_LEVELS) begin
+      fail_check("pivot below the last level");
+      return;
+    end
+    if (seen[level].exists(chunk))
+      fail_check($sformatf("chunk %0d/%0d linked twice", level, chunk));
+    seen[level][chunk] = 1;
+    for (int w = 0; w < CHUNK_WORDS; w++) begin
+      hf_word_t word;
+      word = ent_read(level, chunk_word_key(chunk, w));
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (word[lane].child) mark_reachable(level + 1, int'(word[lane].payload), seen);
+      end
+    end
+  endfunction
+
+  function automatic void check_structure();
+    bit seen[NUM_LEVELS][int];
+    foreach (ent_mem[0][key]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ent_mem[0][key][lane].child)
+          mark_reachable(1, int'(ent_mem[0][key][lane].payload), seen);
+      end
+    end
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      foreach (seen[l][id]) begin
+        if (!allocated[l].exists(id) || reclaiming(l, id))
+          fail_check($sformatf("reachable chunk %0d/%0d not allocated", l, id));
+      end
+      foreach (allocated[l][id]) begin
+        hf_meta_t want;
+        hf_meta_t got;
+        if (reclaiming(l, id)) continue;
+        if (!seen[l].exists(id)) begin
+          fail_check($sformatf("allocated chunk %0d/%0d unreachable", l, id));
+          continue;
+        end
+        want = '0;
+        for (int w = 0; w < CHUNK_WORDS; w++) begin
+          hf_word_t word;
+          word = ent_read(l, chunk_word_key(id, w));
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (word[lane].child) want.pivots++;
+            else if (!word[lane].inherited) want.owns++;
+            if (word[lane].child && word[lane].inherited) want.inherit_mask[w] = 1'b1;
+          end
+          if (word != CLEAN_WORD) want.dirty_mask[w] = 1'b1;
+        end
+        want.header = hdr_read(l, id);
+        got = meta_mem[l].exists(id) ? meta_mem[l][id] : '0;
+        meta_checked++;
+        if (got.pivots != want.pivots || got.owns != want.owns ||
+            got.inherit_mask != want.inherit_mask || got.header != want.header ||
+            (want.dirty_mask & ~got.dirty_mask) != '0 || !got.allocated) begin
+          fail_check($sformatf(
+                     "record %0d/%0d: got piv %0d own %0d inh %h hdr %h dirty %h, want piv %0d own %0d inh %h hdr %h dirty %h",
+                     l,
+                     id,
+                     got.pivots,
+                     got.owns,
+                     got.inherit_mask,
+                     got.header,
+                     got.dirty_mask,
+                     want.pivots,
+                     want.owns,
+                     want.inherit_mask,
+                     want.header,
+                     want.dirty_mask
+                     ));
+        end
       end
     end
   endfunction
@@ -778,6 +927,7 @@ module tb_planner;
     repeat (4) @(posedge clk);
     if (guard >= 2_000_000) fail_check("time-out waiting for completions");
     check_completions();
+    check_structure();
   endtask
 
   // ===========================================================================
@@ -920,7 +1070,7 @@ module tb_planner;
     $display("[tb] uncorrectable words and pool errors");
     // Double-bit error in the level-16 word on the walk
     prefix = 64'h0a63_0500_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, prefix, 24, 77, 0));
+    void'(prefix_cmd(OP_ADD, 0, prefix, 24, 77));
     wait_quiet();
     key             = int'({2'd0, prefix[63:53]}) * NUM_BANKS + int'(prefix[52:50]);
     ent_bad[0][key] = 1;
@@ -943,7 +1093,8 @@ module tb_planner;
     c.nh            = 15'd9;
     queue_cmd(c, ST_ECC_ERROR);
     wait_quiet();
-    if (allocated[1].num() != chunks_used[1]) fail_check("popped chunk not returned");
+    if (allocated[1].num() != chunks_used[1] + reclaim_count(1))
+      fail_check("popped chunk not returned");
   endtask
 
   // Default route over level-24 chunks, with a flap
@@ -974,6 +1125,108 @@ module tb_planner;
     check_lookups(100);
   endtask
 
+  // Chains of inheriting chunks three and more levels deep under /8 and /0
+  task automatic test_deep_push();
+    logic [63:0] base;
+    $display("[tb] header pushes through inheriting chains");
+    base = 64'h3c00_0000_0000_0000;
+    for (int i = 0; i < 24; i++) begin
+      logic [63:0] p;
+      p = base | (64'($urandom_range(3)) << 48) | (64'($urandom_range(7)) << 40) |
+          (64'($urandom) << 8);
+      void'(prefix_cmd(OP_ADD, 1, p, (i % 2 == 0) ? 40 : $urandom_range(64, 49), 300 + i));
+    end
+    wait_quiet();
+    check_lookups(50);
+    void'(prefix_cmd(OP_ADD, 1, base, 8, 21));
+    wait_quiet();
+    check_lookups(50);
+    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 22));
+    void'(prefix_cmd(OP_ADD, 1, 64'd0, 0, 23));
+    wait_quiet();
+    check_lookups(50);
+    void'(prefix_cmd(OP_DELETE, 1, base, 8, 0));
+    wait_quiet();
+    check_lookups(50);
+    void'(prefix_cmd(OP_MODIFY, 1, 64'd0, 0, 24));
+    void'(prefix_cmd(OP_ADD, 1, base | (64'd1 << 48), 24, 25));
+    wait_quiet();
+    check_lookups(50);
+    void'(prefix_cmd(OP_DELETE, 1, 64'd0, 0, 0));
+    wait_quiet();
+    check_lookups(50);
+  endtask
+
+  // Fill the level-56 pool, fail a split in its middle, then collapse one
+  // chunk and take it again at once while it is still being reclaimed
+  task automatic test_collapse_reuse();
+    logic [63:0] base;
+    logic [63:0] taken      [         $];
+    int          pool;
+    int          free_before[NUM_LEVELS];
+    $display("[tb] collapse, pool exhaustion and reuse");
+    base = 64'h5a5a_0000_0000_0000;
+    pool = pool_chunks(5) - chunks_used[5];
+    for (int i = 0; i < pool; i++) begin
+      logic [63:0] p;
+      p = base | (64'(i) << 16) | 64'h00ab_0000_0000_0000;
+      void'(prefix_cmd(OP_ADD, 1, p, 56, 400 + i));
+      taken.push_back(mask_prefix(p, 56));
+    end
+    wait_quiet();
+    if (free_list[5].size() != 0) fail_check("level-56 pool not exhausted");
+    for (int l = 1; l < NUM_LEVELS; l++) free_before[l] = free_list[l].size();
+    // Needs new chunks at 24 to 56: the last level has none
+    void'(prefix_cmd(OP_ADD, 1, 64'h6b00_1122_3344_5566, 60, 77));
+    wait_quiet();
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      if (free_list[l].size() != free_before[l])
+        fail_check($sformatf("level %0d pool changed by NO_SPACE", l));
+    end
+    // Collapse one chunk, then split into the chunk being reclaimed
+    void'(prefix_cmd(OP_DELETE, 1, taken[3], 56, 0));
+    void'(prefix_cmd(OP_ADD, 1, base | 64'h00ab_7700_0000_0000, 56, 78));
+    wait_quiet();
+    if (reuse_last[5] < 0) fail_check("collapsed chunk never reclaimed");
+    check_lookups(50);
+    // Delete everything below the base so the whole chain collapses
+    foreach (taken[i]) begin
+      if (i != 3) void'(prefix_cmd(OP_DELETE, 1, taken[i], 56, 0));
+    end
+    void'(prefix_cmd(OP_DELETE, 1, base | 64'h00ab_7700_0000_0000, 56, 0));
+    wait_quiet();
+    check_lookups(50);
+    while (reclaim_list.size() != 0) @(posedge clk);
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      if (allocated[l].num() != chunks_used[l])
+        fail_check(
+            $sformatf(
+            "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(), chunks_used[l]));
+    end
+  endtask
+
+  // Default route change over many inheriting level-24 children
+  task automatic test_default_time(int children);
+    int start_cycle;
+    int done_before;
+    $display("[tb] default route with %0d inheriting level-24 children", children);
+    for (int i = 0; i < children; i++) begin
+      logic [63:0] p;
+      p = {16'(i * 7 + 3), 8'($urandom), 40'd0};
+      void'(prefix_cmd(OP_ADD, 3, p, 24, 1 + i % 1000));
+      if (cmd_fifo.size() > 64) wait_quiet();
+    end
+    wait_quiet();
+    done_before = cpl_log.size();
+    start_cycle = cycle;
+    void'(prefix_cmd(OP_ADD, 3, 64'd0, 0, 5));
+    while (cpl_log.size() == done_before) @(posedge clk);
+    $display("[tb] default route change: %0d cycles", cycle - start_cycle);
+    if (cycle - start_cycle > 20_000) fail_check("default route change over 20,000 cycles");
+    wait_quiet();
+    check_lookups(200);
+  endtask
+
   task automatic test_modify_rate(int count);
     logic [63:0] prefixes    [$];
     int          start_cycle;
@@ -982,24 +1235,14 @@ module tb_planner;
     for (int i = 0; i < 64; i++) begin
       logic [63:0] p;
       p = {8'd100 + 8'(i % 4), 8'($urandom), 8'($urandom), 40'd0};
-      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1, 0)) prefixes.push_back(mask_prefix(p, 24));
+      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
     end
     wait_quiet();
     cpl_start   = cpl_log.size();
     start_cycle = cycle;
     for (int i = 0; i < count; i++) begin
-      void'(prefix_cmd(
-          OP_MODIFY,
-          0,
-          prefixes[$urandom_range(
-              prefixes.size()-1
-          )],
-          24,
-          $urandom_range(
-              NUM_NH - 1
-          ),
-          0
-      ));
+      void'(prefix_cmd(OP_MODIFY, 0, prefixes[$urandom_range(prefixes.size()-1)], 24,
+                       $urandom_range(NUM_NH - 1)));
     end
     while (cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) @(posedge clk);
     $display("[tb] modify rate: %0d commands in %0d cycles, %0.2f cycles each", count,
@@ -1025,10 +1268,13 @@ module tb_planner;
     end
     for (int i = 0; i < 3; i++) rsp_pipe[i].valid = 0;
     for (int i = 0; i < 8; i++) bases[i] = {8'($urandom_range(200, 10)), 56'($urandom) << 24};
-    pool_reclaiming = '0;
-    meta_rd_valid   = '0;
-    meta_rd_double  = '0;
-    for (int l = 0; l < NUM_LEVELS; l++) meta_rd_data[l] = '0;
+    meta_rd_valid  = '0;
+    meta_rd_double = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      meta_rd_data[l] = '0;
+      mrd_p1[l]       = 0;
+      reuse_last[l]   = -1;
+    end
     pop_valid  = '0;
     pop_err    = '0;
     done_valid = 1'b0;
@@ -1038,12 +1284,18 @@ module tb_planner;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    test_resolver_writes();
-    test_random_prefixes(quick ? 300 : 3000);
-    test_errors();
-    test_default_route();
-    test_modify_rate(quick ? 200 : 2000);
-    check_lookups(500);
+    if ($test$plusargs("default_time")) begin
+      test_default_time(1000);
+    end else begin
+      test_resolver_writes();
+      test_random_prefixes(quick ? 300 : 3000);
+      test_deep_push();
+      test_collapse_reuse();
+      test_errors();
+      test_default_route();
+      test_modify_rate(quick ? 200 : 2000);
+      check_lookups(500);
+    end
 
     $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
     foreach (status_seen[op, st]) begin
