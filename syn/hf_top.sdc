@@ -13,7 +13,7 @@ create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports only: the reset is not buffered before placement
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [get_ports {lookup_*_i cmd_*_i csr_*_i}]
 
 set_input_delay  -clock clk -max $input_max  $data_inputs
 set_input_delay  -clock clk -min $input_min  $data_inputs
