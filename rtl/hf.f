@@ -29,3 +29,8 @@ hf_scrubber.sv
 hf_top.sv
 hf_push_fifo.sv
 hf_push.sv
+hf_planner_decode.sv
+hf_planner_walk.sv
+hf_planner_emit.sv
+hf_planner_split.sv
+hf_planner_meta.sv

@@ -379,6 +379,85 @@ package hf_pkg;
   } hf_meta_t;
 
   // ===========================================================================
+  // Planner
+  // ===========================================================================
+
+  // Absolute length below the first entry of a level
+  function automatic logic [PLEN_W-1:0] level_base(logic [LEVEL_W-1:0] level);
+    return (level == '0) ? '0 : PLEN_W'(ROOT_BITS - STRIDE) + PLEN_W'(STRIDE) * PLEN_W'(level);
+  endfunction
+
+  // Entry index of the key at a level: 16 bits at level 16, one byte below
+  function automatic logic [ROOT_BITS-1:0] key_index(logic [63:0] prefix,
+                                                     logic [LEVEL_W-1:0] level);
+    if (level == '0) begin
+      return prefix[63-:ROOT_BITS];
+    end
+    return ROOT_BITS'(8'(prefix >> (7'd64 - 7'(ROOT_BITS) - 7'(STRIDE) * 7'(level))));
+  endfunction
+
+  // Key bits above the chunks of a level
+  function automatic logic [63:0] chunk_path(logic [63:0] prefix, logic [LEVEL_W-1:0] level);
+    return prefix & ~(64'hffff_ffff_ffff_ffff >> level_base(level));
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic hf_rd_req_t entry_addr(logic [LEVEL_W-1:0] level, logic [TABLE_W-1:0] tbl,
+                                            logic [CHUNK_W-1:0] chunk, logic [ROOT_BITS-1:0] index);
+    hf_rd_req_t addr;
+    addr.array = entry_array(int'(level));
+    addr.bank  = BANK_W'(index >> LANE_W);
+    if (level == '0) begin
+      addr.row = ROW_W'({tbl, index} >> (LANE_W + BANK_W));
+    end else begin
+      addr.row = ROW_W'({chunk, index[STRIDE-1:0]} >> (LANE_W + BANK_W));
+    end
+    return addr;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic hf_rd_req_t header_addr(logic [LEVEL_W-1:0] level, logic [CHUNK_W-1:0] chunk);
+    hf_rd_req_t addr;
+    addr.array = header_array(int'(level));
+    addr.bank  = chunk[BANK_W-1:0];
+    addr.row   = ROW_W'(chunk >> BANK_W);
+    return addr;
+  endfunction
+
+  function automatic hf_wq_op_t make_op(logic [SEQ_W-1:0] seq, hf_wq_class_e cls, hf_rd_req_t addr,
+                                        logic [LANES-1:0] lanes, logic [WORD_DATA_W-1:0] data);
+    hf_wq_op_t op;
+    op.seq   = seq;
+    op.cls   = cls;
+    op.array = addr.array;
+    op.bank  = addr.bank;
+    op.row   = addr.row;
+    op.lanes = lanes;
+    op.data  = data;
+    return op;
+  endfunction
+
+  // Own routes of a word
+  function automatic logic [CNT_W-1:0] count_owns(hf_word_t word);
+    logic [CNT_W-1:0] count;
+    count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      count = count + CNT_W'(!word[lane].child && !word[lane].inherited);
+    end
+    return count;
+  endfunction
+
+  // Word holds an inheriting pivot
+  function automatic logic inherit_word(hf_word_t word);
+    logic any;
+    any = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      any = any | (word[lane].child && word[lane].inherited);
+    end
+    return any;
+  endfunction
+
+  // ===========================================================================
   // Lookup pipeline
   // ===========================================================================
 

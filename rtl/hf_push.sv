@@ -77,10 +77,6 @@ module hf_push
   localparam int unsigned OUT_W = 2;
   localparam int unsigned OUT_MAX = 2;
 
-  function automatic logic [PLEN_W-1:0] level_base(logic [LEVEL_W-1:0] level);
-    return (level == '0) ? '0 : PLEN_W'(ROOT_BITS - STRIDE) + PLEN_W'(STRIDE) * PLEN_W'(level);
-  endfunction
-
   // Path of a child from its parent's path and its entry index there
   function automatic logic [63:0] child_path(logic [63:0] parent, logic [LEVEL_W-1:0] level,
                                              logic [ROOT_BITS-1:0] index);
@@ -89,15 +85,6 @@ module hf_push
 
   function automatic hf_array_e meta_array(logic [LEVEL_W-1:0] level);
     return hf_array_e'(6'(ARR_META_L24) + 6'(level) - 6'd1);
-  endfunction
-
-  function automatic logic [CNT_W-1:0] count_owns(hf_word_t word);
-    logic [CNT_W-1:0] count;
-    count = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      count = count + CNT_W'(!word[lane].child && !word[lane].inherited);
-    end
-    return count;
   endfunction
 
   function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);

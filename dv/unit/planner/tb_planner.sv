@@ -1164,6 +1164,7 @@ module tb_planner;
     logic [63:0] taken      [         $];
     int          pool;
     int          free_before[NUM_LEVELS];
+    int          pick;
     $display("[tb] collapse, pool exhaustion and reuse");
     base = 64'h5a5a_0000_0000_0000;
     pool = pool_chunks(5) - chunks_used[5];
@@ -1183,15 +1184,21 @@ module tb_planner;
       if (free_list[l].size() != free_before[l])
         fail_check($sformatf("level %0d pool changed by NO_SPACE", l));
     end
-    // Collapse one chunk, then split into the chunk being reclaimed
-    void'(prefix_cmd(OP_DELETE, 1, taken[3], 56, 0));
+    // Collapse one chunk, then split into the chunk being reclaimed. Earlier
+    // tests may leave fewer than four chunks of the pool to take.
+    if (taken.size() == 0) begin
+      fail_check("level-56 pool already exhausted");
+      return;
+    end
+    pick = (taken.size() > 3) ? 3 : 0;
+    void'(prefix_cmd(OP_DELETE, 1, taken[pick], 56, 0));
     void'(prefix_cmd(OP_ADD, 1, base | 64'h00ab_7700_0000_0000, 56, 78));
     wait_quiet();
     if (reuse_last[5] < 0) fail_check("collapsed chunk never reclaimed");
     check_lookups(50);
     // Delete everything below the base so the whole chain collapses
     foreach (taken[i]) begin
-      if (i != 3) void'(prefix_cmd(OP_DELETE, 1, taken[i], 56, 0));
+      if (i != pick) void'(prefix_cmd(OP_DELETE, 1, taken[i], 56, 0));
     end
     void'(prefix_cmd(OP_DELETE, 1, base | 64'h00ab_7700_0000_0000, 56, 0));
     wait_quiet();
@@ -1203,6 +1210,170 @@ module tb_planner;
             $sformatf(
             "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(), chunks_used[l]));
     end
+  endtask
+
+  // ===========================================================================
+  // Uncorrectable chunk records
+  // ===========================================================================
+
+  hf_err_rpt_t err_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) err_log.push_back(err);
+  end
+
+  // Chunk that holds the key at a level, or -1 when the walk ends above it
+  function automatic int chunk_at(int tbl, logic [63:0] key, int level);
+    int chunk;
+    chunk = 0;
+    for (int l = 0; l < level; l++) begin
+      logic      [15:0] index;
+      int               key_row;
+      hf_word_t         word;
+      hf_entry_t        entry;
+      if (l == 0) begin
+        index   = key[63:48];
+        key_row = int'({TABLE_W'(tbl), index[15:5]});
+      end else begin
+        index   = 16'(8'(key >> (48 - 8 * l)));
+        key_row = chunk * 8 + int'(index[7:5]);
+      end
+      word  = ent_read(l, key_row * NUM_BANKS + int'(index[4:2]));
+      entry = word[index[1:0]];
+      if (!entry.child) return -1;
+      chunk = int'(entry.payload);
+    end
+    return chunk;
+  endfunction
+
+  // Double-bit error in a record, with its stored bits scrambled as well so
+  // that a design that used them would fail the record check
+  function automatic int upset_record(int tbl, logic [63:0] key, int level);
+    int id;
+    id = chunk_at(tbl, key, level);
+    if (id < 0) begin
+      fail_check($sformatf("no level-%0d chunk under %h", depth_of(level), key));
+      return -1;
+    end
+    meta_mem[level][id] = meta_mem[level][id] ^ hf_meta_t'({8{$urandom}});
+    meta_bad[level][id] = 1;
+    err_log.delete();
+    return id;
+  endfunction
+
+  function automatic void expect_rebuilt(int level, int id, string what);
+    bit logged;
+    logged = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].array == hf_array_e'(int'(ARR_META_L24) + level - 1) &&
+          int'(err_log[i].row) == id && err_log[i].double && err_log[i].source == SRC_PLANNER)
+        logged = 1;
+    end
+    if (!logged) fail_check($sformatf("%s: record %0d/%0d not logged", what, level, id));
+    if (meta_bad[level].exists(id))
+      fail_check($sformatf("%s: record %0d/%0d not rewritten", what, level, id));
+    err_log.delete();
+  endfunction
+
+  function automatic void expect_pools(string what);
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      if (allocated[l].num() != chunks_used[l])
+        fail_check($sformatf(
+                   "%s: level %0d has %0d chunks allocated, %0d in use",
+                   what,
+                   l,
+                   allocated[l].num(),
+                   chunks_used[l]
+                   ));
+    end
+  endfunction
+
+  task automatic test_record_rebuild();
+    logic [63:0] base;
+    int          id;
+    $display("[tb] rebuild of uncorrectable chunk records");
+
+    // Push through a level-32 and then a level-24 record
+    base = 64'h4e00_0000_0000_0000;
+    for (int i = 0; i < 12; i++) begin
+      logic [63:0] p;
+      p = base | (64'($urandom_range(1)) << 48) | (64'($urandom_range(3)) << 40) |
+          (64'(16'($urandom)) << 24);
+      if (i == 0) p[48:40] = '0;
+      void'(prefix_cmd(OP_ADD, 1, p, 40, 500 + i));
+    end
+    void'(prefix_cmd(OP_ADD, 1, base, 8, 520));
+    wait_quiet();
+    id = upset_record(1, base, 2);
+    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 521));
+    wait_quiet();
+    expect_rebuilt(2, id, "push at level 32");
+    check_lookups(20);
+    id = upset_record(1, base, 1);
+    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 522));
+    wait_quiet();
+    expect_rebuilt(1, id, "push at level 24");
+    check_lookups(20);
+
+    // Range chunk of an add, one word and several words, and of a delete
+    base = 64'h4f01_0000_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0700_0000_0000, 32, 530));
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4000_0000_0000, 24, 531));
+    wait_quiet();
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 532));
+    wait_quiet();
+    expect_rebuilt(1, id, "single-word add");
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_8000_0000_0000, 20, 533));
+    wait_quiet();
+    expect_rebuilt(1, id, "multi-word add");
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0900_0000_0000, 24, 0));
+    wait_quiet();
+    expect_rebuilt(1, id, "delete");
+    check_lookups(20);
+
+    // Leaf chunk of a split
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4005_0000_0000, 32, 534));
+    wait_quiet();
+    expect_rebuilt(1, id, "split leaf");
+    check_lookups(20);
+
+    // A delete that empties a chunk with a bad record collapses it
+    base = 64'h5f02_0000_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0600_0000_0000, 24, 540));
+    wait_quiet();
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0600_0000_0000, 24, 0));
+    wait_quiet();
+    expect_rebuilt(1, id, "collapsed range chunk");
+    check_lookups(20);
+
+    // Collapse parent with a bad record, itself emptied and collapsed
+    base = 64'h6f03_0000_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 550));
+    wait_quiet();
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
+    wait_quiet();
+    expect_rebuilt(1, id, "collapse parent");
+    check_lookups(20);
+
+    // Collapse parent with a bad record that keeps other routes
+    base = 64'h6f04_0000_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 551));
+    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 552));
+    wait_quiet();
+    id = upset_record(0, base, 1);
+    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
+    wait_quiet();
+    expect_rebuilt(1, id, "kept collapse parent");
+    check_lookups(20);
+
+    while (reclaim_list.size() != 0) @(posedge clk);
+    expect_pools("record rebuild");
   endtask
 
   // Default route change over many inheriting level-24 children
@@ -1225,6 +1396,34 @@ module tb_planner;
     if (cycle - start_cycle > 20_000) fail_check("default route change over 20,000 cycles");
     wait_quiet();
     check_lookups(200);
+  endtask
+
+  // Change of a /8 over 256 inheriting level-24 children, each with an
+  // inheriting pivot to a level-32 chunk
+  task automatic test_wide_push();
+    int start_cycle;
+    int done_before;
+    $display("[tb] /8 change over 256 level-24 and 256 level-32 chunks");
+    for (int i = 0; i < 256; i++) begin
+      void'(prefix_cmd(OP_ADD, 3, {8'h0a, 8'(i), 8'h01, 8'h05, 32'd0}, 32, 1 + i));
+      if (cmd_fifo.size() > 64) wait_quiet();
+    end
+    wait_quiet();
+    foreach (status_seen[op, st]) begin
+      if (op == int'(OP_ADD) && st != int'(ST_OK)) fail_check("set-up add failed");
+    end
+    for (int round = 0; round < 2; round++) begin
+      done_before = cpl_log.size();
+      start_cycle = cycle;
+      void'(prefix_cmd(
+          round == 0 ? OP_ADD : OP_MODIFY, 3, 64'h0a00_0000_0000_0000, 8, 700 + round
+      ));
+      while (cpl_log.size() == done_before) @(posedge clk);
+      $display("[tb] /8 %s over 512 chunks: %0d cycles", round == 0 ? "add" : "modify",
+               cycle - start_cycle);
+      wait_quiet();
+      check_lookups(200);
+    end
   endtask
 
   task automatic test_modify_rate(int count);
@@ -1286,11 +1485,14 @@ module tb_planner;
 
     if ($test$plusargs("default_time")) begin
       test_default_time(1000);
+    end else if ($test$plusargs("wide_push")) begin
+      test_wide_push();
     end else begin
       test_resolver_writes();
+      test_collapse_reuse();
+      test_record_rebuild();
       test_random_prefixes(quick ? 300 : 3000);
       test_deep_push();
-      test_collapse_reuse();
       test_errors();
       test_default_route();
       test_modify_rate(quick ? 200 : 2000);
