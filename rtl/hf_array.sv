@@ -173,6 +173,6 @@ module hf_array
 
   `HF_ASSERT_STATIC(a_code_width, CODE_W == DATA_W + secded_check_w(DATA_W))
   `HF_ASSERT_STATIC(a_data_fits, DATA_W <= WORD_DATA_W)
-  `HF_ASSERT(a_lookup_row, lk_acc_i.req |-> (lk_acc_i.row < ROW_W'(ROWS)))
+  `HF_ASSERT(a_lookup_row, lk_acc_i.req |-> (32'(lk_acc_i.row) < ROWS))
 
 endmodule

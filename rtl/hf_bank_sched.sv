@@ -498,7 +498,7 @@ module hf_bank_sched
       a_rmw_word_held,
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
-  `HF_ASSERT(a_row_range, up_acc_o.req |-> (up_acc_o.row < ROW_W'(ROWS)))
+  `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)
   `HF_ASSERT_KNOWN(a_done_known, op_done_o)
 
