@@ -265,6 +265,52 @@ root header, and its scan skips and logs any uncorrectable word.
 Every planner read first checks the write queues and waits while a queued or
 in-flight write to the same word exists, so it always sees earlier commands.
 
+The planner plans one command at a time and takes the next one as soon as the
+previous one has queued its last write, so planning overlaps with the
+performing of earlier writes but two walks never overlap. Its reads are
+pipelined (several in flight, one issued per cycle). This meets the modify
+rate (14.3 cycles per single-entry modify in the planner's unit test) without
+the read records and restarts that overlapped walks would need, which is a
+change from the plan of four commands in flight.
+
+The planner is split into the following modules.
+
+=========================== ==================================================
+Module                      Function
+=========================== ==================================================
+``hf_planner``              command intake, sequence numbers, phases,
+                            commit, abort and end
+``hf_planner_decode``       decode, argument checks, readback addresses,
+                            resolver-table writes
+``hf_planner_walk``         walk and range passes
+``hf_planner_eval``         entry rules for one word
+``hf_planner_emit``         write-queue pushes and child header rewrites
+``hf_planner_split``        pool checks, pops, new chunks and the link
+``hf_planner_meta``         metadata upkeep, record rebuild, collapse
+``hf_planner_read``         read port with hazard check and tagged responses
+``hf_push``                 header push engine
+=========================== ==================================================
+
+Pushes through deeper chunks are made by the push engine. A chunk whose
+header changes is queued as a seed, the engine reads only the words named by
+its inheriting-pivot mask, rewrites the headers of the children those pivots
+point to, and continues with them, deepest level first, with up to two reads
+in flight per level. The engine has priority on the read port and tags its
+responses. A push reached through an uncorrectable metadata record reads all
+64 words of the chunk, rebuilds its counts and mask, marks every word dirty,
+rewrites the record, reports the error and continues, because the command
+can no longer fail.
+
+A push never changes a pivot, and every header it writes carries the one new
+route, so a lookup in flight reads either the old or the new route from the
+single word that gives its result. The headers of the chunks it walks
+through are read but not used.
+
+A delete that leaves a chunk with no own entries and no pivots collapses it.
+The parent entry becomes a leaf holding the chunk's header route, the parent
+is checked in turn, and each collapsed chunk is handed to its allocator
+after the unlink has been queued.
+
 Chunk allocator
 ---------------
 
@@ -307,7 +353,10 @@ Bank scheduler
 --------------
 
 Each array has one scheduler and one update access per cycle, which never
-uses the bank of the lookup in that cycle. The update access goes, in order
+uses the bank of the lookup in that cycle. The scheduler registers two
+candidates each cycle, the best request and the best request in another
+bank, and grants the first unless the lookup takes its bank, so the lookup
+access only drives two 3-bit compares. The update access goes, in order
 of priority, to the initialization sweep, the write half of a
 read-modify-write, a planner read, the oldest eligible queued operation, a
 cleaning write and a scrub read. A partial entry word is written by
@@ -330,10 +379,10 @@ Reset and initialization
 ========================
 
 Control state is reset and the arrays are not. After every reset each
-scheduler writes the clean pattern into every row of its array, all eight
-banks at once because lookups make no accesses until then, and each
-allocator fills its free list and metadata. ``INIT_DONE`` is set when all of
-them finish.
+scheduler writes the clean pattern into every row of its array, one row of
+all eight banks per cycle because lookups make no accesses until then, and
+each allocator fills its free list and metadata. ``INIT_DONE`` is set when
+all of them finish.
 
 Budgets
 =======
