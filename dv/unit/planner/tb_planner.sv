@@ -316,6 +316,23 @@ module tb_planner;
     return base + int'(seq);
   endfunction
 
+  // Watchdog: a command that never completes fails the test
+  localparam int unsigned WATCHDOG_CYCLES = 500_000;
+  int unsigned quiet_cycles = 0;
+  int unsigned seen_cpl = 0;
+
+  always @(posedge clk) begin
+    if (cpl_log.size() != seen_cpl || expect_cpl.size() <= cpl_log.size()) begin
+      seen_cpl     <= cpl_log.size();
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles == WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: no completion for %0d cycles", WATCHDOG_CYCLES);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
