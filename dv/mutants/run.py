@@ -18,6 +18,7 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from common import HERE, ROOT, TABLE, UNITS, fail, read_names, read_table
+from equiv import equivalence_list, prove
 
 BUILD = ROOT / "build" / "mutants"
 TESTS = ROOT / "dv" / "tests" / "tests.list"
@@ -211,6 +212,7 @@ def main():
         fail(f"{args.table} holds no mutants")
     ci_units = [fields[0] for fields in read_names(HERE / "ci_units.txt", 1)]
     waivers = dict(read_names(HERE / "waivers.txt", 2))
+    equivalent = equivalence_list()
     for unit in ci_units:
         if unit not in UNITS:
             fail(f"ci_units.txt names unknown unit {unit}")
@@ -266,6 +268,11 @@ def main():
                 limit = max(300.0, 20 * base_time)
                 result, elapsed, detail = run(folder, command, limit)
                 detail = "; ".join(part for part in (note, detail) if part)
+                # A survivor listed as equivalent must be proved so by eqy
+                if result == "survived" and row["id"] in equivalent:
+                    proved, proof = prove(row, equivalent[row["id"]])
+                    result = "equivalent" if proved else result
+                    detail = "; ".join(part for part in (detail, proof) if part)
         results.append((row, result, elapsed, detail))
         print(f"{row['id']:5} {row['unit']:10} {row['test']:12} {result:9} {elapsed:7.1f} s  "
               f"{detail[:90]}", flush=True)
@@ -280,7 +287,7 @@ def main():
         mark = ""
         if row["id"] in waivers and result != "killed":
             mark = "waived: " + waivers[row["id"]]
-        elif row["unit"] in ci_units and result != "killed":
+        elif row["unit"] in ci_units and result not in ("killed", "equivalent"):
             mark = "CI FAILURE"
             failed.append(row["id"])
         lines.append(f"{row['id']:5} {row['unit']:10} {row['class']:8} {row['test']:12} {result:10} "
@@ -291,7 +298,7 @@ def main():
         mean = f"{sum(times) / len(times):8.1f} s" if times else "-"
         lines.append(f"{test:20} {elapsed:8.1f} s {len(times):8} {mean:>10}")
     lines.append("")
-    for name in ("killed", "survived", "timeout", "no-build", "line gone", "error"):
+    for name in ("killed", "equivalent", "survived", "timeout", "no-build", "line gone", "error"):
         lines.append(f"{name:10} {sum(1 for r in results if r[1] == name)}")
     lines.append(f"CI failures: {' '.join(failed) or 'none'}")
     (BUILD / "report.txt").write_text("\n".join(lines) + "\n")

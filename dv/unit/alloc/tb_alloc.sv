@@ -38,6 +38,15 @@ module tb_alloc;
   logic clk = 1'b0;
   logic rst_n;
 
+  // Watchdog: a hang fails the test instead of running on
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
@@ -942,7 +951,7 @@ module tb_alloc;
     join
 
     idle(10);
-    $display("[tb_alloc] %0d checks, %0d errors", checks, errors);
+    $display("[tb_alloc] %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) begin
       $display("PASS");
     end else begin
