@@ -22,6 +22,9 @@ module tb_alloc;
   function automatic void fail(string message);
     errors++;
     $error("%0d: %s", cycle, message);
+    if (errors == 50) begin
+      $fatal(1, "stopping after %0d errors", errors);
+    end
   endfunction
 
   function automatic void check(bit condition, string message);
