@@ -18,7 +18,7 @@ define_reduced := -DHF_CFG_REDUCED
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ==============================================================================
 # Lint
