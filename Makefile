@@ -2,6 +2,8 @@
 # Makefile : lint, test, elaboration, model checking, synthesis
 # ==============================================================================
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
