@@ -412,3 +412,41 @@ The /0 estimate leaves little margin, because one update read path serves
 all eight banks of the level-16 array. Separate update read registers per
 bank would scan eight words per cycle and bring the pass to about 2,400
 cycles.
+
+Ordering model
+==============
+
+The ordering rules were model-checked before the planner, queues and
+sequencer were written, with two small Murphi models described in the
+Henna-FIB ordering protocol models. Both run clean, and each rule dropped
+from them gives a counterexample. The findings taken into this design are
+listed below.
+
+=============================================== ==============================
+Finding                                         Where it stands
+=============================================== ==============================
+A next-hop, group or bucket write of a later    rule 7 of the write queue
+command must wait out lookups that read an      ordering
+earlier array first
+A chunk is reclaimed only after the drain that  allocator waits for its
+follows its unlink write                        command's completion plus 32
+                                                cycles, which is later
+A command that runs alone must not start        holds, because one command is
+reading until every older command has queued    planned at a time
+its writes
+A planner read waits only on writes of older    holds for the same reason
+commands and on a read-modify-write in flight
+The same-word hold covers full-word command     scheduler holds every write
+and cleaning writes as well as partial ones     to a word with a
+                                                read-modify-write in flight
+Planner reads need a rank in the scheduler      placed after the write half
+                                                of a read-modify-write and
+                                                before queued operations; the
+                                                hazard check makes the order
+                                                safe
+=============================================== ==============================
+
+The message model lets an add fail with NO_SPACE while a chunk drains,
+because draining chunks count as allocated there. The design instead holds
+such an add until the chunk is clean, which the model does not cover.
+
