@@ -3,7 +3,9 @@
 // =============================================================================
 
 // Each instance has its own ARRAY, so every class below belongs to
-// exactly one wrapper instance and its upward names reach that instance only.
+// exactly one wrapper instance. The upward names into the wrapper sit in module
+// functions that the classes call, because Verilator resolves upward names only
+// outside a class.
 module hf_ram_1r1w_backdoor
   import hf_pkg::*;
 #(
@@ -23,6 +25,14 @@ module hf_ram_1r1w_backdoor
   // ===========================================================================
 
   if (ARRAY != ARR_NONE && USE_FLOPS) begin : g_flops
+    function automatic hf_mem_backdoor_pkg::word_t read_flops(int unsigned row);
+      return hf_mem_backdoor_pkg::word_t'(hf_ram_1r1w.g_flops.mem_q[row]);
+    endfunction
+
+    function automatic void write_flops(int unsigned row, hf_mem_backdoor_pkg::word_t value);
+      hf_ram_1r1w.g_flops.mem_q[row] = value[WIDTH-1:0];
+    endfunction
+
     /* verilator lint_off DECLFILENAME */
     class storage_c extends hf_mem_backdoor_pkg::hf_storage;
       function new();
@@ -30,11 +40,11 @@ module hf_ram_1r1w_backdoor
       endfunction
 
       virtual function hf_mem_backdoor_pkg::word_t read_row(int unsigned row);
-        return hf_mem_backdoor_pkg::word_t'(hf_ram_1r1w.g_flops.mem_q[row]);
+        return read_flops(row);
       endfunction
 
       virtual function void write_row(int unsigned row, hf_mem_backdoor_pkg::word_t value);
-        hf_ram_1r1w.g_flops.mem_q[row] = value[WIDTH-1:0];
+        write_flops(row, value);
       endfunction
     endclass
     /* verilator lint_on DECLFILENAME */
@@ -56,6 +66,16 @@ module hf_ram_1r1w_backdoor
   if (ARRAY != ARR_NONE && !USE_FLOPS) begin : g_macros
     for (genvar d = 0; d < DEEP; d++) begin : g_deep
       for (genvar w = 0; w < WIDE; w++) begin : g_wide
+        function automatic hf_mem_backdoor_pkg::word_t read_tile(int unsigned row);
+          return hf_mem_backdoor_pkg::word_t'(
+              hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
+        endfunction
+
+        function automatic void write_tile(int unsigned row, hf_mem_backdoor_pkg::word_t value);
+          hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
+              value[MACRO_W-1:0];
+        endfunction
+
         /* verilator lint_off DECLFILENAME */
         class storage_c extends hf_mem_backdoor_pkg::hf_storage;
           function new();
@@ -63,13 +83,11 @@ module hf_ram_1r1w_backdoor
           endfunction
 
           virtual function hf_mem_backdoor_pkg::word_t read_row(int unsigned row);
-            return hf_mem_backdoor_pkg::word_t'(
-                hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
+            return read_tile(row);
           endfunction
 
           virtual function void write_row(int unsigned row, hf_mem_backdoor_pkg::word_t value);
-            hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
-                value[MACRO_W-1:0];
+            write_tile(row, value);
           endfunction
         endclass
         /* verilator lint_on DECLFILENAME */

@@ -188,7 +188,8 @@ module tb_ram;
         check($sformatf("%s flip count", ARRAY.name()), bits.size(), 1 + k % 2);
       end
 
-      // Unwritten rows read as unknown
+      // Unwritten rows read as unknown, which a two-state simulator cannot show
+`ifndef HF_TWO_STATE
       for (int unsigned r = 0; r < ROWS; r++) begin
         if (!model.exists(r)) begin
           check($sformatf("%s unwritten", ARRAY.name()), $isunknown(
@@ -196,6 +197,7 @@ module tb_ram;
           break;
         end
       end
+`endif
     endtask
   end
 
