@@ -7,6 +7,7 @@
 include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 RTL_LIST     := rtl/hf.f
 MACRO_MODELS := $(sort $(wildcard dv/models/hf_fake*_model.sv dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
