@@ -1,0 +1,239 @@
+=========================
+Henna-FIB top-level tests
+=========================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench drives ``hf_top`` through its ports only and checks
+every result and completion against a transaction-level reference model. It
+is a plain class-based SystemVerilog testbench with one top module
+(``tb_top``). The test is chosen with ``+TEST=name`` and the seed with the
+simulator's seed option and ``+SEED=n``. The same sources build in Verilator
+for line and branch coverage.
+
+The components are listed below.
+
+======================= ======================== ===============================================
+Component               File                     Job
+======================= ======================== ===============================================
+Signal bundle           ``hf_dut_if.sv``         Top-level signals, cycle count, edges since
+                                                 reset release
+Packet source           ``hf_lookup_src.svh``    One lookup per clock with uniform, targeted,
+                                                 zero-low-bit and bank-hammering keys, and
+                                                 idle-slot patterns
+Control CPU             ``hf_cpu_bfm.svh``       Command bursts on the window, register reads
+                                                 and writes, completion drain on the interrupt
+Register map            ``hf_tb_regs.svh``,      Every offset, field and code read from the
+                        ``hf_regs_dpi.c``        software header through DPI-C
+Route tables            ``hf_route_gen.svh``     Backbone-like IPv4 and IPv6 prefix mixes from
+                                                 the seed
+Reference model         ``hf_ref_model.svh``     Per-length prefix sets with one version per
+                                                 command, next hops, ECMP, statuses, pool use
+                                                 and readback values
+Scoreboard              ``hf_scoreboard.svh``    Results against the versions inside each
+                                                 lookup's flight window
+Assertions              ``hf_top_sva.sv``        Handshakes, reset, latency and idle slots
+Tests                   ``hf_tests.svh``         Directed, random, reset and measurement tests
+======================= ======================== ===============================================
+
+Running
+=======
+
+``dv/run_tests.py`` runs every test in ``dv/tests/tests.list`` and the unit
+tests in ``dv/tests/unit.list``. Each line of the test list gives the name,
+the configuration (``full`` or ``reduced``), the seed and an optional time
+limit in seconds. A name may carry a suffix after a dot (``random_mixed.2``)
+to run one test with several seeds. The simulator command is taken from the
+``HF_SIM`` environment variable, which the build's make include sets (see
+``tools/``). Logs are written to ``build/dv/<name>/sim.log``.
+
+A test passes only when the simulator exits with 0, its log contains the
+line ``TEST PASSED``, and the log contains no error, fatal or assertion
+report. A time-out, a crash or a missing pass line is a failure. A unit test
+passes on ``TEST PASSED`` or on a line ``PASS`` with the same conditions.
+
+Failing tests that are understood are listed in ``dv/known_issues.list``,
+one per line with the reason. They do not fail the run, and a listed test
+that passes is reported so that the list can be trimmed. Any other failure
+makes the runner exit with 1.
+
+``dv/tests/unit.list`` gives the name, top module and file list of each unit
+test, and optionally its configuration. ``dv/tests/tests_long.list`` holds
+the runs that are too long for every landing, such as the modify rate over
+100,000 commands, and is run with ``--list``.
+
+Checking
+========
+
+Results
+-------
+
+Every accepted lookup is recorded with its sampling edge. Each result must
+arrive exactly 32 edges later, in order and with the lookup's tag. The
+result's action, adjacency and length must equal the longest match of a
+table version that existed inside the lookup's flight window, resolved
+through the next hop, group and bucket of that same version.
+
+Version k is the table after command k. Its earliest start is the edge at
+which the command's fourth beat was accepted, and its end is no later than
+the read of the next command's completion. For a lookup sampled at edge t,
+the candidates run from the newest version whose completion was read by t to
+the newest version whose command was accepted by t+32. Only versions changed
+by a command whose prefix covers the key, or by a table write, are evaluated
+again. Lookups sampled before ``INIT_DONE`` was seen may also return DROP
+with length 0, and a ``TABLE_CFG`` write is taken as in force from its first
+handshake up to the edge after its write response.
+
+Completions
+-----------
+
+Every command completes once, in command order. The tag, opcode and status
+must equal the model's prediction, and so must the data of a readback. Where
+the value of a readback depends on which chunk the block chose (chunk IDs in
+pivot entries), the field is masked and the ID is checked to lie inside the
+pool. Window write responses are matched by burst ID, and read bursts must
+return ``cmd_arlen_i`` + 1 SLVERR beats with data 0 and ``cmd_rlast_o`` on
+the last. A write address accepted while an earlier burst still waits for its
+write response is reported, because the window handles one burst at a time.
+On the register port, a read must be answered in the cycle after its address
+is accepted, and a write response must follow within two cycles of the later
+of its address and data handshakes.
+
+Assertions
+----------
+
+The concurrent assertions bound into ``tb_top`` are listed below.
+
+======================== =====================================================
+Assertion                Rule
+======================== =====================================================
+``a_reset_quiet``        Every transfer output and ``irq_o`` low while
+                         ``rst_ni`` is low
+``a_window_ready_late``  No window ready before edge R+3
+``a_csr_handshake_late`` No register handshake before edge R+3
+``a_known_*``            ``irq_o``, every handshake output and a valid result
+                         are never X
+``a_result_latency``     ``result_valid_o`` equals the lookup accepted 32
+                         edges earlier, counting lookups from edge R+2
+``a_result_tag``         The result tag equals that lookup's tag
+``a_idle_slot``          The packet source leaves an idle slot in every 128
+                         cycles
+``a_cmd_*``, ``a_csr_*`` Subordinate responses held until their handshake,
+                         response codes OKAY or SLVERR, window reads SLVERR
+``a_tb_*``               The testbench's own requests held until accepted
+======================== =====================================================
+
+Tests
+=====
+
+Each test ends with the scoreboard totals and the lookup latency. The tests
+and their cover points are listed below.
+
+========================== ============================================ ===============================
+Test                       Checks                                       Cover points
+========================== ============================================ ===============================
+``smoke``                  Initialization, one next hop, one /8, one    First command, first hit
+                           lookup stream
+``prefix_lengths``         /0 to /32 and /33 in IPv4 tables, /0 to /65  Every length added, modified
+                           in IPv6 tables, nested on one base and       and deleted in each table,
+                           spread, added, modified and deleted          BAD_ARG one bit past the width
+``split_deep``             /32 added under a /16 leaf with lookups      Split over two levels, collapse
+                           streaming through the /16                    back to level 16
+``delete_replacement``     Deletes whose replacement lies inside and    Replacement inside, above,
+                           above the level, at levels 24, 32 and 48     none
+``modify_pivot``           Modify of routes held in child headers       Pivot routes at levels 16, 24
+                           (/24 over a /32, /16 over a /24, /8)         and IPv6 /32
+``status_codes``           Duplicate add, absent delete and modify      EXISTS, NOT_FOUND
+``hidden_prefix``          /23 hidden by two /24s, then add, modify     OK with no change, uncovering
+                           and delete of the /23                        by delete
+``hidden_deep``            /24 hidden by two /25s, added, modified and  Replacement above level 32
+                           deleted twice, then uncovered at level 32
+``dependent_pairs``        Add then delete, add /32 then modify its     Commands on one word and one
+                           /24, add-modify-delete, in one burst         path back to back
+``nh_reuse_hammer``        Next-hop rewrite right after the route       Old index never seen with new
+                           moves off it, level-16 bank hammered         content, delete then reuse
+``ecmp_resize``            New buckets, then group switch, ten times,   Bucket selection by hash,
+                           then count 0                                 ERROR for count 0
+``default_flap``           Delete and add /0 with level-24, 32 and 48   Headers with no route filled
+                           chunks present, IPv4 and IPv6                by a /0 add
+``default_modify_deep``    Modify of /0 seen through the headers of     Header push below inheriting
+                           level-24 and 32 chunks (IPv4) and of every   pivots
+                           level to 64 (IPv6)
+``no_space``               Level-56 pool filled, then an add that       NO_SPACE, pool counts
+                           needs level 48 and 56, then a free chunk     restored, retry OK
+``bad_args``               Every BAD_ARG case and undefined opcodes     BAD_ARG, BAD_OPCODE,
+                                                                        CMD_FAILED
+``readback``               Level-16 to level-64 entries and headers     Every array code
+                           along a /64 path, root, next hop, group,
+                           bucket
+``barrier``                Adds and deletes then a barrier, pool        Reclaim finished at the
+                           counts read at once                          barrier
+``window_backpressure``    600 commands written during initialization   CMD_FIFO_FULL, ``cmd_wready_o``
+                                                                        low, nothing lost
+``cpl_fifo_full``          300 commands with the completion FIFO not    CPL_FIFO_FULL, planner holds
+                           drained                                      commands
+``window_protocol``        Commands across bursts, partial strobes,     SLVERR, WIN_ERROR, read
+                           beat size 2, read bursts                     bursts
+``cpl_pop_empty``          CPL_LO and CPL_HI reads on an empty FIFO     Empty pop removes nothing
+``csr_regs``               Reset values, read-write fields, byte        Every register offset of the
+                           strobes, read-only and unmapped addresses,   header
+                           counters and COUNTER_CLEAR
+``irq_causes``             Each cause alone, W1C and level behaviour,   Every cause but ERRLOG
+                           enable masking
+``ecc_double_chunk``       Double-bit upset in a level-16 chunk-ID      ERROR action, ECC_ERROR
+                           entry                                        status, error log
+``ecc_single``             Single-bit upsets in entries, headers and    Correction, ERR_SINGLE,
+                           next hops                                    one log record per word
+``ecc_log_overflow``       Twenty single-bit upsets found by the        ERR_OVFL, 16 records, source
+                           scrubber with the log not read               and array fields
+``random_mixed``           Loaded IPv4 and IPv6 tables, 3,000 mixed     Every opcode under load
+                           commands, random keys with idle bursts
+``random_hammer``          1,000 mixed commands with one bank per       Updates in hammered banks
+                           level hammered
+``random_dense``           Every prefix under one /16, so commands      Restarts of overlapped
+                           meet on the same words                       commands
+``random_dense6``          Every prefix under one IPv6 /32, lengths 33  Header pushes through several
+                           to 64                                        levels
+``random_scrub``           The mixed stream with the scrubber at its    Repair beside command writes
+                           highest rate and single-bit upsets in live
+                           entry words
+``reset_traffic``          Reset with commands and lookups in flight,   Reset in mid-command, reset
+                           a second reset during initialization         in initialization
+``reset_first_access``     Requests on every port waiting at the        First lookup at R+2, first
+                           release, and raised for edge R+3             handshakes at R+3
+``meas_*``                 Budgets of section 6                         MEASURE lines
+========================== ============================================ ===============================
+
+Measured targets
+================
+
+The measurements are printed as ``MEASURE name value unit`` and fail their
+test when the limit of the Henna-FIB interface specification, section
+"Timing budgets", is missed. They are listed below.
+
+================================ ========================== =============== ==========================
+Measurement                      Test                       Limit           Method
+================================ ========================== =============== ==========================
+``lookup_latency_min``, _max     every test                 32 cycles       Result edge minus lookup
+                                                                            edge
+``insert24_new_chunk``           ``meas_insert24``          400 cycles      Last beat accepted to
+                                                                            ``irq_o``, worst of 20,
+                                                                            uniform lookups
+``insert24_new_chunk_hammered``  ``meas_insert24_hammer``   1,200 cycles    The same with the banks of
+                                                                            the insert hammered, one
+                                                                            idle slot in 128
+``default_route_change``         ``meas_default_change``    20,000 cycles   Delete, add and modify of
+                                                                            /0 over 496 level-24 and
+                                                                            240 level-32 chunks
+``modify_rate_short``            ``meas_modify_rate_short`` 16 cycles       5,000 single-entry
+                                                                            modifies, mean
+``modify_rate``                  ``meas_modify_rate``       16 cycles       100,000 single-entry
+                                                                            modifies, mean (long list)
+================================ ========================== =============== ==========================
+
+The insert times are measured to the interrupt rather than to the
+completion's entry into the FIFO, so they include the registered interrupt
+delay and are an upper bound.

@@ -1,0 +1,352 @@
+// =============================================================================
+// hf_env.svh : Testbench environment and command helpers
+// =============================================================================
+
+typedef struct {
+  bit [1:0]    table_id;
+  bit [63:0]   prefix;
+  int unsigned length;
+} hf_route_t;
+
+class hf_env;
+
+  virtual hf_dut_if vif;
+  hf_ref_model model;
+  hf_scoreboard sb;
+  hf_cpu_bfm bfm;
+  hf_lookup_src src;
+
+  bit [15:0] next_tag;
+  int unsigned errors;
+  int unsigned checks;
+  bit reduced;
+  bit drain_enabled = 1;
+  bit trace;
+  string test_name;
+
+  // Next hops programmed by setup_next_hops, by kind
+  int unsigned nh_forward[$];
+  int unsigned nh_special[$];
+  int unsigned nh_ecmp[$];
+
+  function new(virtual hf_dut_if vif);
+    this.vif = vif;
+    hf_regs::load();
+    model = new();
+    sb = new(vif, model);
+    bfm = new(vif, model);
+    src = new(vif, model);
+    reduced = hf_pkg::IS_REDUCED;
+    trace = $test$plusargs("TRACE_CMDS");
+  endfunction
+
+  function void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("check: %s", text);
+    end
+  endfunction
+
+  function void note(string text);
+    $display("[%0d] %s", vif.cycle, text);
+  endfunction
+
+  task start();
+    vif.lookup_valid <= 0;
+    bfm.idle_outputs();
+    vif.cmd_bready <= 0;
+    vif.cmd_rready <= 0;
+    vif.csr_bready <= 0;
+    vif.csr_rready <= 0;
+    fork
+      src.run();
+      sb.run();
+      bfm.window_run();
+      bfm.b_run();
+      drain_loop();
+    join_none
+  endtask
+
+  task drain_loop();
+    forever begin
+      int unsigned waited = 0;
+      while (!(drain_enabled && vif.irq === 1'b1) && waited < bfm.poll_interval) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!drain_enabled || vif.rst_n !== 1'b1 || vif.up_edges < 3) begin
+        @(posedge vif.clk);
+        continue;
+      end
+      bfm.drain_once();
+    end
+  endtask
+
+  task cycles(int unsigned n);
+    repeat (n) @(posedge vif.clk);
+  endtask
+
+  // ===========================================================================
+  // Reset and initialization
+  // ===========================================================================
+
+  // Asserts rst_ni between edges, so every in-flight transfer is cut
+  task reset_dut(int unsigned length = 8);
+    @(negedge vif.clk);
+    vif.rst_n = 0;
+    model.reset();
+    sb.reset();
+    bfm.flush();
+    bfm.idle_outputs();
+    repeat (length) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+  endtask
+
+  task wait_init(int unsigned limit = 0);
+    bit [31:0] status;
+    int unsigned waited = 0;
+    if (limit == 0) limit = reduced ? 20000 : 140000;
+    do begin
+      cycles(32);
+      waited += 32;
+      bfm.rd(hf_regs::STATUS, status);
+    end while ((status & hf_regs::ST_INIT_DONE) == 0 && waited < limit);
+    if ((status & hf_regs::ST_INIT_DONE) == 0) begin
+      bit [31:0] causes;
+      bfm.rd(hf_regs::INT_STATUS, causes);
+      check(0, $sformatf("INIT_DONE not set after %0d cycles, INT_STATUS %h", waited, causes));
+    end
+    sb.set_init_done(vif.cycle);
+    note($sformatf("initialization done, STATUS %h", status));
+  endtask
+
+  task set_table_cfg(bit [31:0] cfg);
+    bit [1:0] resp;
+    longint unsigned t;
+    longint unsigned early = vif.cycle;
+    bfm.csr_write(hf_regs::TABLE_CFG, cfg, resp, 4'hf, -1, t);
+    check(resp == 0, "TABLE_CFG write response");
+    model.table_cfg = cfg;
+    sb.cfg_write(early, t + 1, cfg);
+  endtask
+
+  // Reset, initialization and table families; ipv6_mask has one bit per table
+  task bring_up(bit [3:0] ipv6_mask = 4'b0000, bit [3:0] punt_mask = 4'b0000);
+    bit [31:0] cfg = 0;
+    reset_dut(10);
+    cycles(4);
+    wait_init();
+    for (int t = 0; t < 4; t++) begin
+      if (ipv6_mask[t]) cfg |= hf_dpi_cfg_ipv6(t);
+      if (punt_mask[t]) cfg |= hf_dpi_cfg_miss_punt(t);
+    end
+    set_table_cfg(cfg);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+  endtask
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  function hf_cmd make(int unsigned opcode, int unsigned table_id = 0);
+    hf_cmd c = new();
+    c.opcode = opcode;
+    c.table_id = table_id;
+    c.tag = next_tag;
+    next_tag++;
+    return c;
+  endfunction
+
+  function hf_cmd issue(hf_cmd c);
+    model.apply(c);
+    if (trace) $display("cmd %s -> %s", c.describe(), hf_regs::status_name(c.exp_status));
+    bfm.push(c);
+    return c;
+  endfunction
+
+  function hf_cmd add(int unsigned table_id, bit [63:0] prefix, int unsigned length,
+                      int unsigned nh);
+    hf_cmd c = make(hf_regs::OP_ADD, table_id);
+    c.prefix = prefix;
+    c.length = length;
+    c.nh = nh;
+    return issue(c);
+  endfunction
+
+  function hf_cmd modify(int unsigned table_id, bit [63:0] prefix, int unsigned length,
+                         int unsigned nh);
+    hf_cmd c = make(hf_regs::OP_MODIFY, table_id);
+    c.prefix = prefix;
+    c.length = length;
+    c.nh = nh;
+    return issue(c);
+  endfunction
+
+  // The replacement is the longest remaining covering prefix in the model
+  function hf_cmd delete_route(int unsigned table_id, bit [63:0] prefix, int unsigned length);
+    hf_cmd c = make(hf_regs::OP_DELETE, table_id);
+    int unsigned cover_length;
+    bit [14:0] cover_nh;
+    c.prefix = prefix;
+    c.length = length;
+    c.repl_valid = model.covering(table_id, length, prefix, cover_length, cover_nh);
+    c.repl_length = cover_length;
+    c.nh = cover_nh;
+    return issue(c);
+  endfunction
+
+  function hf_cmd nh_write(int unsigned index, int unsigned kind, int unsigned value);
+    hf_cmd c = make(hf_regs::OP_NH_WRITE);
+    c.index = index;
+    c.data  = (kind << 18) | (value & 32'h3ffff);
+    return issue(c);
+  endfunction
+
+  function hf_cmd group_write(int unsigned group, int unsigned count, int unsigned base);
+    hf_cmd c = make(hf_regs::OP_GROUP_WRITE);
+    c.index = group;
+    c.data  = (count << 18) | (base & 32'h3ffff);
+    return issue(c);
+  endfunction
+
+  function hf_cmd bucket_write(int unsigned bucket, int unsigned adj);
+    hf_cmd c = make(hf_regs::OP_BUCKET_WRITE);
+    c.index = bucket;
+    c.data  = adj & 32'h3ffff;
+    return issue(c);
+  endfunction
+
+  function hf_cmd readback(int unsigned array, int unsigned index, int unsigned table_id = 0);
+    hf_cmd c = make(hf_regs::OP_READBACK, table_id);
+    c.array = array;
+    c.index = index;
+    return issue(c);
+  endfunction
+
+  function hf_cmd barrier();
+    return issue(make(hf_regs::OP_BARRIER));
+  endfunction
+
+  task wait_done(hf_cmd c, int unsigned limit = 200000);
+    int unsigned waited = 0;
+    while (!c.done && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    check(c.done, $sformatf("command %s not completed after %0d cycles", c.describe(), waited));
+  endtask
+
+  task run(hf_cmd c, int unsigned limit = 200000);
+    wait_done(c, limit);
+  endtask
+
+  task wait_idle(int unsigned limit = 400000);
+    int unsigned waited = 0;
+    while (!bfm.idle() && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    check(bfm.idle(), $sformatf(
+          "%0d beats and %0d commands still pending after %0d cycles",
+          bfm.beat_q.size(),
+          bfm.outstanding.size(),
+          waited
+          ));
+    if (!bfm.idle()) begin
+      foreach (bfm.outstanding[i]) begin
+        if (i < 4) note($sformatf("pending %s", bfm.outstanding[i].describe()));
+      end
+      bfm.flush();
+    end
+  endtask
+
+  // ===========================================================================
+  // Next hops and tables
+  // ===========================================================================
+
+  // Next hops 1..count: mostly FORWARD, some DROP and PUNT, and ECMP groups
+  // with buckets laid out from bucket 0 up.
+  task setup_next_hops(int unsigned count, int unsigned groups = 4);
+    int unsigned bucket_base = 0;
+    nh_forward.delete();
+    nh_special.delete();
+    nh_ecmp.delete();
+    for (int g = 0; g < groups; g++) begin
+      int unsigned members = 16 << $urandom_range(2);
+      for (int b = 0; b < members; b++) begin
+        void'(bucket_write(bucket_base + b, $urandom_range(18'h3ffff)));
+      end
+      void'(group_write(g + 1, members, bucket_base));
+      bucket_base += members;
+    end
+    for (int i = 1; i <= count; i++) begin
+      int unsigned pick = $urandom_range(99);
+      if (groups != 0 && pick < 8) begin
+        void'(nh_write(i, hf_regs::NH_ECMP, 1 + $urandom_range(groups - 1)));
+        nh_ecmp.push_back(i);
+      end else if (pick < 12) begin
+        void'(nh_write(i, pick < 10 ? hf_regs::NH_DROP : hf_regs::NH_PUNT, 0));
+        nh_special.push_back(i);
+      end else begin
+        void'(nh_write(i, hf_regs::NH_FORWARD, 1 + $urandom_range(18'h3fffe)));
+        nh_forward.push_back(i);
+      end
+    end
+    wait_idle();
+  endtask
+
+  function int unsigned any_nh();
+    int unsigned pick = $urandom_range(99);
+    if (pick < 8 && nh_ecmp.size() != 0) return nh_ecmp[$urandom_range(nh_ecmp.size()-1)];
+    if (pick < 12 && nh_special.size() != 0) return nh_special[$urandom_range(nh_special.size()-1)];
+    return nh_forward[$urandom_range(nh_forward.size()-1)];
+  endfunction
+
+  // Pool counts after a barrier, against the model
+  task check_pools();
+    hf_cmd b = barrier();
+    wait_done(b);
+    for (int level = 1; level <= 6; level++) begin
+      bit [31:0] value;
+      bfm.rd(hf_regs::POOL_FREE[level], value);
+      check(
+          value[15:0] == model.pool_free(level), $sformatf(
+          "POOL_FREE level %0d reads %0d, expected %0d", level, value[15:0], model.pool_free(level)
+          ));
+    end
+  endtask
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  task finish();
+    int unsigned total;
+    wait_idle();
+    src.enabled = 0;
+    cycles(48);
+    check(sb.pending.size() == 0, $sformatf("%0d lookups without a result", sb.pending.size()));
+    total = errors + sb.errors + bfm.errors;
+    $display(
+        "summary: %0d lookups checked (%0d longer than /0, %0d at /0 or missing, %0d with several versions)",
+        sb.checked, sb.hits, sb.misses, sb.multi_version);
+    $display("summary: actions FWD %0d DROP %0d PUNT %0d ERR %0d", sb.action_count[0],
+             sb.action_count[1], sb.action_count[2], sb.action_count[3]);
+    $display("summary: %0d commands completed (%0d not OK), %0d test checks", bfm.completions,
+             bfm.failed_completions, checks);
+    if (sb.checked != 0) begin
+      $display("MEASURE lookup_latency_min %0d cycles", sb.min_latency);
+      $display("MEASURE lookup_latency_max %0d cycles", sb.max_latency);
+    end
+    if (sb.checked == 0) begin
+      $display("no lookup was checked");
+      total++;
+    end
+    if (total == 0) $display("TEST PASSED %s", test_name);
+    else $fatal(1, "TEST FAILED %s: %0d failures", test_name, total);
+    $finish;
+  endtask
+
+endclass

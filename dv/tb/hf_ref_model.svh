@@ -1,0 +1,514 @@
+// =============================================================================
+// hf_ref_model.svh : Transaction-level reference model with version history
+// =============================================================================
+
+class hf_ref_model;
+
+  typedef struct packed {
+    int unsigned version;
+    bit          present;
+    bit [14:0]   nh;
+  } route_event_t;
+
+  typedef struct packed {
+    int unsigned version;
+    bit [31:0]   value;
+  } value_event_t;
+
+  // Sizes
+  int unsigned num_nh;
+  int unsigned num_groups;
+  int unsigned num_buckets;
+  int unsigned pool[7];
+
+  // Table contents, one event per change
+  route_event_t route_hist[bit [72:0]][$];
+  value_event_t nh_hist[int unsigned][$];
+  value_event_t group_hist[int unsigned][$];
+  value_event_t bucket_hist[int unsigned][$];
+  bit len_used[4][65];
+
+  // Chunk use per level, keyed by table and path
+  int unsigned under_count[7][bit [65:0]];
+  int unsigned live[7];
+  int unsigned route_count;
+
+  // Level-16 words with an uncorrectable upset, keyed by table and word
+  bit poisoned16[bit [15:0]];
+
+  bit [31:0] table_cfg;
+  int unsigned version;
+  hf_cmd cmds[$];
+
+  function new();
+    num_nh = hf_pkg::NUM_NH;
+    num_groups = hf_pkg::NUM_GROUPS;
+    num_buckets = hf_pkg::NUM_BUCKETS;
+    for (int level = 0; level < 7; level++) pool[level] = hf_pkg::pool_chunks(level);
+    reset();
+  endfunction
+
+  function void reset();
+    route_hist.delete();
+    nh_hist.delete();
+    group_hist.delete();
+    bucket_hist.delete();
+    poisoned16.delete();
+    for (int t = 0; t < 4; t++) for (int l = 0; l <= 64; l++) len_used[t][l] = 0;
+    for (int level = 0; level < 7; level++) begin
+      under_count[level].delete();
+      live[level] = 0;
+    end
+    route_count = 0;
+    table_cfg = 0;
+    version = 0;
+    cmds.delete();
+  endfunction
+
+  // ===========================================================================
+  // Current contents
+  // ===========================================================================
+
+  function int unsigned width(int unsigned table_id, bit [31:0] cfg = table_cfg);
+    return cfg[8*table_id] ? 64 : 32;
+  endfunction
+
+  function bit [72:0] route_key(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    return {table_id[1:0], length[6:0], prefix & prefix_mask(length)};
+  endfunction
+
+  function bit present(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    bit [72:0] key = route_key(table_id, length, prefix);
+    if (!len_used[table_id][length]) return 0;
+    if (!route_hist.exists(key)) return 0;
+    return route_hist[key][$].present;
+  endfunction
+
+  function bit [14:0] route_nh(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    bit [72:0] key = route_key(table_id, length, prefix);
+    if (!route_hist.exists(key)) return 0;
+    return route_hist[key][$].nh;
+  endfunction
+
+  // Every key of the prefix matches a longer prefix
+  function bit full_cover(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    int unsigned w = width(table_id);
+    if (length >= w) return 0;
+    for (int b = 0; b < 2; b++) begin
+      bit [63:0] half = (prefix & prefix_mask(length)) | (64'(b) << (63 - length));
+      if (present(table_id, length + 1, half)) continue;
+      if (!full_cover(table_id, length + 1, half)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit visible(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    return present(table_id, length, prefix) && !full_cover(table_id, length, prefix);
+  endfunction
+
+  // Longest remaining prefix shorter than length that covers prefix
+  function bit covering(int unsigned table_id, int unsigned length, bit [63:0] prefix,
+                        output int unsigned cover_length, output bit [14:0] cover_nh);
+    cover_length = 0;
+    cover_nh = 0;
+    for (int l = int'(length) - 1; l >= 0; l--) begin
+      if (present(table_id, l, prefix)) begin
+        cover_length = l;
+        cover_nh = route_nh(table_id, l, prefix);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Longest present prefix with length in [low, high] that covers prefix
+  function bit longest_in(int unsigned table_id, int unsigned low, int unsigned high,
+                          bit [63:0] prefix, output int unsigned found_length,
+                          output bit [14:0] found_nh);
+    found_length = 0;
+    found_nh = 0;
+    for (int l = int'(high); l >= int'(low); l--) begin
+      if (present(table_id, l, prefix)) begin
+        found_length = l;
+        found_nh = route_nh(table_id, l, prefix);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function int unsigned path_length(int unsigned level);
+    return 8 + 8 * level;
+  endfunction
+
+  function bit [65:0] path_key(int unsigned table_id, int unsigned level, bit [63:0] prefix);
+    return {table_id[1:0], prefix & prefix_mask(path_length(level))};
+  endfunction
+
+  function bit chunk_live(int unsigned table_id, int unsigned level, bit [63:0] prefix);
+    bit [65:0] key = path_key(table_id, level, prefix);
+    return under_count[level].exists(key) && under_count[level][key] != 0;
+  endfunction
+
+  function int unsigned pool_free(int unsigned level);
+    return pool[level] - live[level];
+  endfunction
+
+  // ===========================================================================
+  // Changes
+  // ===========================================================================
+
+  function void set_route(int unsigned table_id, int unsigned length, bit [63:0] prefix, bit on,
+                          bit [14:0] nh);
+    bit [72:0] key = route_key(table_id, length, prefix);
+    bit was = present(table_id, length, prefix);
+    route_event_t event_now;
+    event_now.version = version;
+    event_now.present = on;
+    event_now.nh = nh;
+    route_hist[key].push_back(event_now);
+    len_used[table_id][length] = 1;
+    if (was == on) return;
+    if (on) route_count++;
+    else route_count--;
+    for (int level = 1; level <= 6; level++) begin
+      bit [65:0] path;
+      if (length <= path_length(level)) continue;
+      path = path_key(table_id, level, prefix);
+      if (on) begin
+        if (!under_count[level].exists(path)) under_count[level][path] = 0;
+        if (under_count[level][path] == 0) live[level]++;
+        under_count[level][path]++;
+      end else begin
+        under_count[level][path]--;
+        if (under_count[level][path] == 0) begin
+          live[level]--;
+          under_count[level].delete(path);
+        end
+      end
+    end
+  endfunction
+
+  function void set_value(ref value_event_t hist[int unsigned][$], input int unsigned index,
+                          input bit [31:0] value);
+    value_event_t event_now;
+    event_now.version = version;
+    event_now.value   = value;
+    hist[index].push_back(event_now);
+  endfunction
+
+  function bit [31:0] value_now(ref value_event_t hist[int unsigned][$], input int unsigned index);
+    if (!hist.exists(index)) return 0;
+    return hist[index][$].value;
+  endfunction
+
+  // Poisoned level-16 word on the command's walk or range
+  function bit touches_poison(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    int unsigned first;
+    int unsigned last;
+    if (poisoned16.size() == 0 || length == 0) return 0;
+    first = prefix[63:48] & (length >= 16 ? 16'hffff : 16'(prefix_mask(length) >> 48));
+    last  = length >= 16 ? first : first | 16'(~(prefix_mask(length) >> 48));
+    foreach (poisoned16[key]) begin
+      if (key[15:14] != table_id) continue;
+      if (key[13:0] >= first[15:2] && key[13:0] <= last[15:2]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  function void apply(hf_cmd cmd);
+    version++;
+    cmd.seq = version;
+    cmd.exp_data = 0;
+    cmd.data_mask = '1;
+    cmd.changes = 0;
+    cmd.route_cmd = 0;
+    cmds.push_back(cmd);
+    if (cmd.opcode inside {hf_regs::OP_ADD, hf_regs::OP_DELETE, hf_regs::OP_MODIFY}) begin
+      cmd.route_cmd = 1;
+      apply_route(cmd);
+    end else if (cmd.opcode == hf_regs::OP_NH_WRITE) begin
+      bit [1:0] kind = cmd.data[19:18];
+      if (cmd.index >= num_nh) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (kind == hf_regs::NH_ECMP && cmd.data[11:0] >= num_groups)
+        cmd.exp_status = hf_regs::S_BAD_ARG;
+      else begin
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_value(nh_hist, cmd.index, {12'd0, cmd.data[19:0]});
+      end
+    end else if (cmd.opcode == hf_regs::OP_GROUP_WRITE) begin
+      int unsigned count = cmd.data[28:18];
+      int unsigned base = cmd.data[17:0];
+      if (cmd.index >= num_groups) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (!(count == 0 || (count >= 16 && count <= 1024))) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (base + count > num_buckets) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else begin
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_value(group_hist, cmd.index, {3'd0, cmd.data[28:0]});
+      end
+    end else if (cmd.opcode == hf_regs::OP_BUCKET_WRITE) begin
+      if (cmd.index >= num_buckets) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else begin
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_value(bucket_hist, cmd.index, {14'd0, cmd.data[17:0]});
+      end
+    end else if (cmd.opcode == hf_regs::OP_READBACK) begin
+      apply_readback(cmd);
+    end else if (cmd.opcode == hf_regs::OP_BARRIER) begin
+      cmd.exp_status = hf_regs::S_OK;
+    end else begin
+      cmd.exp_status = hf_regs::S_BAD_OPCODE;
+    end
+  endfunction
+
+  function void apply_route(hf_cmd cmd);
+    int unsigned t = cmd.table_id;
+    int unsigned l = cmd.length;
+    bit [63:0] p = cmd.prefix & prefix_mask(cmd.length);
+    bit is_present;
+    bit is_full;
+    if (l > width(t)) begin
+      cmd.exp_status = hf_regs::S_BAD_ARG;
+      return;
+    end
+    if (cmd.opcode != hf_regs::OP_DELETE && cmd.nh >= num_nh) begin
+      cmd.exp_status = hf_regs::S_BAD_ARG;
+      return;
+    end
+    if (cmd.opcode == hf_regs::OP_DELETE &&
+        ((cmd.repl_valid && cmd.repl_length >= cmd.length) || cmd.nh >= num_nh)) begin
+      cmd.exp_status = hf_regs::S_BAD_ARG;
+      return;
+    end
+    if (touches_poison(t, l, p)) begin
+      cmd.exp_status = hf_regs::S_ECC_ERROR;
+      return;
+    end
+    is_present = present(t, l, p);
+    is_full = full_cover(t, l, p);
+    if (cmd.opcode == hf_regs::OP_ADD) begin
+      if (is_present && !is_full) cmd.exp_status = hf_regs::S_EXISTS;
+      else if (is_full) begin
+        cmd.exp_status = hf_regs::S_OK;
+        set_route(t, l, p, 1, cmd.nh);
+      end else begin
+        for (int level = 1; level <= 6; level++) begin
+          if (l > path_length(level) && !chunk_live(t, level, p) && pool_free(level) == 0) begin
+            cmd.exp_status = hf_regs::S_NO_SPACE;
+            return;
+          end
+        end
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_route(t, l, p, 1, cmd.nh);
+      end
+    end else if (cmd.opcode == hf_regs::OP_DELETE) begin
+      if (is_present && !is_full) begin
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_route(t, l, p, 0, 0);
+      end else if (is_full) begin
+        cmd.exp_status = hf_regs::S_OK;
+        if (is_present) set_route(t, l, p, 0, 0);
+      end else begin
+        cmd.exp_status = hf_regs::S_NOT_FOUND;
+      end
+    end else begin
+      if (is_present && !is_full) begin
+        cmd.exp_status = hf_regs::S_OK;
+        cmd.changes = 1;
+        set_route(t, l, p, 1, cmd.nh);
+      end else if (is_full) begin
+        cmd.exp_status = hf_regs::S_OK;
+        if (is_present) set_route(t, l, p, 1, cmd.nh);
+      end else begin
+        cmd.exp_status = hf_regs::S_NOT_FOUND;
+      end
+    end
+  endfunction
+
+  function void apply_readback(hf_cmd cmd);
+    int unsigned a = cmd.array;
+    int unsigned index = cmd.index;
+    cmd.exp_status = hf_regs::S_OK;
+    if (a == hf_regs::ARR_ENT[0]) begin
+      bit [31:0] value;
+      bit [31:0] mask;
+      if (index >= 65536) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (poisoned16.exists({cmd.table_id, index[15:2]}))
+        cmd.exp_status = hf_regs::S_ECC_ERROR;
+      else begin
+        predict_entry(cmd.table_id, 0, {index[15:0], 48'd0}, value, mask);
+        cmd.exp_data  = value;
+        cmd.data_mask = mask;
+      end
+    end else if (a == hf_regs::ARR_HDR[0]) begin
+      cmd.exp_data = present(cmd.table_id, 0, 0) ?
+          {9'd0, 1'b1, 7'd0, route_nh(cmd.table_id, 0, 0)} : 0;
+    end else if (a == hf_regs::ARR_NH) begin
+      if (index >= num_nh) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else cmd.exp_data = value_now(nh_hist, index) & 32'h000f_ffff;
+    end else if (a == hf_regs::ARR_GROUP) begin
+      if (index >= num_groups) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else cmd.exp_data = value_now(group_hist, index) & 32'h1fff_ffff;
+    end else if (a == hf_regs::ARR_BUCKET) begin
+      if (index >= num_buckets) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else cmd.exp_data = value_now(bucket_hist, index) & 32'h0003_ffff;
+    end else begin
+      int unsigned level = 0;
+      bit header = 0;
+      for (int j = 1; j <= 6; j++) begin
+        if (a == hf_regs::ARR_ENT[j]) level = j;
+        if (a == hf_regs::ARR_HDR[j]) begin
+          level  = j;
+          header = 1;
+        end
+      end
+      if (level == 0) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (header && index >= pool[level]) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else if (!header && (index >> 8) >= pool[level]) cmd.exp_status = hf_regs::S_BAD_ARG;
+      else cmd.data_mask = 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Readback contents of the level arrays
+  // ===========================================================================
+
+  // Entry for the key prefix at a level: {child, inherited, length, payload}.
+  // Fields that the chunk allocation decides are left out of the mask.
+  function void predict_entry(int unsigned table_id, int unsigned level, bit [63:0] key,
+                              output bit [31:0] value, output bit [31:0] mask);
+    int unsigned low = level == 0 ? 1 : path_length(level) + 1;
+    int unsigned high = level == 0 ? 16 : path_length(level) + 8;
+    int unsigned found_length;
+    bit [14:0] found_nh;
+    bit own = longest_in(table_id, low, high, key, found_length, found_nh);
+    int unsigned origin = found_length - (low - 1);
+    if (level < 6 && chunk_live(table_id, level + 1, key)) begin
+      value = {10'd0, 1'b1, !own, 20'd0};
+      mask  = {10'd0, 2'b11, 20'd0};
+    end else if (own) begin
+      value = {10'd0, 1'b0, 1'b0, 5'(origin), found_nh};
+      mask  = {10'd0, 22'h3f_ffff};
+    end else begin
+      value = {10'd0, 1'b0, 1'b1, 20'd0};
+      mask  = {10'd0, 2'b11, 20'd0};
+    end
+  endfunction
+
+  // Header of the chunk at a level: {valid, length, next hop}
+  function bit [31:0] predict_header(int unsigned table_id, int unsigned level, bit [63:0] key);
+    int unsigned found_length;
+    bit [14:0] found_nh;
+    if (!longest_in(table_id, 0, path_length(level), key, found_length, found_nh)) return 0;
+    return {9'd0, 1'b1, 7'(found_length), found_nh};
+  endfunction
+
+  // ===========================================================================
+  // Lookups against a past version
+  // ===========================================================================
+
+  function bit route_at(bit [72:0] key, int unsigned at_version, output bit [14:0] nh);
+    nh = 0;
+    if (!route_hist.exists(key)) return 0;
+    for (int i = route_hist[key].size() - 1; i >= 0; i--) begin
+      if (route_hist[key][i].version <= at_version) begin
+        nh = route_hist[key][i].nh;
+        return route_hist[key][i].present;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit [31:0] value_at(ref value_event_t hist[int unsigned][$], input int unsigned index,
+                               input int unsigned at_version);
+    if (!hist.exists(index)) return 0;
+    for (int i = hist[index].size() - 1; i >= 0; i--) begin
+      if (hist[index][i].version <= at_version) return hist[index][i].value;
+    end
+    return 0;
+  endfunction
+
+  function tb_outcome_t eval(int unsigned table_id, bit [127:0] key, bit [15:0] hash,
+                             int unsigned at_version, bit [31:0] cfg);
+    tb_outcome_t outcome;
+    int unsigned w = width(table_id, cfg);
+    bit [63:0] k = key[127:64];
+    for (int l = int'(w); l >= 0; l--) begin
+      bit [14:0] nh;
+      if (!len_used[table_id][l]) continue;
+      if (route_at(route_key(table_id, l, k), at_version, nh))
+        return resolve(nh, l, hash, at_version);
+    end
+    outcome.action = cfg[8*table_id+1] ? 2'(hf_regs::ACT_PUNT) : 2'(hf_regs::ACT_DROP);
+    outcome.adj = 0;
+    outcome.length = 0;
+    return outcome;
+  endfunction
+
+  // Route, next hop and group behind a lookup, for failure reports
+  function string explain(int unsigned table_id, bit [127:0] key, int unsigned at_version,
+                          bit [31:0] cfg);
+    int unsigned w = width(table_id, cfg);
+    for (int l = int'(w); l >= 0; l--) begin
+      bit [14:0] nh;
+      if (!len_used[table_id][l]) continue;
+      if (route_at(route_key(table_id, l, key[127:64]), at_version, nh)) begin
+        bit [31:0] entry = value_at(nh_hist, nh, at_version);
+        string text = $sformatf("v%0d: /%0d nh %0d = %h", at_version, l, nh, entry[19:0]);
+        if (entry[19:18] == hf_regs::NH_ECMP) begin
+          text = {text, $sformatf(" group %h", value_at(group_hist, entry[11:0], at_version))};
+        end
+        return text;
+      end
+    end
+    return $sformatf("v%0d: miss", at_version);
+  endfunction
+
+  function tb_outcome_t resolve(bit [14:0] nh, int unsigned length, bit [15:0] hash,
+                                int unsigned at_version);
+    tb_outcome_t outcome;
+    bit [31:0] entry = value_at(nh_hist, nh, at_version);
+    bit [1:0] kind = entry[19:18];
+    outcome.length = length;
+    outcome.adj = 0;
+    if (kind == hf_regs::NH_FORWARD) begin
+      outcome.action = hf_regs::ACT_FWD;
+      outcome.adj = entry[17:0];
+    end else if (kind == hf_regs::NH_DROP) begin
+      outcome.action = hf_regs::ACT_DROP;
+    end else if (kind == hf_regs::NH_PUNT) begin
+      outcome.action = hf_regs::ACT_PUNT;
+    end else begin
+      bit [31:0] group = value_at(group_hist, entry[11:0], at_version);
+      int unsigned count = group[28:18];
+      int unsigned base = group[17:0];
+      if (count == 0) begin
+        outcome.action = hf_regs::ACT_ERR;
+        outcome.length = 0;
+      end else begin
+        int unsigned bucket = base + ((int'(hash) * count) >> 16);
+        outcome.action = hf_regs::ACT_FWD;
+        outcome.adj = value_at(bucket_hist, bucket, at_version);
+      end
+    end
+    return outcome;
+  endfunction
+
+  // A command that may change the result of this key
+  function bit may_affect(hf_cmd cmd, int unsigned table_id, bit [127:0] key);
+    if (!cmd.changes) return 0;
+    if (!cmd.route_cmd) return 1;
+    if (cmd.table_id != table_id) return 0;
+    return ((key[127:64] ^ cmd.prefix) & prefix_mask(cmd.length)) == 0;
+  endfunction
+
+endclass

@@ -1,0 +1,18 @@
+// =============================================================================
+// hf_tb_pkg.sv : Henna-FIB testbench classes
+// =============================================================================
+
+package hf_tb_pkg;
+
+
+  `include "hf_tb_regs.svh"
+  `include "hf_tb_types.svh"
+  `include "hf_ref_model.svh"
+  `include "hf_route_gen.svh"
+  `include "hf_lookup_src.svh"
+  `include "hf_cpu_bfm.svh"
+  `include "hf_scoreboard.svh"
+  `include "hf_env.svh"
+  `include "hf_tests.svh"
+
+endpackage

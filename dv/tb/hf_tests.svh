@@ -1,0 +1,1792 @@
+// =============================================================================
+// hf_tests.svh : Directed, random, reset and measurement tests
+// =============================================================================
+
+typedef enum int {
+  RANDOM_PLAIN,
+  RANDOM_HAMMER,
+  RANDOM_DENSE,
+  RANDOM_DENSE6,
+  RANDOM_SCRUB
+} hf_random_e;
+
+class hf_tests;
+
+  hf_env env;
+  hf_ref_model model;
+  hf_lookup_src src;
+  hf_cpu_bfm bfm;
+  virtual hf_dut_if vif;
+  hf_route_t routes[$];
+
+  function new(hf_env env);
+    this.env = env;
+    model = env.model;
+    src = env.src;
+    bfm = env.bfm;
+    vif = env.vif;
+  endfunction
+
+  task run(string name);
+    env.test_name = name;
+    env.start();
+    case (name)
+      "smoke": smoke();
+      "prefix_lengths": prefix_lengths();
+      "split_deep": split_deep();
+      "delete_replacement": delete_replacement();
+      "modify_pivot": modify_pivot();
+      "status_codes": status_codes();
+      "hidden_prefix": hidden_prefix();
+      "hidden_deep": hidden_deep();
+      "dependent_pairs": dependent_pairs();
+      "nh_reuse_hammer": nh_reuse_hammer();
+      "ecmp_resize": ecmp_resize();
+      "default_flap": default_flap();
+      "default_modify_deep": default_modify_deep();
+      "no_space": no_space();
+      "bad_args": bad_args();
+      "readback": readback_walk();
+      "barrier": barrier_test();
+      "window_backpressure": window_backpressure();
+      "cpl_fifo_full": cpl_fifo_full();
+      "window_protocol": window_protocol();
+      "cpl_pop_empty": cpl_pop_empty();
+      "csr_regs": csr_regs();
+      "irq_causes": irq_causes();
+      "ecc_double_chunk": ecc_double_chunk();
+      "ecc_single": ecc_single();
+      "ecc_log_overflow": ecc_log_overflow();
+      "random_mixed": random_mixed(RANDOM_PLAIN);
+      "random_hammer": random_mixed(RANDOM_HAMMER);
+      "random_dense": random_mixed(RANDOM_DENSE);
+      "random_dense6": random_mixed(RANDOM_DENSE6);
+      "random_scrub": random_mixed(RANDOM_SCRUB);
+      "reset_traffic": reset_traffic();
+      "reset_first_access": reset_first_access();
+      "meas_insert24": meas_insert24(0);
+      "meas_insert24_hammer": meas_insert24(1);
+      "meas_default_change": meas_default_change();
+      "meas_modify_rate_short": meas_modify_rate(5000);
+      "meas_modify_rate": meas_modify_rate(100000);
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    env.finish();
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function void hot(int unsigned table_id, bit [63:0] prefix, int unsigned length);
+    src.add_hot(table_id, prefix, length);
+  endfunction
+
+  function void track(int unsigned table_id, bit [63:0] prefix, int unsigned length);
+    hf_route_t r;
+    r.table_id = table_id;
+    r.prefix   = prefix & prefix_mask(length);
+    r.length   = length;
+    routes.push_back(r);
+    hot(table_id, prefix, length);
+  endfunction
+
+  function void expect_status(hf_cmd c, int unsigned status, string what);
+    env.check(c.exp_status == status, $sformatf(
+              "%s: model predicts %s, the test expects %s",
+              what,
+              hf_regs::status_name(
+                  c.exp_status
+              ),
+              hf_regs::status_name(
+                  status
+              )
+              ));
+  endfunction
+
+  task lookups_on(int unsigned tables_mask = 4'b0001);
+    src.tables.delete();
+    for (int t = 0; t < 4; t++) if (tables_mask[t]) src.tables.push_back(t);
+    src.enabled = 1;
+  endtask
+
+  task load(hf_route_gen gen, int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] prefix;
+      int unsigned length;
+      gen.next(prefix, length);
+      void'(env.add(gen.table_id, prefix, length, env.any_nh()));
+      track(gen.table_id, prefix, length);
+      if (bfm.beat_q.size() > 2000) env.cycles(400);
+    end
+    env.wait_idle();
+  endtask
+
+  function hf_route_t pick_route();
+    return routes[$urandom_range(routes.size()-1)];
+  endfunction
+
+  // ===========================================================================
+  // Smoke
+  // ===========================================================================
+
+  task smoke();
+    hf_cmd c;
+    lookups_on();
+    env.bring_up();
+    void'(env.nh_write(5, hf_regs::NH_FORWARD, 18'h1234));
+    c = env.add(0, v4(10, 0, 0, 0), 8, 5);
+    env.run(c);
+    expect_status(c, hf_regs::S_OK, "add 10/8");
+    hot(0, v4(10, 0, 0, 0), 8);
+    env.cycles(2000);
+  endtask
+
+  // ===========================================================================
+  // Prefix lengths in all four tables
+  // ===========================================================================
+
+  task prefix_lengths();
+    int unsigned v4_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33};
+    int unsigned v6_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65};
+    hf_route_t added[$];
+    lookups_on(4'b1111);
+    env.bring_up(4'b1100);
+    env.setup_next_hops(64);
+    for (int t = 0; t < 4; t++) begin
+      bit [63:0] base = {$urandom, $urandom};
+      int unsigned lengths[$];
+      if (t < 2) foreach (v4_lengths[i]) lengths.push_back(v4_lengths[i]);
+      else foreach (v6_lengths[i]) lengths.push_back(v6_lengths[i]);
+      foreach (lengths[i]) begin
+        // Tables 0 and 2 nest every length on one base, tables 1 and 3 spread them
+        bit [63:0] prefix = (t % 2 == 0) ? base : {$urandom, $urandom};
+        int unsigned limit = t < 2 ? 32 : 64;
+        hf_cmd c = env.add(t, prefix, lengths[i], env.any_nh());
+        if (lengths[i] > limit) expect_status(c, hf_regs::S_BAD_ARG, "add past the family width");
+        else begin
+          hf_route_t r;
+          r.table_id = t;
+          r.prefix   = prefix & prefix_mask(lengths[i]);
+          r.length   = lengths[i];
+          added.push_back(r);
+          hot(t, prefix, lengths[i]);
+        end
+      end
+    end
+    env.wait_idle();
+    env.cycles(1000);
+    foreach (added[i])
+      void'(env.modify(added[i].table_id, added[i].prefix, added[i].length, env.any_nh()));
+    env.wait_idle();
+    env.cycles(1000);
+    added.shuffle();
+    foreach (added[i]) begin
+      hf_cmd c = env.delete_route(added[i].table_id, added[i].prefix, added[i].length);
+      expect_status(c, hf_regs::S_OK, "delete of an added length");
+      if (i % 8 == 7) env.cycles(200);
+    end
+    env.wait_idle();
+    env.cycles(500);
+    env.check_pools();
+    env.check(model.route_count == 0, "routes left after deleting every length");
+  endtask
+
+  // ===========================================================================
+  // Split from level 16 to level 32 in one command
+  // ===========================================================================
+
+  task split_deep();
+    bit [63:0] parent = v4(10, 20, 0, 0);
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(32, 1);
+    env.run(env.add(0, parent, 16, 3));
+    hot(0, parent, 16);
+    env.cycles(300);
+    for (int i = 0; i < 6; i++) begin
+      bit [63:0] host = v4(10, 20, $urandom_range(255), $urandom_range(255));
+      hf_cmd c = env.add(0, host, 32, env.any_nh());
+      expect_status(c, hf_regs::S_OK, "split to /32");
+      hot(0, host, 32);
+      hot(0, host, 24);
+      env.run(c);
+      env.cycles(200);
+      env.run(env.delete_route(0, host, 32));
+      env.cycles(200);
+    end
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Delete with a replacement inside and above the level
+  // ===========================================================================
+
+  task delete_replacement();
+    lookups_on(4'b0101);
+    src.uniform_pct = 5;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(32, 1);
+    // Inside level 24, then above it
+    env.run(env.add(0, v4(10, 1, 0, 0), 20, 1));
+    env.run(env.add(0, v4(10, 1, 2, 0), 24, 2));
+    env.run(env.add(0, v4(10, 0, 0, 0), 12, 3));
+    env.run(env.add(0, v4(10, 2, 3, 0), 24, 4));
+    hot(0, v4(10, 1, 0, 0), 20);
+    hot(0, v4(10, 2, 0, 0), 16);
+    env.cycles(300);
+    env.run(env.delete_route(0, v4(10, 1, 2, 0), 24));
+    env.run(env.delete_route(0, v4(10, 2, 3, 0), 24));
+    env.cycles(300);
+    // Inside level 32, then above it
+    env.run(env.add(0, v4(10, 1, 2, 64), 26, 5));
+    env.run(env.add(0, v4(10, 1, 2, 80), 28, 6));
+    env.run(env.add(0, v4(10, 1, 2, 8), 30, 7));
+    hot(0, v4(10, 1, 2, 0), 24);
+    env.cycles(300);
+    env.run(env.delete_route(0, v4(10, 1, 2, 80), 28));
+    env.run(env.delete_route(0, v4(10, 1, 2, 8), 30));
+    env.run(env.delete_route(0, v4(10, 1, 2, 64), 26));
+    // No replacement at all
+    env.run(env.add(0, v4(99, 9, 9, 0), 24, 8));
+    hot(0, v4(99, 9, 9, 0), 24);
+    env.cycles(200);
+    env.run(env.delete_route(0, v4(99, 9, 9, 0), 24));
+    // IPv6, inside level 48 and above it
+    env.run(env.add(2, 64'h2001_0db8_0000_0000, 32, 9));
+    env.run(env.add(2, 64'h2001_0db8_1200_0000, 42, 10));
+    env.run(env.add(2, 64'h2001_0db8_1234_0000, 48, 11));
+    env.run(env.add(2, 64'h2001_0db8_5678_0000, 48, 12));
+    hot(2, 64'h2001_0db8_0000_0000, 32);
+    hot(2, 64'h2001_0db8_1234_0000, 44);
+    env.cycles(300);
+    env.run(env.delete_route(2, 64'h2001_0db8_1234_0000, 48));
+    env.run(env.delete_route(2, 64'h2001_0db8_5678_0000, 48));
+    env.cycles(300);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Modify of a pivot's route
+  // ===========================================================================
+
+  task modify_pivot();
+    lookups_on(4'b0101);
+    src.uniform_pct = 5;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(32, 1);
+    env.run(env.add(0, v4(10, 3, 0, 0), 24, 1));
+    env.run(env.add(0, v4(10, 3, 0, 7), 32, 2));
+    env.run(env.add(0, v4(10, 4, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 4, 5, 0), 24, 4));
+    env.run(env.add(0, v4(10, 0, 0, 0), 8, 5));
+    env.run(env.add(0, v4(10, 9, 9, 9), 32, 6));
+    env.run(env.add(2, 64'h2001_0db8_0000_0000, 32, 7));
+    env.run(env.add(2, 64'h2001_0db8_0001_0000, 48, 8));
+    hot(0, v4(10, 3, 0, 0), 24);
+    hot(0, v4(10, 4, 0, 0), 16);
+    hot(0, v4(10, 0, 0, 0), 8);
+    hot(2, 64'h2001_0db8_0000_0000, 32);
+    hot(2, 64'h2001_0db8_0001_0000, 48);
+    env.cycles(300);
+    for (int round = 0; round < 4; round++) begin
+      env.run(env.modify(0, v4(10, 3, 0, 0), 24, env.any_nh()));
+      env.run(env.modify(0, v4(10, 4, 0, 0), 16, env.any_nh()));
+      env.run(env.modify(0, v4(10, 0, 0, 0), 8, env.any_nh()));
+      env.run(env.modify(2, 64'h2001_0db8_0000_0000, 32, env.any_nh()));
+      env.cycles(200);
+    end
+  endtask
+
+  // ===========================================================================
+  // EXISTS and NOT_FOUND
+  // ===========================================================================
+
+  task status_codes();
+    hf_cmd c;
+    lookups_on();
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, v4(20, 1, 0, 0), 16, 1));
+    c = env.add(0, v4(20, 1, 0, 0), 16, 2);
+    expect_status(c, hf_regs::S_EXISTS, "duplicate add");
+    c = env.add(0, v4(20, 1, 77, 0), 16, 2);
+    expect_status(c, hf_regs::S_EXISTS, "duplicate add with host bits");
+    c = env.delete_route(0, v4(20, 2, 0, 0), 16);
+    expect_status(c, hf_regs::S_NOT_FOUND, "absent delete");
+    c = env.modify(0, v4(20, 2, 0, 0), 16, 3);
+    expect_status(c, hf_regs::S_NOT_FOUND, "absent modify");
+    c = env.delete_route(0, v4(20, 1, 0, 0), 17);
+    expect_status(c, hf_regs::S_NOT_FOUND, "delete of a longer absent prefix");
+    c = env.delete_route(0, v4(20, 1, 0, 0), 16);
+    expect_status(c, hf_regs::S_OK, "delete");
+    c = env.delete_route(0, v4(20, 1, 0, 0), 16);
+    expect_status(c, hf_regs::S_NOT_FOUND, "second delete");
+    c = env.modify(0, 0, 0, 4);
+    expect_status(c, hf_regs::S_NOT_FOUND, "modify of an absent default");
+    hot(0, v4(20, 1, 0, 0), 16);
+    env.wait_idle();
+    env.cycles(200);
+  endtask
+
+  // ===========================================================================
+  // Hidden prefixes
+  // ===========================================================================
+
+  task hidden_prefix();
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    hot(0, v4(10, 0, 0, 0), 22);
+    env.run(env.add(0, v4(10, 0, 0, 0), 23, 1));
+    env.run(env.add(0, v4(10, 0, 0, 0), 24, 2));
+    env.run(env.add(0, v4(10, 0, 1, 0), 24, 3));
+    c = env.add(0, v4(10, 0, 0, 0), 23, 4);
+    expect_status(c, hf_regs::S_OK, "add of a hidden /23");
+    c = env.modify(0, v4(10, 0, 0, 0), 23, 5);
+    expect_status(c, hf_regs::S_OK, "modify of a hidden /23");
+    c = env.delete_route(0, v4(10, 0, 0, 0), 23);
+    expect_status(c, hf_regs::S_OK, "delete of a hidden /23");
+    env.wait_idle();
+    env.cycles(200);
+    // Hidden again, then uncovered by deleting one /24
+    env.run(env.add(0, v4(10, 0, 0, 0), 23, 6));
+    env.run(env.delete_route(0, v4(10, 0, 0, 0), 24));
+    env.cycles(200);
+    c = env.add(0, v4(10, 0, 0, 0), 23, 7);
+    expect_status(c, hf_regs::S_EXISTS, "add of an uncovered /23");
+    env.wait_idle();
+    env.cycles(200);
+  endtask
+
+  // A hidden /24 uncovered at level 32, where the replacement lies above the level
+  task hidden_deep();
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    hot(0, v4(10, 1, 1, 0), 24);
+    env.run(env.add(0, v4(10, 1, 0, 0), 16, 1));
+    env.run(env.add(0, v4(10, 1, 1, 0), 25, 2));
+    env.run(env.add(0, v4(10, 1, 1, 128), 25, 3));
+    c = env.add(0, v4(10, 1, 1, 0), 24, 4);
+    expect_status(c, hf_regs::S_OK, "add of a hidden /24");
+    env.run(c);
+    // The same hidden /24 again, then its next hop
+    c = env.add(0, v4(10, 1, 1, 0), 24, 5);
+    expect_status(c, hf_regs::S_OK, "second add of a hidden /24");
+    env.run(c);
+    c = env.modify(0, v4(10, 1, 1, 0), 24, 6);
+    expect_status(c, hf_regs::S_OK, "modify of a hidden /24");
+    env.run(c);
+    c = env.delete_route(0, v4(10, 1, 1, 0), 24);
+    expect_status(c, hf_regs::S_OK, "delete of a hidden /24");
+    env.run(c);
+    c = env.delete_route(0, v4(10, 1, 1, 0), 24);
+    expect_status(c, hf_regs::S_OK, "second delete of a hidden /24");
+    env.run(c);
+    c = env.add(0, v4(10, 1, 1, 0), 24, 7);
+    expect_status(c, hf_regs::S_OK, "add of a hidden /24 after its delete");
+    env.run(c);
+    env.cycles(200);
+    env.run(env.delete_route(0, v4(10, 1, 1, 0), 25));
+    env.cycles(300);
+    env.run(env.delete_route(0, v4(10, 1, 1, 128), 25));
+    env.cycles(300);
+  endtask
+
+  // ===========================================================================
+  // Dependent commands back to back on one word and one path
+  // ===========================================================================
+
+  task dependent_pairs();
+    bit [63:0] base = v4(10, 7, 0, 0);
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(32, 1);
+    hot(0, base, 16);
+    env.run(env.add(0, base, 16, 1));
+    for (int round = 0; round < 40; round++) begin
+      bit [63:0] p24 = v4(10, 7, $urandom_range(15), 0);
+      bit [63:0] p32 = p24 | {24'd0, 8'($urandom), 32'd0};
+      case (round % 4)
+        0: begin
+          void'(env.add(0, p24, 24, env.any_nh()));
+          void'(env.delete_route(0, p24, 24));
+        end
+        1: begin
+          if (!model.present(0, 24, p24)) env.run(env.add(0, p24, 24, env.any_nh()));
+          void'(env.add(0, p32, 32, env.any_nh()));
+          void'(env.modify(0, p24, 24, env.any_nh()));
+        end
+        2: begin
+          void'(env.add(0, p32, 32, env.any_nh()));
+          void'(env.modify(0, p32, 32, env.any_nh()));
+          void'(env.delete_route(0, p32, 32));
+        end
+        default: begin
+          void'(env.add(0, p24 | {16'd0, 8'd0, 40'd0}, 22, env.any_nh()));
+          void'(env.add(0, p24, 24, env.any_nh()));
+          void'(env.delete_route(0, p24, 22));
+        end
+      endcase
+      env.cycles($urandom_range(100));
+    end
+    env.wait_idle();
+    env.cycles(200);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Next-hop write after the route stops using the entry, bank hammered
+  // ===========================================================================
+
+  task nh_reuse_hammer();
+    lookups_on();
+    src.key_mode = KEYS_HAMMER;
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    for (int i = 1; i <= 8; i++) void'(env.nh_write(i, hf_regs::NH_FORWARD, 1000 + i));
+    env.wait_idle();
+    for (int round = 0; round < 16; round++) begin
+      bit [63:0] prefix = v4(30 + round, 1 + $urandom_range(200), $urandom_range(255), 0);
+      int unsigned old_nh = 1 + (round % 4);
+      int unsigned new_nh = 5 + (round % 4);
+      int unsigned length = round % 2 ? 16 : 24;
+      src.hot.delete();
+      hot(0, prefix, length);
+      src.hammer_bank[0] = prefix[52:50];
+      src.hammer_bank[1] = prefix[44:42];
+      src.hammer_bank[2] = 3'($urandom);
+      env.run(env.add(0, prefix, length, old_nh));
+      env.cycles(100);
+      if (round % 4 == 3) begin
+        // Delete, then reuse the freed entry at once
+        void'(env.delete_route(0, prefix, length));
+        void'(env.nh_write(old_nh, hf_regs::NH_FORWARD, 20000 + round));
+      end else begin
+        void'(env.modify(0, prefix, length, new_nh));
+        void'(env.nh_write(old_nh, hf_regs::NH_FORWARD, 20000 + round));
+      end
+      env.wait_idle();
+      env.cycles(150);
+      env.run(env.delete_route(0, prefix, length));
+    end
+  endtask
+
+  // ===========================================================================
+  // ECMP group resize under lookups
+  // ===========================================================================
+
+  task ecmp_resize();
+    bit [63:0] prefix = v4(40, 1, 0, 0);
+    int unsigned base = 0;
+    lookups_on();
+    src.uniform_pct = 0;
+    env.bring_up();
+    for (int b = 0; b < 16; b++) void'(env.bucket_write(b, 100 + b));
+    void'(env.group_write(7, 16, 0));
+    void'(env.nh_write(9, hf_regs::NH_ECMP, 7));
+    env.run(env.add(0, prefix, 16, 9));
+    hot(0, prefix, 16);
+    env.cycles(300);
+    for (int round = 0; round < 10; round++) begin
+      int unsigned new_count = 16 << $urandom_range(3);
+      int unsigned new_base = (base == 0) ? 4096 : 0;
+      for (int b = 0; b < new_count; b++) begin
+        void'(env.bucket_write(new_base + b, 1000 * (round + 1) + b));
+      end
+      void'(env.group_write(7, new_count, new_base));
+      env.wait_idle();
+      env.cycles(200);
+      base = new_base;
+    end
+    // Unprogrammed group gives ERROR
+    env.run(env.group_write(7, 0, 0));
+    env.cycles(200);
+  endtask
+
+  // ===========================================================================
+  // Default route flap with deep chunks present
+  // ===========================================================================
+
+  task default_flap();
+    lookups_on(4'b0101);
+    src.uniform_pct = 40;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(64, 2);
+    env.run(env.add(0, 0, 0, 1));
+    env.run(env.add(2, 0, 0, 2));
+    for (int i = 0; i < 60; i++) begin
+      bit [63:0] p = v4(1 + $urandom_range(200), $urandom_range(255), $urandom_range(255), 0);
+      void'(env.add(0, p, 24, env.any_nh()));
+      if (i % 4 == 0) void'(env.add(0, p | {24'd0, 8'($urandom), 32'd0}, 32, env.any_nh()));
+      void'(env.add(2, {16'h2001, 16'($urandom), 16'($urandom), 16'd0}, 48, env.any_nh()));
+    end
+    env.wait_idle();
+    for (int round = 0; round < 3; round++) begin
+      env.run(env.delete_route(0, 0, 0));
+      env.run(env.delete_route(2, 0, 0));
+      env.cycles(400);
+      env.run(env.add(0, 0, 0, env.any_nh()));
+      env.run(env.add(2, 0, 0, env.any_nh()));
+      env.cycles(400);
+      env.run(env.modify(0, 0, 0, env.any_nh()));
+      env.cycles(400);
+    end
+  endtask
+
+  // Modify of /0 seen through headers two or more levels down
+  task default_modify_deep();
+    bit [63:0] host = v4(77, 1, 2, 3);
+    bit [63:0] deep = 64'h2001_0db8_aaaa_bbbb;
+    lookups_on(4'b0101);
+    src.uniform_pct = 0;
+    env.bring_up(4'b0100);
+    void'(env.nh_write(1, hf_regs::NH_FORWARD, 111));
+    void'(env.nh_write(2, hf_regs::NH_FORWARD, 222));
+    void'(env.nh_write(3, hf_regs::NH_FORWARD, 333));
+    env.run(env.add(0, 0, 0, 1));
+    env.run(env.add(2, 0, 0, 1));
+    env.run(env.add(0, host, 32, 3));
+    env.run(env.add(2, deep, 64, 3));
+    hot(0, host, 24);
+    hot(0, host, 16);
+    hot(2, deep, 56);
+    hot(2, deep, 40);
+    env.cycles(300);
+    for (int round = 0; round < 4; round++) begin
+      env.run(env.modify(0, 0, 0, round % 2 ? 1 : 2));
+      env.run(env.modify(2, 0, 0, round % 2 ? 1 : 2));
+      env.cycles(300);
+    end
+  endtask
+
+  // ===========================================================================
+  // Pool exhaustion
+  // ===========================================================================
+
+  task no_space();
+    int unsigned level56 = model.pool[5];
+    bit [63:0] base = 64'h2001_0db8_0100_0000;
+    hf_cmd c;
+    lookups_on(4'b0001);
+    env.bring_up(4'b0001);
+    env.setup_next_hops(16, 0);
+    // One level-56 chunk per /48 path under one /40
+    for (int i = 0; i < level56; i++) begin
+      bit [63:0] p = base | {40'd0, 8'(i), 8'($urandom), 8'd0};
+      void'(env.add(0, p, 56, 1 + (i % 8)));
+      track(0, p, 56);
+    end
+    env.wait_idle();
+    env.check_pools();
+    // Needs a level-48 and a level-56 chunk while level 56 is empty
+    c = env.add(0, 64'h2001_0db8_0200_0000 | {40'd0, 8'h11, 16'h2200}, 56, 3);
+    expect_status(c, hf_regs::S_NO_SPACE, "add with the level-56 pool empty");
+    env.wait_idle();
+    env.check_pools();
+    c = env.delete_route(0, routes[0].prefix, 56);
+    c = env.add(0, 64'h2001_0db8_0200_0000 | {40'd0, 8'h11, 16'h2200}, 56, 3);
+    expect_status(c, hf_regs::S_OK, "add after a chunk was freed");
+    hot(0, 64'h2001_0db8_0200_0000 | {40'd0, 8'h11, 16'h2200}, 56);
+    env.wait_idle();
+    env.cycles(300);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // BAD_ARG and BAD_OPCODE
+  // ===========================================================================
+
+  task bad_args();
+    hf_cmd c;
+    bit [7:0] bad_ops[] = '{8'h00, 8'h09, 8'h10, 8'h80, 8'hff};
+    bit [5:0] bad_arrays[] = '{6'h07, 6'h0f, 6'h13, 6'h14, 6'h3f};
+    bit [31:0] value;
+    int unsigned first_counted;
+    int unsigned counts[4] = '{1, 15, 1025, 2047};
+    lookups_on(4'b0011);
+    env.bring_up(4'b0010);
+    env.setup_next_hops(8, 1);
+    env.run(env.add(0, v4(10, 0, 0, 0), 16, 1));
+    env.run(env.add(1, 64'h2001_0db8_0000_0000, 32, 1));
+    hot(0, v4(10, 0, 0, 0), 16);
+    hot(1, 64'h2001_0db8_0000_0000, 32);
+    env.wait_idle();
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
+    first_counted = model.cmds.size();
+
+    // Route commands
+    expect_status(env.add(0, v4(10, 0, 0, 0), 33, 1), hf_regs::S_BAD_ARG, "IPv4 /33");
+    expect_status(env.add(0, v4(10, 0, 0, 0), 127, 1), hf_regs::S_BAD_ARG, "IPv4 /127");
+    expect_status(env.modify(0, v4(10, 0, 0, 0), 40, 1), hf_regs::S_BAD_ARG, "IPv4 modify /40");
+    expect_status(env.add(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG, "IPv6 /65");
+    c = env.make(hf_regs::OP_DELETE, 0);
+    c.prefix = v4(10, 0, 0, 0);
+    c.length = 16;
+    c.repl_valid = 1;
+    c.repl_length = 16;
+    expect_status(env.issue(c), hf_regs::S_BAD_ARG, "delete with replacement as long");
+    c = env.make(hf_regs::OP_DELETE, 0);
+    c.prefix = v4(10, 0, 0, 0);
+    c.length = 16;
+    c.repl_valid = 1;
+    c.repl_length = 20;
+    expect_status(env.issue(c), hf_regs::S_BAD_ARG, "delete with a longer replacement");
+    if (model.num_nh < 32768) begin
+      expect_status(env.add(0, v4(11, 0, 0, 0), 16, model.num_nh), hf_regs::S_BAD_ARG,
+                    "add nh range");
+      expect_status(env.modify(0, v4(10, 0, 0, 0), 16, 15'h7fff), hf_regs::S_BAD_ARG,
+                    "modify nh range");
+      c = env.make(hf_regs::OP_DELETE, 0);
+      c.prefix = v4(10, 0, 0, 0);
+      c.length = 16;
+      c.repl_valid = 1;
+      c.repl_length = 8;
+      c.nh = model.num_nh;
+      expect_status(env.issue(c), hf_regs::S_BAD_ARG, "delete nh range");
+    end
+
+    // Table writes
+    expect_status(env.nh_write(model.num_nh, hf_regs::NH_FORWARD, 1), hf_regs::S_BAD_ARG,
+                  "nh index");
+    if (model.num_groups < 4096)
+      expect_status(env.nh_write(3, hf_regs::NH_ECMP, model.num_groups), hf_regs::S_BAD_ARG,
+                    "ecmp group");
+    expect_status(env.group_write(model.num_groups, 16, 0), hf_regs::S_BAD_ARG, "group index");
+    foreach (counts[i])
+      expect_status(env.group_write(2, counts[i], 0), hf_regs::S_BAD_ARG, "group count");
+    expect_status(env.group_write(2, 16, model.num_buckets - 15), hf_regs::S_BAD_ARG,
+                  "group past pool");
+    expect_status(env.group_write(2, 16, model.num_buckets - 16), hf_regs::S_OK,
+                  "group at pool end");
+    expect_status(env.bucket_write(model.num_buckets, 1), hf_regs::S_BAD_ARG, "bucket index");
+
+    // Readback
+    foreach (bad_arrays[i])
+      expect_status(env.readback(bad_arrays[i], 0), hf_regs::S_BAD_ARG, "array code");
+    expect_status(env.readback(hf_regs::ARR_ENT[0], 65536), hf_regs::S_BAD_ARG, "level-16 index");
+    for (int level = 1; level <= 6; level++) begin
+      expect_status(env.readback(hf_regs::ARR_ENT[level], model.pool[level] << 8),
+                    hf_regs::S_BAD_ARG, "chunk entry index");
+      expect_status(env.readback(hf_regs::ARR_HDR[level], model.pool[level]), hf_regs::S_BAD_ARG,
+                    "chunk header index");
+    end
+    expect_status(env.readback(hf_regs::ARR_NH, model.num_nh), hf_regs::S_BAD_ARG,
+                  "nh readback index");
+    expect_status(env.readback(hf_regs::ARR_GROUP, model.num_groups), hf_regs::S_BAD_ARG,
+                  "group readback");
+    expect_status(env.readback(hf_regs::ARR_BUCKET, model.num_buckets), hf_regs::S_BAD_ARG,
+                  "bucket readback");
+
+    // Opcodes
+    foreach (bad_ops[i])
+      expect_status(env.issue(env.make(bad_ops[i])), hf_regs::S_BAD_OPCODE, "opcode");
+    env.wait_idle();
+    env.cycles(100);
+
+    // Failed commands since the counter clear
+    begin
+      int unsigned failed = 0;
+      for (int i = first_counted; i < model.cmds.size(); i++) begin
+        if (model.cmds[i].exp_status != hf_regs::S_OK) failed++;
+      end
+      bfm.rd(hf_regs::CMD_FAILED, value);
+      env.check(value == failed, $sformatf("CMD_FAILED reads %0d, expected %0d", value, failed));
+    end
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Readback of every array kind
+  // ===========================================================================
+
+  task expect_readback(hf_cmd c, string what);
+    env.run(c);
+    env.check(c.done && hf_dpi_cpl_status(c.cpl_lo) == hf_regs::S_OK, {what, " readback status"});
+  endtask
+
+  task readback_walk();
+    bit [63:0] deep = 64'h2001_0db8_1234_5678;
+    bit [63:0] v4p = v4(10, 5, 6, 7);
+    int unsigned chunk;
+    hf_cmd c;
+    bit [31:0] value;
+    bit [31:0] mask;
+    lookups_on(4'b0101);
+    env.bring_up(4'b0100);
+    env.setup_next_hops(16, 2);
+    env.run(env.add(2, 0, 0, 1));
+    env.run(env.add(2, deep, 20, 2));
+    env.run(env.add(2, deep, 44, 3));
+    env.run(env.add(2, deep, 64, 4));
+    env.run(env.add(0, v4p, 14, 5));
+    env.run(env.add(0, v4p, 24, 6));
+    env.run(env.add(0, v4p, 30, 7));
+    hot(2, deep, 64);
+    hot(2, deep, 40);
+    hot(0, v4p, 20);
+
+    // Root headers
+    expect_readback(env.readback(hf_regs::ARR_HDR[0], 0, 2), "root header");
+    expect_readback(env.readback(hf_regs::ARR_HDR[0], 0, 0), "empty root header");
+
+    // IPv6 chain from level 16 down to level 64
+    for (int t = 0; t < 2; t++) begin
+      bit [1:0] table_id = t == 0 ? 2 : 0;
+      bit [63:0] key = t == 0 ? deep : v4p;
+      int unsigned last = t == 0 ? 6 : 2;
+      c = env.readback(hf_regs::ARR_ENT[0], key[63:48], table_id);
+      expect_readback(c, "level-16 entry");
+      chunk = c.cpl_hi[14:0];
+      for (int level = 1; level <= last; level++) begin
+        int unsigned byte_low = 48 - 8 * level;
+        env.check(chunk < model.pool[level], $sformatf(
+                  "level %0d chunk ID %0d beyond the pool", level, chunk));
+        c = env.readback(hf_regs::ARR_HDR[level], chunk, table_id);
+        c.exp_data = model.predict_header(table_id, level, key);
+        c.data_mask = 32'h007f_ffff;
+        expect_readback(c, $sformatf("level %0d header", level));
+        // A neighbour entry in the same chunk, then the entry on the path
+        c = env.readback(hf_regs::ARR_ENT[level], (chunk << 8) | 8'(key[byte_low+:8] ^ 8'h80),
+                         table_id);
+        model.predict_entry(table_id, level, key ^ (64'h80 << byte_low), value, mask);
+        c.exp_data  = value;
+        c.data_mask = mask;
+        expect_readback(c, $sformatf("level %0d neighbour entry", level));
+        c = env.readback(hf_regs::ARR_ENT[level], (chunk << 8) | key[byte_low+:8], table_id);
+        model.predict_entry(table_id, level, key, value, mask);
+        c.exp_data  = value;
+        c.data_mask = mask;
+        expect_readback(c, $sformatf("level %0d entry", level));
+        chunk = c.cpl_hi[14:0];
+      end
+    end
+
+    // Level-16 leaves and inherited entries of the IPv4 table
+    c = env.readback(hf_regs::ARR_ENT[0], v4p[63:48] ^ 16'h0001, 0);
+    expect_readback(c, "level-16 own leaf");
+    c = env.readback(hf_regs::ARR_ENT[0], v4p[63:48] ^ 16'h8000, 0);
+    expect_readback(c, "level-16 inherited leaf");
+
+    // Resolver tables
+    for (int i = 0; i < 8; i++) expect_readback(env.readback(hf_regs::ARR_NH, i), "next hop");
+    for (int g = 0; g < 4; g++) expect_readback(env.readback(hf_regs::ARR_GROUP, g), "group");
+    for (int b = 0; b < 8; b++) expect_readback(env.readback(hf_regs::ARR_BUCKET, b * 5), "bucket");
+  endtask
+
+  // ===========================================================================
+  // Barrier
+  // ===========================================================================
+
+  task barrier_test();
+    hf_route_gen gen;
+    lookups_on();
+    env.bring_up();
+    env.setup_next_hops(64, 2);
+    gen = new(0, 0, env.reduced);
+    for (int round = 0; round < 5; round++) begin
+      hf_cmd b;
+      for (int i = 0; i < 60; i++) begin
+        bit [63:0] p;
+        int unsigned l;
+        gen.next(p, l);
+        void'(env.add(0, p, l, env.any_nh()));
+        track(0, p, l);
+      end
+      for (int i = 0; i < 40; i++) begin
+        hf_route_t r = pick_route();
+        void'(env.delete_route(r.table_id, r.prefix, r.length));
+      end
+      b = env.barrier();
+      env.run(b);
+      // Reclamation is complete at the barrier, so the pools match at once
+      for (int level = 1; level <= 2; level++) begin
+        bit [31:0] value;
+        bfm.rd(hf_regs::POOL_FREE[level], value);
+        env.check(value[15:0] == model.pool_free(level), $sformatf(
+                  "after barrier POOL_FREE level %0d reads %0d, expected %0d",
+                  level,
+                  value[15:0],
+                  model.pool_free(
+                      level
+                  )
+                  ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Window backpressure and FIFO limits
+  // ===========================================================================
+
+  task window_backpressure();
+    bit [31:0] status;
+    bit [31:0] level;
+    bit saw_full = 0;
+    lookups_on();
+    bfm.min_burst_beats = 16;
+    bfm.max_burst_beats = 64;
+    bfm.max_gap = 0;
+    env.reset_dut(10);
+    env.cycles(4);
+    // 600 commands go in before initialization ends
+    for (int i = 0; i < 600; i++) begin
+      if (i % 3 == 0) void'(env.nh_write(1 + i, hf_regs::NH_FORWARD, i));
+      else if (i % 3 == 1) void'(env.add(0, v4(50, i % 200, i / 200, 0), 24, 1 + i));
+      else void'(env.readback(hf_regs::ARR_NH, i - 1));
+    end
+    repeat (40) begin
+      env.cycles(64);
+      bfm.rd(hf_regs::STATUS, status);
+      bfm.rd(hf_regs::FIFO_LEVEL, level);
+      if (status & hf_regs::ST_CMD_FIFO_FULL) begin
+        saw_full = 1;
+        env.check(hf_dpi_fifo_level_cmd(level) == 512, $sformatf(
+                  "command FIFO full at level %0d", hf_dpi_fifo_level_cmd(level)));
+        env.check((status & hf_regs::ST_INIT_DONE) == 0, "FIFO filled only after initialization");
+        break;
+      end
+    end
+    env.check(saw_full, "CMD_FIFO_FULL never seen with 600 commands during initialization");
+    env.check(bfm.completions == 0, "completions posted during initialization");
+    env.wait_init();
+    env.wait_idle();
+    for (int i = 0; i < 200; i++) hot(0, v4(50, i, 0, 0), 16);
+    env.cycles(500);
+  endtask
+
+  task cpl_fifo_full();
+    bit [31:0] status;
+    bit [31:0] level;
+    lookups_on();
+    env.bring_up();
+    env.drain_enabled = 0;
+    env.cycles(50);
+    for (int i = 0; i < 300; i++) void'(env.nh_write(1 + i, hf_regs::NH_FORWARD, 7 * i));
+    env.cycles(3000);
+    bfm.rd(hf_regs::STATUS, status);
+    bfm.rd(hf_regs::FIFO_LEVEL, level);
+    env.check((status & hf_regs::ST_CPL_FIFO_FULL) != 0,
+              "CPL_FIFO_FULL not set with 300 completions");
+    env.check(hf_dpi_fifo_level_cpl(level) == 256, $sformatf(
+              "completion FIFO level %0d, expected 256", hf_dpi_fifo_level_cpl(level)));
+    env.check(hf_dpi_fifo_level_cmd(level) == 300 - 256, $sformatf(
+              "command FIFO level %0d, expected 44", hf_dpi_fifo_level_cmd(level)));
+    env.drain_enabled = 1;
+    env.wait_idle();
+    bfm.rd(hf_regs::STATUS, status);
+    env.check((status & hf_regs::ST_CPL_FIFO_EMPTY) != 0, "CPL_FIFO_EMPTY after draining");
+  endtask
+
+  // Partial strobes, wrong beat size, commands across bursts and read bursts
+  task window_protocol();
+    bit [31:0] value;
+    lookups_on();
+    env.bring_up();
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    bfm.min_burst_beats = 1;
+    bfm.max_burst_beats = 7;
+    bfm.bready_pct = 40;
+    for (int i = 0; i < 40; i++) void'(env.nh_write(1 + i, hf_regs::NH_FORWARD, 300 + i));
+    env.wait_idle();
+    env.check(bfm.slverr_seen == 0, "SLVERR for full-strobe bursts");
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check((value & hf_regs::INT_WIN_ERROR) == 0, "WIN_ERROR set by good bursts");
+
+    // Partial-strobe beats between command beats are dropped
+    bfm.min_burst_beats = 6;
+    bfm.max_burst_beats = 6;
+    for (int i = 0; i < 10; i++) begin
+      hf_cmd c = env.make(hf_regs::OP_NH_WRITE);
+      bit [63:0] beat[4];
+      c.index = 100 + i;
+      c.data  = (hf_regs::NH_FORWARD << 18) | (500 + i);
+      model.apply(c);
+      c.beats(beat);
+      for (int k = 0; k < 4; k++) begin
+        hf_cpu_bfm::beat_t b;
+        if (k == 1 || k == 3) bfm.push_junk(8'hff >> (1 + $urandom_range(6)));
+        b.data = beat[k];
+        b.strb = 8'hff;
+        b.cmd  = k == 3 ? c : null;
+        bfm.beat_q.push_back(b);
+      end
+    end
+    env.wait_idle();
+    env.check(bfm.slverr_seen >= 10, $sformatf(
+              "%0d SLVERR responses for 10 partial bursts", bfm.slverr_seen));
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check((value & hf_regs::INT_WIN_ERROR) != 0, "WIN_ERROR not set after SLVERR");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check((value & hf_regs::INT_WIN_ERROR) == 0, "WIN_ERROR not cleared by W1C");
+
+    // Wrong beat size: every beat dropped
+    bfm.awsize = 2;
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 4;
+    for (int i = 0; i < 3; i++) begin
+      hf_cmd c = env.make(hf_regs::OP_NH_WRITE);
+      bit [63:0] beat[4];
+      c.index = 200;
+      c.data  = 32'h12345;
+      c.beats(beat);
+      for (int k = 0; k < 4; k++) begin
+        hf_cpu_bfm::beat_t b;
+        b.data = beat[k];
+        b.strb = 8'hff;
+        b.cmd  = null;
+        bfm.beat_q.push_back(b);
+      end
+    end
+    env.wait_idle();
+    bfm.awsize = 3;
+    env.cycles(100);
+    bfm.rd(hf_regs::CMD_DONE, value);
+    env.check(value == bfm.completions, $sformatf(
+              "CMD_DONE %0d, %0d completions seen", value, bfm.completions));
+    expect_readback(env.readback(hf_regs::ARR_NH, 200), "next hop after dropped beats");
+
+    // Read bursts on the window
+    for (int i = 0; i < 4; i++) bfm.window_read(4'(i), 8'($urandom_range(15)));
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 32;
+    for (int i = 0; i < 20; i++) void'(env.nh_write(300 + i, hf_regs::NH_DROP, 0));
+  endtask
+
+  // ===========================================================================
+  // Completion FIFO pop when empty
+  // ===========================================================================
+
+  task cpl_pop_empty();
+    bit [31:0] value;
+    bit [31:0] level;
+    lookups_on();
+    env.bring_up();
+    env.drain_enabled = 0;
+    env.cycles(100);
+    bfm.rd(hf_regs::CPL_LO, value);
+    env.check(value == 0, $sformatf("CPL_LO on an empty FIFO reads %h", value));
+    bfm.rd(hf_regs::CPL_HI, value);
+    env.check(value == 0, $sformatf("CPL_HI on an empty FIFO reads %h", value));
+    for (int i = 0; i < 3; i++) void'(env.readback(hf_regs::ARR_NH, i));
+    void'(env.nh_write(5, hf_regs::NH_FORWARD, 55));
+    env.cycles(400);
+    bfm.rd(hf_regs::FIFO_LEVEL, level);
+    env.check(hf_dpi_fifo_level_cpl(level) == 4, $sformatf(
+              "completion level %0d, expected 4", hf_dpi_fifo_level_cpl(level)));
+    // Pop all four, then pop twice more on the empty FIFO
+    env.drain_enabled = 1;
+    env.wait_idle();
+    env.drain_enabled = 0;
+    bfm.rd(hf_regs::CPL_HI, value);
+    env.check(value == 0, "CPL_HI pop on an empty FIFO");
+    bfm.rd(hf_regs::CPL_HI, value);
+    bfm.rd(hf_regs::FIFO_LEVEL, level);
+    env.check(hf_dpi_fifo_level_cpl(level) == 0, "empty pop changed the completion level");
+    void'(env.readback(hf_regs::ARR_NH, 5));
+    env.cycles(300);
+    env.drain_enabled = 1;
+    env.wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Registers through the header
+  // ===========================================================================
+
+  task csr_regs();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint unsigned t;
+    bit [11:0] unmapped[] = '{12'h04c, 12'h068, 12'h100, 12'hffc};
+    int unsigned lookups_before;
+    int unsigned error_regs[3];
+    int unsigned counter_regs[3];
+    lookups_on();
+    env.bring_up();
+    bfm.rd(hf_regs::ID, value);
+    env.check(value == hf_regs::ID_VALUE, $sformatf("ID %h", value));
+    bfm.rd(hf_regs::ID | 12'h3, value);
+    env.check(value == hf_regs::ID_VALUE, "address bits 1:0 not ignored");
+    bfm.rd(hf_regs::CONFIG, value);
+    env.check(value[1:0] == (env.reduced ? 1 : 0) && value[7:4] == 7, $sformatf("CONFIG %h", value
+              ));
+    bfm.rd(hf_regs::STATUS, value);
+    env.check(
+        value == (hf_regs::ST_INIT_DONE | hf_regs::ST_CMD_FIFO_EMPTY | hf_regs::ST_CPL_FIFO_EMPTY |
+                        hf_regs::ST_ERRLOG_EMPTY),
+        $sformatf("idle STATUS %h", value));
+    foreach (hf_regs::POOL_FREE[level]) begin
+      if (level == 0) continue;
+      bfm.rd(hf_regs::POOL_FREE[level], value);
+      env.check(value == model.pool[level], $sformatf("POOL_FREE level %0d reads %0d", level, value
+                ));
+    end
+    error_regs = '{hf_regs::ERR_SINGLE, hf_regs::ERR_DOUBLE, hf_regs::ERR_OVFL};
+    foreach (error_regs[i]) begin
+      bfm.rd(error_regs[i], value);
+      env.check(value == 0, $sformatf("error counter %h reads %0d", error_regs[i], value));
+    end
+    bfm.rd(hf_regs::SCRUB_RATE, value);
+    env.check(value == 0, "SCRUB_RATE reset value");
+    bfm.rd(hf_regs::CTRL, value);
+    env.check(value == 0, "CTRL reads 0");
+    bfm.rd(hf_regs::ERRLOG_LO, value);
+    env.check(value == 0, "ERRLOG_LO on an empty log");
+
+    // Read-write fields and strobes
+    bfm.wr(hf_regs::SCRUB_RATE, 32'hffff_ffff);
+    bfm.rd(hf_regs::SCRUB_RATE, value);
+    env.check(value == 32'h0000_ffff, $sformatf("SCRUB_RATE reads %h", value));
+    bfm.csr_write(hf_regs::SCRUB_RATE, 32'h0000_1234, resp, 4'b0010, -1, t);
+    bfm.rd(hf_regs::SCRUB_RATE, value);
+    env.check(value == 32'h0000_12ff, $sformatf("SCRUB_RATE byte strobe gives %h", value));
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    bfm.wr(hf_regs::INT_ENABLE, 32'hffff_ffff);
+    bfm.rd(hf_regs::INT_ENABLE, value);
+    env.check(value == 32'h1f, $sformatf("INT_ENABLE reads %h", value));
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    env.set_table_cfg(32'h0303_0303);
+    bfm.rd(hf_regs::TABLE_CFG, value);
+    env.check(value == 32'h0303_0303, $sformatf("TABLE_CFG reads %h", value));
+    bfm.csr_write(hf_regs::TABLE_CFG, 32'h0000_0000, resp, 4'b0100, -1, t);
+    model.table_cfg = 32'h0300_0303;
+    env.sb.cfg_write(t - 4, t + 1, 32'h0300_0303);
+    bfm.rd(hf_regs::TABLE_CFG, value);
+    env.check(value == 32'h0300_0303, $sformatf("TABLE_CFG byte strobe gives %h", value));
+    env.set_table_cfg(0);
+
+    // Read-only registers ignore writes with OKAY
+    bfm.csr_write(hf_regs::ID, 0, resp, 4'hf, -1, t);
+    env.check(resp == 0, "write to ID not OKAY");
+    bfm.rd(hf_regs::ID, value);
+    env.check(value == hf_regs::ID_VALUE, "ID changed by a write");
+    bfm.csr_write(hf_regs::POOL_FREE[1], 0, resp, 4'hf, -1, t);
+    env.check(resp == 0, "write to POOL_FREE not OKAY");
+    bfm.rd(hf_regs::POOL_FREE[1], value);
+    env.check(value == model.pool[1], "POOL_FREE changed by a write");
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      bfm.csr_read(unmapped[i], value, resp, t);
+      env.check(resp == 2'b10 && value == 0, $sformatf(
+                "unmapped read %h gave %h resp %0d", unmapped[i], value, resp));
+      bfm.csr_write(unmapped[i], 32'hffff_ffff, resp, 4'hf, i % 3, t);
+      env.check(resp == 2'b10, $sformatf("unmapped write %h resp %0d", unmapped[i], resp));
+    end
+
+    // Counters
+    void'(env.nh_write(1, hf_regs::NH_FORWARD, 1));
+    void'(env.issue(env.make(8'h33)));
+    void'(env.readback(hf_regs::ARR_NH, 1));
+    env.wait_idle();
+    bfm.rd(hf_regs::CMD_DONE, value);
+    env.check(value == 3, $sformatf("CMD_DONE reads %0d, expected 3", value));
+    bfm.rd(hf_regs::CMD_FAILED, value);
+    env.check(value == 1, $sformatf("CMD_FAILED reads %0d, expected 1", value));
+    src.enabled = 0;
+    env.cycles(40);
+    bfm.rd(hf_regs::LOOKUPS, value);
+    env.check(value == env.sb.lookups_seen, $sformatf(
+              "LOOKUPS reads %0d, %0d accepted", value, env.sb.lookups_seen));
+    // Act-on-one bits need byte strobe 0
+    bfm.csr_write(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR, resp, 4'b1110, -1, t);
+    bfm.rd(hf_regs::CMD_DONE, value);
+    env.check(value == 3, $sformatf(
+              "COUNTER_CLEAR without byte strobe 0 cleared CMD_DONE to %0d", value));
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
+    counter_regs = '{hf_regs::CMD_DONE, hf_regs::CMD_FAILED, hf_regs::LOOKUPS};
+    foreach (counter_regs[i]) begin
+      bfm.rd(counter_regs[i], value);
+      env.check(value == 0, $sformatf(
+                "counter %h reads %0d after COUNTER_CLEAR", counter_regs[i], value));
+    end
+    lookups_before = env.sb.lookups_seen;
+    src.enabled = 1;
+    env.cycles(500);
+    src.enabled = 0;
+    env.cycles(40);
+    bfm.rd(hf_regs::LOOKUPS, value);
+    env.check(value == env.sb.lookups_seen - lookups_before, $sformatf(
+              "LOOKUPS reads %0d, %0d accepted since the clear",
+              value,
+              env.sb.lookups_seen - lookups_before
+              ));
+    bfm.rd(hf_regs::FIFO_LEVEL, value);
+    env.check(value == 0, $sformatf("FIFO_LEVEL %h when idle", value));
+    src.enabled = 1;
+  endtask
+
+  // ===========================================================================
+  // Interrupt causes
+  // ===========================================================================
+
+  task expect_irq(bit level, string what);
+    env.cycles(3);
+    env.check(vif.irq === level, $sformatf("irq_o %b, expected %b: %s", vif.irq, level, what));
+  endtask
+
+  task irq_causes();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint unsigned t;
+    lookups_on();
+    env.bring_up();
+    env.drain_enabled = 0;
+    bfm.wr(hf_regs::INT_ENABLE, 0);
+    expect_irq(0, "no cause enabled");
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check(value == hf_regs::INT_INIT_DONE, $sformatf("INT_STATUS after initialization %h", value
+              ));
+
+    // INIT_DONE, W1C
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_INIT_DONE);
+    expect_irq(1, "INIT_DONE enabled");
+    bfm.csr_write(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE, resp, 4'b1110, -1, t);
+    expect_irq(1, "W1C without byte strobe 0");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE);
+    expect_irq(0, "INIT_DONE cleared");
+
+    // CPL_AVAIL follows the FIFO and ignores writes
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    void'(env.readback(hf_regs::ARR_NH, 0));
+    env.cycles(200);
+    expect_irq(1, "completion waiting");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CPL_AVAIL);
+    expect_irq(1, "CPL_AVAIL ignores W1C");
+    bfm.wr(hf_regs::INT_ENABLE, 0);
+    expect_irq(0, "CPL_AVAIL masked");
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    bfm.drain_once();
+    expect_irq(0, "completion FIFO emptied");
+
+    // CMD_ERROR, W1C
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CMD_ERROR);
+    void'(env.readback(hf_regs::ARR_NH, 0));
+    env.cycles(200);
+    bfm.drain_once();
+    expect_irq(0, "OK completion sets no CMD_ERROR");
+    void'(env.issue(env.make(8'h42)));
+    env.cycles(200);
+    expect_irq(1, "BAD_OPCODE completion");
+    bfm.drain_once();
+    expect_irq(1, "CMD_ERROR stays after the pop");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CMD_ERROR);
+    expect_irq(0, "CMD_ERROR cleared");
+
+    // WIN_ERROR, W1C
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_WIN_ERROR);
+    bfm.min_burst_beats = 1;
+    bfm.max_burst_beats = 1;
+    bfm.push_junk(8'h0f);
+    env.wait_idle();
+    expect_irq(1, "SLVERR on the window");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
+    expect_irq(0, "WIN_ERROR cleared");
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 32;
+
+    // ERRLOG stays clear without upsets
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_ERRLOG);
+    expect_irq(0, "empty error log");
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check(value == 0, $sformatf("INT_STATUS %h after clearing every cause", value));
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    env.drain_enabled = 1;
+  endtask
+
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+
+  // Level-16 word of a key: bank from key[116:114], row found by its contents
+  task find_level16_word(int unsigned table_id, bit [15:0] index, bit [21:0] lane_value,
+                         output int unsigned bank, output int unsigned row, output bit found);
+    hf_pkg::hf_array_e array = hf_pkg::ARR_ENT_L16;
+    int unsigned guess;
+    bank  = index[4:2];
+    found = 0;
+    row   = 0;
+    if (!hf_mem_backdoor_pkg::exists(array, bank)) return;
+    guess = (table_id << 11) | index[15:5];
+    if (guess < hf_mem_backdoor_pkg::rows(
+            array, bank
+        ) && hf_mem_backdoor_pkg::peek(
+            array, bank, guess
+        ) [22*index[1:0]+:22] == lane_value) begin
+      row   = guess;
+      found = 1;
+      return;
+    end
+    for (int r = 0; r < hf_mem_backdoor_pkg::rows(array, bank); r++) begin
+      if (hf_mem_backdoor_pkg::peek(array, bank, r) [22*index[1:0]+:22] == lane_value) begin
+        row   = r;
+        found = 1;
+        return;
+      end
+    end
+  endtask
+
+  task ecc_setup(output int unsigned bank, output int unsigned row, output bit [21:0] pivot);
+    hf_cmd c;
+    bit found;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, v4(10, 1, 0, 0), 16, 1));
+    env.run(env.add(0, v4(10, 1, 2, 0), 24, 2));
+    env.run(env.add(0, v4(10, 0, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 2, 0, 0), 16, 4));
+    env.run(env.add(0, v4(10, 8, 0, 0), 16, 5));
+    hot(0, v4(10, 0, 0, 0), 14);
+    hot(0, v4(10, 8, 0, 0), 16);
+    c = env.readback(hf_regs::ARR_ENT[0], 16'h0a01, 0);
+    expect_readback(c, "pivot entry");
+    pivot = c.cpl_hi[21:0];
+    env.wait_idle();
+    find_level16_word(0, 16'h0a01, pivot, bank, row, found);
+    env.check(found, "level-16 word of 10.1/16 not found through the backdoor");
+    env.note($sformatf("10.1/16 pivot %h sits in bank %0d row %0d", pivot, bank, row));
+  endtask
+
+  task ecc_double_chunk();
+    int unsigned bank;
+    int unsigned row;
+    bit [21:0] pivot;
+    bit [31:0] value;
+    hf_cmd c;
+    ecc_setup(bank, row, pivot);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL | hf_regs::INT_ERRLOG);
+
+    // Two bits of the pivot's chunk ID
+    hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L16, bank, row, 22 + 0, 22 + 5);
+    model.poisoned16[{2'd0, 14'h0a01>>2}]   = 1;
+    env.sb.poison_time[{2'd0, 14'h0a01>>2}] = vif.cycle;
+    env.cycles(500);
+
+    // Commands whose walk or range meets the word fail, others pass
+    expect_status(env.add(0, v4(10, 1, 3, 0), 24, 6), hf_regs::S_ECC_ERROR, "add below the word");
+    expect_status(env.add(0, v4(10, 0, 5, 0), 24, 6), hf_regs::S_ECC_ERROR, "add through the word");
+    expect_status(env.modify(0, v4(10, 0, 0, 0), 16, 7), hf_regs::S_ECC_ERROR,
+                  "modify in the word");
+    expect_status(env.add(0, v4(10, 8, 3, 0), 24, 6), hf_regs::S_OK, "add elsewhere");
+    expect_status(env.add(0, 0, 0, 8), hf_regs::S_OK, "default route over the word");
+    c = env.readback(hf_regs::ARR_ENT[0], 16'h0a01, 0);
+    env.check(c.exp_status == hf_regs::S_ECC_ERROR, "model predicts ECC_ERROR for the readback");
+    env.wait_idle();
+    env.cycles(300);
+
+    // Error log, counter and interrupt
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value >= 1, $sformatf("ERR_DOUBLE reads %0d", value));
+    bfm.rd(hf_regs::ERRLOG_LO, value);
+    env.check(
+        (value & hf_regs::ERRLOG_VALID) != 0 && (value & hf_regs::ERRLOG_DOUBLE) != 0 &&
+              hf_dpi_errlog_array(
+        value) == 0 && hf_dpi_errlog_bank(value) == bank && hf_dpi_errlog_row(value) == row,
+        $sformatf(
+        "ERRLOG_LO %h, expected a double-bit record of array 0 bank %0d row %0d", value, bank, row
+        ));
+    env.check(vif.irq === 1'b1, "irq_o low with an error record and ERRLOG enabled");
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_ERRLOG_CLEAR);
+    bfm.rd(hf_regs::STATUS, value);
+    env.check((value & hf_regs::ST_ERRLOG_EMPTY) != 0, "ERRLOG_CLEAR left records");
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+  endtask
+
+  task ecc_single();
+    int unsigned bank;
+    int unsigned row;
+    bit [21:0] pivot;
+    bit [31:0] value;
+    hf_pkg::hf_array_e nh_array = hf_pkg::ARR_NH;
+    hf_pkg::hf_array_e bucket_array = hf_pkg::ARR_BUCKET;
+    hf_mem_backdoor_pkg::word_t original;
+    ecc_setup(bank, row, pivot);
+
+    // One upset in a word that lookups read every few cycles
+    original = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, 22 + 3);
+    env.cycles(2000);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 1, $sformatf("ERR_SINGLE reads %0d after one upset in a hot word", value));
+    bfm.rd(hf_regs::ERRLOG_LO, value);
+    env.check(
+        (value & hf_regs::ERRLOG_VALID) != 0 && (value & hf_regs::ERRLOG_DOUBLE) == 0 &&
+              hf_dpi_errlog_array(
+        value) == 0 && hf_dpi_errlog_bank(value) == bank && hf_dpi_errlog_row(value) == row,
+        $sformatf("ERRLOG_LO %h, expected a single-bit record of bank %0d row %0d", value, bank, row
+        ));
+    bfm.rd(hf_regs::ERRLOG_HI, value);
+    bfm.rd(hf_regs::ERRLOG_LO, value);
+    env.check(value == 0, $sformatf("second error record %h for one upset", value));
+    env.check(hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row) == original,
+              "level-16 word not repaired");
+
+    // Next hop used by 10.8/16, index 5
+    if (hf_mem_backdoor_pkg::exists(nh_array, 5)) begin
+      hf_mem_backdoor_pkg::flip(nh_array, 5, 0, 7);
+      env.cycles(1000);
+      bfm.rd(hf_regs::ERR_SINGLE, value);
+      env.check(value == 2, $sformatf("ERR_SINGLE reads %0d after a next-hop upset", value));
+    end else begin
+      env.check(0, "next-hop bank 5 not registered with the backdoor");
+    end
+
+    // Scrubber finds an upset that no lookup reads
+    if (hf_mem_backdoor_pkg::exists(bucket_array, 3)) begin
+      original = hf_mem_backdoor_pkg::peek(bucket_array, 3, 100);
+      hf_mem_backdoor_pkg::flip(bucket_array, 3, 100, 2);
+      bfm.wr(hf_regs::SCRUB_RATE, 1);
+      env.cycles(env.reduced ? 60000 : 300000);
+      bfm.wr(hf_regs::SCRUB_RATE, 0);
+      bfm.rd(hf_regs::ERR_SINGLE, value);
+      env.check(value == 3, $sformatf("ERR_SINGLE reads %0d after the scrub", value));
+      env.check(hf_mem_backdoor_pkg::peek(bucket_array, 3, 100) == original,
+                "bucket word not scrubbed");
+    end else begin
+      env.check(0, "bucket bank 3 not registered with the backdoor");
+    end
+    env.wait_idle();
+  endtask
+
+  // Twenty upsets found by the scrubber against a 16-entry log
+  task ecc_log_overflow();
+    hf_pkg::hf_array_e bucket_array = hf_pkg::ARR_BUCKET;
+    bit [31:0] value;
+    bit [31:0] record;
+    int unsigned records = 0;
+    lookups_on();
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    for (int i = 0; i < 20; i++) begin
+      int unsigned bank = i % 8;
+      int unsigned row = 200 + i;
+      if (!hf_mem_backdoor_pkg::exists(bucket_array, bank)) begin
+        env.check(0, $sformatf("bucket bank %0d not registered with the backdoor", bank));
+        return;
+      end
+      hf_mem_backdoor_pkg::flip(bucket_array, bank, row, i % 18);
+    end
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    env.cycles(env.reduced ? 60000 : 300000);
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 20, $sformatf("ERR_SINGLE reads %0d after 20 upsets", value));
+    bfm.rd(hf_regs::ERR_OVFL, value);
+    env.check(value >= 4, $sformatf("ERR_OVFL reads %0d with 20 records for 16 entries", value));
+    bfm.rd(hf_regs::STATUS, value);
+    env.check((value & hf_regs::ST_ERRLOG_EMPTY) == 0, "error log empty after 20 upsets");
+    do begin
+      bfm.rd(hf_regs::ERRLOG_LO, record);
+      if (record & hf_regs::ERRLOG_VALID) begin
+        records++;
+        env.check(hf_dpi_errlog_array(record) == hf_regs::ARR_BUCKET && hf_dpi_errlog_source(record
+                  ) == 2 && (record & hf_regs::ERRLOG_DOUBLE) == 0, $sformatf(
+                  "error record %h is not a scrubbed single-bit bucket error", record));
+        bfm.rd(hf_regs::ERRLOG_HI, value);
+      end
+    end while ((record & hf_regs::ERRLOG_VALID) != 0 && records < 40);
+    env.check(records == 16, $sformatf("%0d error records, expected 16", records));
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
+    bfm.rd(hf_regs::ERR_OVFL, value);
+    env.check(value == 0, "ERR_OVFL not cleared by COUNTER_CLEAR");
+  endtask
+
+  // ===========================================================================
+  // Random command streams on a loaded table
+  // ===========================================================================
+
+  task random_mixed(hf_random_e variant);
+    hf_route_gen gen4;
+    hf_route_gen gen6;
+    hf_route_gen dense_gen;
+    bit hammered = variant == RANDOM_HAMMER;
+    bit dense = variant inside {RANDOM_DENSE, RANDOM_DENSE6};
+    int unsigned count = env.reduced ? 1500 : 4000;
+    int unsigned commands = env.reduced ? 3000 : 4000;
+    int unsigned upsets = 0;
+    lookups_on(4'b0101);
+    src.uniform_pct = 20;
+    src.idle_mode   = hammered ? IDLE_MINIMUM : IDLE_BURSTS;
+    if (hammered) commands = 1000;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(env.reduced ? 200 : 1000, 6);
+    gen4 = new(0, 0, env.reduced);
+    gen6 = new(2, 1, env.reduced);
+    if (variant == RANDOM_DENSE) begin
+      // Every prefix under one /16, so commands overlap on the same words
+      gen4.paths16 = '{v4(10, 77, 0, 0)};
+      gen4.paths24 = '{v4(10, 77, 1, 0), v4(10, 77, 2, 0), v4(10, 77, 3, 0)};
+      dense_gen = gen4;
+    end else if (variant == RANDOM_DENSE6) begin
+      // Every prefix under one /32, so header pushes run through several levels
+      gen6.paths16 = '{64'h2001_0000_0000_0000};
+      gen6.paths32 = '{64'h2001_0db8_0000_0000};
+      gen6.paths40 = '{64'h2001_0db8_0100_0000, 64'h2001_0db8_0200_0000};
+      gen6.paths48 = '{64'h2001_0db8_0101_0000, 64'h2001_0db8_0201_0000};
+      gen6.paths56 = '{64'h2001_0db8_0101_0100};
+      dense_gen = gen6;
+    end
+    if (dense) load(dense_gen, 200);
+    else begin
+      load(gen4, count);
+      load(gen6, count / 3);
+    end
+    env.check_pools();
+    env.note($sformatf("loaded %0d routes", model.route_count));
+    // The table is loaded under random keys, and the stream runs under hammering
+    if (hammered) begin
+      src.key_mode = KEYS_HAMMER;
+      foreach (src.hammer_bank[i]) src.hammer_bank[i] = 3'($urandom);
+    end
+    if (variant == RANDOM_SCRUB) bfm.wr(hf_regs::SCRUB_RATE, 1);
+    for (int i = 0; i < commands; i++) begin
+      int unsigned pick = $urandom_range(99);
+      hf_route_gen gen = dense ? dense_gen : ($urandom_range(3) != 0 ? gen4 : gen6);
+      bit [63:0] p;
+      int unsigned l;
+      if (pick < 30) begin
+        gen.next(p, l);
+        void'(env.add(gen.table_id, p, l, env.any_nh()));
+        track(gen.table_id, p, l);
+      end else if (pick < 55) begin
+        hf_route_t r = pick_route();
+        void'(env.delete_route(r.table_id, r.prefix, r.length));
+      end else if (pick < 85) begin
+        hf_route_t r = pick_route();
+        void'(env.modify(r.table_id, r.prefix, r.length, env.any_nh()));
+      end else if (pick < 90) begin
+        int unsigned index = 1 + $urandom_range(env.nh_forward.size() + env.nh_special.size());
+        bit is_ecmp = 0;
+        foreach (env.nh_ecmp[k]) if (env.nh_ecmp[k] == index) is_ecmp = 1;
+        if (!is_ecmp)
+          void'(env.nh_write(
+              index,
+              $urandom_range(
+                  9
+              ) == 0 ? hf_regs::NH_DROP : hf_regs::NH_FORWARD,
+              $urandom_range(
+                  18'h3ffff)
+          ));
+      end else if (pick < 93) begin
+        void'(env.bucket_write($urandom_range(200), $urandom_range(18'h3ffff)));
+      end else if (pick < 97) begin
+        int unsigned arrays[4] = '{
+            hf_regs::ARR_NH,
+            hf_regs::ARR_GROUP,
+            hf_regs::ARR_BUCKET,
+            hf_regs::ARR_HDR[0]
+        };
+        int unsigned a = arrays[$urandom_range(3)];
+        void'(env.readback(a, $urandom_range(64), 2 * $urandom_range(1)));
+      end else if (pick < 98) begin
+        void'(env.barrier());
+      end else begin
+        hf_route_t r = pick_route();
+        void'(env.readback(hf_regs::ARR_ENT[0], r.prefix[63:48], r.table_id));
+      end
+      if (bfm.beat_q.size() > 400) env.cycles(200);
+      if ($urandom_range(199) == 0) env.cycles($urandom_range(2000));
+      // Miss action of table 0 flips under traffic
+      if (i % 500 == 250) env.set_table_cfg(model.table_cfg ^ hf_dpi_cfg_miss_punt(0));
+      // Correctable upsets in live entry words while the scrubber runs
+      if (variant == RANDOM_SCRUB && i % 100 == 50) begin
+        hf_pkg::hf_array_e array = hf_pkg::hf_array_e'($urandom_range(2));
+        int unsigned bank;
+        int unsigned row;
+        int unsigned bits[$];
+        if (hf_mem_backdoor_pkg::upset_random_in(array, 1, bank, row, bits)) upsets++;
+      end
+    end
+    env.wait_idle();
+    env.cycles(300);
+    env.check_pools();
+    if (variant == RANDOM_SCRUB) begin
+      bit [31:0] value;
+      bfm.wr(hf_regs::SCRUB_RATE, 0);
+      bfm.rd(hf_regs::ERR_SINGLE, value);
+      env.note($sformatf("%0d upsets injected, ERR_SINGLE %0d", upsets, value));
+      env.check(upsets > 0 && value > 0 && value <= upsets, $sformatf(
+                "ERR_SINGLE reads %0d after %0d single-bit upsets", value, upsets));
+      bfm.rd(hf_regs::ERR_DOUBLE, value);
+      env.check(value == 0, $sformatf("ERR_DOUBLE reads %0d with single-bit upsets only", value));
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  task reset_traffic();
+    hf_route_gen gen;
+    lookups_on();
+    src.hold_after_reset = 0;
+    env.bring_up();
+    for (int round = 0; round < 3; round++) begin
+      env.setup_next_hops(32, 1);
+      gen = new(0, 0, env.reduced);
+      routes.delete();
+      src.hot.delete();
+      for (int i = 0; i < 200; i++) begin
+        bit [63:0] p;
+        int unsigned l;
+        gen.next(p, l);
+        void'(env.add(0, p, l, env.any_nh()));
+        track(0, p, l);
+      end
+      // Reset lands with commands in the window, FIFO and planner
+      env.cycles(200 + $urandom_range(600));
+      env.note(
+          $sformatf(
+          "reset with %0d beats and %0d commands pending", bfm.beat_q.size(), bfm.outstanding.size()
+          ));
+      env.reset_dut(3 + $urandom_range(20));
+      if (round == 1) begin
+        // Second reset during initialization
+        env.cycles(500 + $urandom_range(2000));
+        env.reset_dut(5);
+      end
+      env.cycles(4);
+      env.wait_init();
+      begin
+        bit [31:0] value;
+        bfm.rd(hf_regs::CMD_DONE, value);
+        env.check(value == 0, "CMD_DONE not cleared by reset");
+        bfm.rd(hf_regs::TABLE_CFG, value);
+        env.check(value == 0, "TABLE_CFG not cleared by reset");
+      end
+      env.set_table_cfg(0);
+      bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+      // Old routes must miss, and the tables load again
+      env.cycles(500);
+      env.check_pools();
+    end
+    env.setup_next_hops(32, 1);
+    for (int i = 0; i < 50; i++) begin
+      hf_route_t r = pick_route();
+      void'(env.add(r.table_id, r.prefix, r.length, env.any_nh()));
+    end
+    env.wait_idle();
+    env.cycles(500);
+  endtask
+
+  task reset_first_access();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint unsigned t;
+    hf_cmd c;
+    lookups_on();
+    src.idle_mode = IDLE_MINIMUM;
+    src.hold_after_reset = 0;
+    env.bring_up();
+    env.cycles(100);
+
+    // Transfers waiting on every port while reset ends
+    for (int round = 0; round < 2; round++) begin
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      model.reset();
+      env.sb.reset();
+      bfm.flush();
+      bfm.idle_outputs();
+      env.cycles(5);
+      fork
+        begin
+          // Round 0 holds the request from original the release, round 1 raises it
+          // so that it is first sampled at edge R+3.
+          if (round == 1) begin
+            wait (vif.rst_n === 1'b1);
+            while (vif.up_edges < 2) @(posedge vif.clk);
+          end
+          c = env.nh_write(3, hf_regs::NH_FORWARD, 33);
+        end
+        begin
+          if (round == 1) begin
+            wait (vif.rst_n === 1'b1);
+            while (vif.up_edges < 2) @(posedge vif.clk);
+          end
+          bfm.csr_read(hf_regs::ID, value, resp, t);
+          env.check(value == hf_regs::ID_VALUE && resp == 0, "first register read after reset");
+        end
+        begin
+          @(negedge vif.clk);
+          vif.rst_n = 1;
+        end
+      join
+      env.wait_init();
+      env.run(c);
+      expect_readback(env.readback(hf_regs::ARR_NH, 3), "next hop written in the first cycle");
+      env.set_table_cfg(0);
+      bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    end
+  endtask
+
+  // ===========================================================================
+  // Measurements
+  // ===========================================================================
+
+  function void measure(string name, longint unsigned value, string unit, longint unsigned limit);
+    $display("MEASURE %s %0d %s", name, value, unit);
+    env.check(value <= limit, $sformatf("%s is %0d %s, the limit is %0d", name, value, unit, limit
+              ));
+  endfunction
+
+  // Cycles from acceptance of the last beat to irq_o, with the FIFO empty original
+  task timed(hf_cmd c, output longint unsigned cycles_taken);
+    int unsigned guard = 0;
+    env.drain_enabled = 0;
+    bfm.push(c);
+    while (c.accept_time < 0 && guard < 100000) begin
+      @(posedge vif.clk);
+      guard++;
+    end
+    while (vif.irq !== 1'b1 && guard < 100000) begin
+      @(posedge vif.clk);
+      guard++;
+    end
+    cycles_taken = vif.cycle - c.accept_time;
+    env.drain_enabled = 1;
+    env.run(c);
+  endtask
+
+  task meas_insert24(bit hammered);
+    longint unsigned worst = 0;
+    hf_route_gen gen;
+    lookups_on();
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    gen = new(0, 0, env.reduced);
+    load(gen, 300);
+    for (int trial = 0; trial < 20; trial++) begin
+      bit [63:0] p;
+      hf_cmd c;
+      longint unsigned taken;
+      do
+      p = v4(224 + $urandom_range(15), $urandom_range(255), $urandom_range(255), 0);
+      while (model.chunk_live(
+          0, 1, p
+      ));
+      if (hammered) begin
+        src.key_mode = KEYS_HAMMER;
+        src.hammer_bank[0] = p[52:50];
+        src.hammer_bank[1] = p[44:42];
+        for (int level = 2; level < 7; level++) src.hammer_bank[level] = 3'($urandom);
+      end
+      // Every fourth trial follows a collapse, so cleaning writes are queued
+      if (trial % 4 == 3) begin
+        bit [63:0] q = v4(100 + trial, 1, 1, 0);
+        env.run(env.add(0, q, 24, 1));
+        env.run(env.delete_route(0, q, 24));
+      end
+      env.cycles(50);
+      c = env.make(hf_regs::OP_ADD, 0);
+      c.prefix = p;
+      c.length = 24;
+      c.nh = env.any_nh();
+      model.apply(c);
+      expect_status(c, hf_regs::S_OK, "timed /24 insert");
+      timed(c, taken);
+      if (taken > worst) worst = taken;
+      hot(0, p, 24);
+      env.cycles(100);
+    end
+    if (hammered) measure("insert24_new_chunk_hammered", worst, "cycles", 1200);
+    else measure("insert24_new_chunk", worst, "cycles", 400);
+  endtask
+
+  task meas_default_change();
+    longint unsigned worst = 0;
+    int unsigned children = model.pool[1] - 16;
+    lookups_on();
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    env.run(env.add(0, 0, 0, 1));
+    // One level-24 chunk per /16, every one inheriting the default
+    for (int i = 0; i < children; i++) begin
+      bit [63:0] p = {16'(i * 97 + 5), 8'($urandom), 40'd0};
+      void'(env.add(0, p, 24, 2 + (i % 60)));
+      if (i < model.pool[2] - 16) void'(env.add(0, p | {24'd0, 8'($urandom), 32'd0}, 32, 3));
+    end
+    env.wait_idle();
+    env.note(
+        $sformatf(
+        "%0d level-24 and %0d level-32 chunks inherit the default", model.live[1], model.live[2]));
+    for (int trial = 0; trial < 4; trial++) begin
+      hf_cmd c;
+      longint unsigned taken;
+      c = env.make(trial % 2 ? hf_regs::OP_MODIFY : hf_regs::OP_DELETE, 0);
+      c.length = 0;
+      c.nh = trial % 2 ? 5 + trial : 0;
+      model.apply(c);
+      timed(c, taken);
+      env.note($sformatf("%s of /0 took %0d cycles", trial % 2 ? "modify" : "delete", taken));
+      if (taken > worst) worst = taken;
+      env.cycles(100);
+      if (trial % 2 == 0) begin
+        c = env.make(hf_regs::OP_ADD, 0);
+        c.length = 0;
+        c.nh = 9;
+        model.apply(c);
+        timed(c, taken);
+        env.note($sformatf("add of /0 took %0d cycles", taken));
+        if (taken > worst) worst = taken;
+      end
+    end
+    measure("default_route_change", worst, "cycles", 20000);
+  endtask
+
+  task meas_modify_rate(int unsigned count);
+    hf_route_t leaves[$];
+    longint unsigned start;
+    longint unsigned cycles_total;
+    lookups_on();
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(256, 0);
+    for (int i = 0; i < 400; i++) begin
+      hf_route_t r;
+      r.table_id = 0;
+      r.prefix   = v4(1 + i % 200, 10 + i / 200, $urandom_range(255), 0);
+      r.length   = 24;
+      if (model.present(0, 24, r.prefix)) continue;
+      void'(env.add(0, r.prefix, 24, 1));
+      leaves.push_back(r);
+      hot(0, r.prefix, 24);
+    end
+    env.wait_idle();
+    bfm.min_burst_beats = 64;
+    bfm.max_burst_beats = 128;
+    bfm.max_gap = 0;
+    start = vif.cycle;
+    for (int i = 0; i < count; i++) begin
+      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
+      void'(env.modify(0, r.prefix, 24, 1 + $urandom_range(250)));
+      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
+    end
+    env.wait_idle(count * 64);
+    cycles_total = bfm.last_cpl_time - start;
+    $display("modify rate: %0d commands in %0d cycles", count, cycles_total);
+    $display("MEASURE %s %0d.%02d cycles_per_command",
+             count == 100000 ? "modify_rate" : "modify_rate_short", cycles_total / count,
+             (cycles_total * 100 / count) % 100);
+    env.check(cycles_total <= 16 * count, $sformatf(
+              "%0d modifies took %0d cycles, the limit is 16 each", count, cycles_total));
+  endtask
+
+endclass
