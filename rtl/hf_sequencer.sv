@@ -237,7 +237,8 @@ module hf_sequencer
   assign cpl_o        = cpl_out_q;
   assign done_valid_o = cpl_push_q;
   assign done_seq_o   = done_seq_q;
-  assign inflight_o   = 3'($countones(active_q));
+  // A completion on its way into the FIFO still holds its room there
+  assign inflight_o   = 3'($countones(active_q)) + 3'(cpl_push_q);
 
   // ===========================================================================
   // LIVE write ages
@@ -431,7 +432,7 @@ module hf_sequencer
   `HF_ASSERT(a_end_once, cmd_end_i |-> !ended_q[end_slot])
   `HF_ASSERT(a_live_one_command, !live_multi_seq)
   `HF_ASSERT(a_done_in_order, done_valid_o |-> (done_seq_o == expect_done_q))
-  `HF_ASSERT(a_inflight_range, inflight_o <= 3'(SLOTS))
+  `HF_ASSERT(a_inflight_range, inflight_o <= 3'(SLOTS + 1))
   `HF_ASSERT_KNOWN(a_eligible_known, head_eligible_o)
   `HF_ASSERT_KNOWN(a_done_known, done_valid_o)
 `endif

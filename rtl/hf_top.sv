@@ -724,6 +724,10 @@ module hf_top
 
   `HF_ASSERT_KNOWN(a_result_known, result_valid_o, clk_i, rst_n)
   `HF_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
-  `HF_ASSERT(a_latency, lookup_valid_i |-> ##LOOKUP_LATENCY result_valid_o, clk_i, rst_n)
+  // Counted from the front-end register, because lookups at the two edges
+  // of the reset release are not taken
+  `HF_ASSERT(a_latency, level_ctx[0].valid |-> ##(LOOKUP_LATENCY - 1) result_valid_o, clk_i, rst_n)
+  `HF_ASSERT(a_no_stray_result,
+             result_valid_o |-> $past(level_ctx[0].valid, LOOKUP_LATENCY - 1), clk_i, rst_n)
 
 endmodule

@@ -710,8 +710,9 @@ module tb_array;
       end
       expect_true(cpl_push == done_valid, "completion push and done differ");
 
-      // In flight: started in an earlier cycle and not yet completed
-      expect_true(int'(inflight) == int'(inflight_model), $sformatf(
+      // In flight: started in an earlier cycle and not yet completed; a
+      // completion counts until the cycle it is pushed has passed
+      expect_true(int'(inflight) == int'(inflight_model) + int'(done_valid), $sformatf(
                   "inflight %0d, model %0d", inflight, inflight_model));
 
       // Command events of this cycle
