@@ -261,7 +261,7 @@ Opcode   Command          Effect
 ======== ================ ===================================================
 0x01     ADD              Add prefix/length with next hop ``nh``
 0x02     DELETE           Delete prefix/length, replacing it with the
-                          replacement route where it was visible
+                          replacement route where it was held
 0x03     MODIFY           Give prefix/length the next hop ``nh``
 0x04     NH_WRITE         Write next-hop entry ``index``
 0x05     GROUP_WRITE      Write ECMP group ``index``
@@ -277,44 +277,57 @@ Route commands
 ADD, DELETE and MODIFY name a prefix by ``table``, ``prefix`` and
 ``length``. Prefix bits beyond ``length`` are ignored. The replacement of a
 DELETE is the longest remaining prefix of the table that covers the deleted
-one, as kept by the control plane. The block stores no prefix that is not
-visible to some key, so software must give the correct replacement.
+one, as kept by the control plane. The block stores only held prefixes, so
+software must give the correct replacement. The replacement is applied as
+given, and ``nh`` is checked only when ``repl_valid`` is set.
 
-A prefix is visible when at least one key matches it and no longer prefix.
-The status of a route command is decided by what is visible.
+The block keeps routes by level, at depths 16, 24, 32, 40, 48, 56 and 64
+bits. A prefix of length L is stored at the level of depth D, the smallest
+depth not below L (the root route, length 0, is kept apart). Every D-bit
+value that the prefix covers is one entry of that level, and the entry holds
+the longest prefix of the table, among those no longer than D, that covers
+it. A prefix is held when it holds at least one entry of its range, and the
+root route is held whenever it is present. Prefixes longer than D do not
+affect what is held at depth D. The status of a route command is decided by
+what is held.
 
 ============ ============================================ ===================
 Command      Condition                                    Status and effect
 ============ ============================================ ===================
-ADD          the prefix is visible                        EXISTS, no change
-ADD          every key of the prefix matches a longer     OK, no change
-             prefix
+ADD          the prefix is held                           EXISTS, no change
+ADD          every entry of its range is held by a        OK, no change
+             longer prefix
 ADD          otherwise                                    OK, the prefix
-                                                          becomes the match
-                                                          of every key it
-                                                          covers that had no
-                                                          longer match
-DELETE       the prefix is visible                        OK, its keys now
-                                                          match the
+                                                          becomes held where
+                                                          it is the longest
+DELETE       the prefix is held                           OK, its entries
+                                                          take the
                                                           replacement (or
                                                           miss)
-DELETE       every key of the prefix matches a longer     OK, no change
-             prefix
+DELETE       every entry of its range is held by a        OK, no change
+             longer prefix
 DELETE       otherwise                                    NOT_FOUND
-MODIFY       the prefix is visible                        OK, next hop
+MODIFY       the prefix is held                           OK, next hop
                                                           changed
-MODIFY       every key of the prefix matches a longer     OK, no change
-             prefix
+MODIFY       every entry of its range is held by a        OK, no change
+             longer prefix
 MODIFY       otherwise                                    NOT_FOUND
 ============ ============================================ ===================
+
+For example, after 10.1.1.0/25 and 10.1.1.128/25 are added, 10.1.1.0/24 is
+still held at level 24 although no key matches it, so a second ADD of it
+returns EXISTS. After 10.0.0.0/24 and 10.0.1.0/24 are added, 10.0.0.0/23 is
+held by neither of its two entries, so ADD, MODIFY and DELETE of it return OK
+and change nothing. The control plane keeps such a prefix in its own table
+and gives it as the replacement when a longer prefix over it is deleted.
 
 A route command is rejected with BAD_ARG, and changes nothing, when any of
 the following holds.
 
 * ``length`` exceeds 32 in an IPv4 table or 64 in an IPv6 table.
 * ADD or MODIFY has ``nh`` at or above the number of next-hop entries.
-* DELETE has ``repl_valid`` set and ``repl_length`` not below ``length``, or
-  ``nh`` at or above the number of next-hop entries.
+* DELETE has ``repl_valid`` set, and either ``repl_length`` is not below
+  ``length`` or ``nh`` is at or above the number of next-hop entries.
 
 An ADD that needs new chunks and finds a chunk pool too small fails with
 NO_SPACE and changes nothing. Chunks that are being reclaimed count as free,
@@ -401,8 +414,8 @@ The status codes are listed below.
 Code   Name         Meaning
 ====== ============ ==========================================================
 0      OK           Done
-1      EXISTS       ADD of a visible prefix
-2      NOT_FOUND    DELETE or MODIFY of a prefix that is not present
+1      EXISTS       ADD of a held prefix
+2      NOT_FOUND    DELETE or MODIFY of a prefix that is not held
 3      NO_SPACE     A chunk pool is too small for the ADD
 4      BAD_ARG      A field is out of range
 5      ECC_ERROR    An uncorrectable word on the command's path

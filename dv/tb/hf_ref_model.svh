@@ -91,19 +91,31 @@ class hf_ref_model;
   endfunction
 
   // Every key of the prefix matches a longer prefix
-  function bit full_cover(int unsigned table_id, int unsigned length, bit [63:0] prefix);
-    int unsigned w = width(table_id);
-    if (length >= w) return 0;
+  // Depth of the level that stores a prefix of this length
+  function int unsigned level_depth(int unsigned length);
+    if (length <= 16) return 16;
+    return 16 + 8 * ((length - 16 + 7) / 8);
+  endfunction
+
+  // Every key of the prefix matches a longer prefix no longer than limit
+  function bit full_cover(int unsigned table_id, int unsigned length, bit [63:0] prefix,
+                          int unsigned limit);
+    if (length >= limit) return 0;
     for (int b = 0; b < 2; b++) begin
       bit [63:0] half = (prefix & prefix_mask(length)) | (64'(b) << (63 - length));
       if (present(table_id, length + 1, half)) continue;
-      if (!full_cover(table_id, length + 1, half)) return 0;
+      if (!full_cover(table_id, length + 1, half, limit)) return 0;
     end
     return 1;
   endfunction
 
-  function bit visible(int unsigned table_id, int unsigned length, bit [63:0] prefix);
-    return present(table_id, length, prefix) && !full_cover(table_id, length, prefix);
+  // A prefix is held when it is the longest prefix, among those no longer
+  // than its level's depth, of at least one entry of its range. The root
+  // route is held whenever it is present.
+  function bit held(int unsigned table_id, int unsigned length, bit [63:0] prefix);
+    if (!present(table_id, length, prefix)) return 0;
+    if (length == 0) return 1;
+    return !full_cover(table_id, length, prefix, level_depth(length));
   endfunction
 
   // Longest remaining prefix shorter than length that covers prefix
@@ -283,7 +295,7 @@ class hf_ref_model;
       return;
     end
     if (cmd.opcode == hf_regs::OP_DELETE &&
-        ((cmd.repl_valid && cmd.repl_length >= cmd.length) || cmd.nh >= num_nh)) begin
+        cmd.repl_valid && (cmd.repl_length >= cmd.length || cmd.nh >= num_nh)) begin
       cmd.exp_status = hf_regs::S_BAD_ARG;
       return;
     end
@@ -292,7 +304,7 @@ class hf_ref_model;
       return;
     end
     is_present = present(t, l, p);
-    is_full = full_cover(t, l, p);
+    is_full = (l != 0) && full_cover(t, l, p, level_depth(l));
     if (cmd.opcode == hf_regs::OP_ADD) begin
       if (is_present && !is_full) cmd.exp_status = hf_regs::S_EXISTS;
       else if (is_full) begin

@@ -373,24 +373,25 @@ class hf_tests;
     env.run(env.add(0, v4(10, 1, 0, 0), 16, 1));
     env.run(env.add(0, v4(10, 1, 1, 0), 25, 2));
     env.run(env.add(0, v4(10, 1, 1, 128), 25, 3));
+    // The /24 is held at level 24 by the pivot's child header, although no
+    // key matches it, so the statuses follow a present prefix
     c = env.add(0, v4(10, 1, 1, 0), 24, 4);
-    expect_status(c, hf_regs::S_OK, "add of a hidden /24");
+    expect_status(c, hf_regs::S_OK, "add of a /24 under its two /25 halves");
     env.run(c);
-    // The same hidden /24 again, then its next hop
     c = env.add(0, v4(10, 1, 1, 0), 24, 5);
-    expect_status(c, hf_regs::S_OK, "second add of a hidden /24");
+    expect_status(c, hf_regs::S_EXISTS, "second add of a held /24");
     env.run(c);
     c = env.modify(0, v4(10, 1, 1, 0), 24, 6);
-    expect_status(c, hf_regs::S_OK, "modify of a hidden /24");
+    expect_status(c, hf_regs::S_OK, "modify of a held /24");
     env.run(c);
     c = env.delete_route(0, v4(10, 1, 1, 0), 24);
-    expect_status(c, hf_regs::S_OK, "delete of a hidden /24");
+    expect_status(c, hf_regs::S_OK, "delete of a held /24");
     env.run(c);
     c = env.delete_route(0, v4(10, 1, 1, 0), 24);
-    expect_status(c, hf_regs::S_OK, "second delete of a hidden /24");
+    expect_status(c, hf_regs::S_NOT_FOUND, "second delete of the /24");
     env.run(c);
     c = env.add(0, v4(10, 1, 1, 0), 24, 7);
-    expect_status(c, hf_regs::S_OK, "add of a hidden /24 after its delete");
+    expect_status(c, hf_regs::S_OK, "add of the /24 after its delete");
     env.run(c);
     env.cycles(200);
     env.run(env.delete_route(0, v4(10, 1, 1, 0), 25));
