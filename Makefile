@@ -50,7 +50,7 @@ lint-slang:
 # ==============================================================================
 
 test:
-	python3 dv/run_tests.py
+	python3 dv/run_tests.py --jobs $(shell nproc)
 
 # ==============================================================================
 # Elaboration by the synthesis front end
