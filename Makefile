@@ -8,6 +8,7 @@ include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include formal/formal.mk
 
 RTL_LIST     := rtl/hf.f
 MACRO_MODELS := $(sort $(wildcard dv/models/hf_fake*_model.sv dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
@@ -21,7 +22,7 @@ define_reduced := -DHF_CFG_REDUCED
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # ==============================================================================
 # Lint

@@ -1,0 +1,34 @@
+# ==============================================================================
+# hf_sequencer.sby : sequencer proofs with three write queues
+# ==============================================================================
+[tasks]
+prove
+progress
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+progress: mode bmc
+progress: depth 68
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc bitwuzla
+progress: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+prove: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
+progress: read_slang -DSYNTHESIS -DFORMAL -DHF_FORMAL_PROGRESS -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
+prep -top hf_sequencer_formal
+
+[files]
+../rtl/hf_pkg.sv
+../rtl/hf_assert.svh
+../rtl/hf_write_queue.sv
+../rtl/hf_sequencer.sv
+../rtl/hf_root_hdr.sv
+hf_sequencer_formal.sv
