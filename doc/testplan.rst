@@ -189,6 +189,32 @@ Test                       Checks                                       Cover po
                            next hops                                    one log record per word
 ``ecc_log_overflow``       Twenty single-bit upsets found by the        ERR_OVFL, 16 records, source
                            scrubber with the log not read               and array fields
+``collapse_reuse``         Level-24 pool filled but one chunk, then     ADD waits for a reclaimed chunk
+                           delete of the /24 holding it and an add of   and never gives NO_SPACE, no
+                           a /24 under another /16 in one burst, 20     key of the old /16 reaches the
+                           times                                        new route
+``link_before_fill``       Splits to level 24 and 32, one or two        No result of a chunk linked
+                           levels per command, with the new entry's     before its entries are written
+                           banks hammered
+``read_inside_window``     Modify away and back in one burst at levels  Second command inside the first
+                           16, 24 and 32, with the lookup port idle     one's read latency, original
+                           and busy, then add and delete of one /32 in  next hop and no /32 left, read
+                           one burst with ``SCRUB_RATE`` 1              back against the model
+``copy_behind_read``       Single-entry modify of a /24 followed in     Modified lane kept by the
+                           the same burst by a split of another lane    split's word write
+                           of that word, bank hammered on odd rounds
+``scrub_churn``            2,000 mixed commands on loaded IPv4 and      One record per upset word,
+                           IPv6 tables with ``SCRUB_RATE`` 1 and a      ERR_SINGLE bounded by the upsets,
+                           single-bit upset every 20 commands in the    every quiet word repaired, a
+                           entry, header and resolver arrays            later pass finds nothing
+``hammered_upset``         Single-bit upset in a level-16 word, then    One record and ERR_SINGLE of 1,
+                           in a level-24 word, that every lookup reads  word repaired, no record from a
+                                                                        later readback or scrub
+``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
+                           level-24 free-list entry that a split pops   chunk, no chunk linked twice
+``free_chunk_double``      Double-bit upsets in two entry words of the  No ERR result, clean readback of
+                           next free level-24 chunk, then a split that  the chunk's words
+                           takes it, scrubber stopped
 ``random_mixed``           Loaded IPv4 and IPv6 tables, 3,000 mixed     Every opcode under load
                            commands, random keys with idle bursts
 ``random_hammer``          1,000 mixed commands with one bank per       Updates in hammered banks
@@ -214,25 +240,29 @@ The measurements are printed as ``MEASURE name value unit`` and fail their
 test when the limit of the Henna-FIB interface specification, section
 "Timing budgets", is missed. They are listed below.
 
-================================ ========================== =============== ==========================
-Measurement                      Test                       Limit           Method
-================================ ========================== =============== ==========================
-``lookup_latency_min``, _max     every test                 32 cycles       Result edge minus lookup
-                                                                            edge
-``insert24_new_chunk``           ``meas_insert24``          400 cycles      Last beat accepted to
-                                                                            ``irq_o``, worst of 20,
-                                                                            uniform lookups
-``insert24_new_chunk_hammered``  ``meas_insert24_hammer``   1,200 cycles    The same with the banks of
-                                                                            the insert hammered, one
-                                                                            idle slot in 128
-``default_route_change``         ``meas_default_change``    20,000 cycles   Delete, add and modify of
-                                                                            /0 over 496 level-24 and
-                                                                            240 level-32 chunks
-``modify_rate_short``            ``meas_modify_rate_short`` 16 cycles       5,000 single-entry
-                                                                            modifies, mean
-``modify_rate``                  ``meas_modify_rate``       16 cycles       100,000 single-entry
-                                                                            modifies, mean (long list)
-================================ ========================== =============== ==========================
+================================ ============================= =============== ==========================
+Measurement                      Test                          Limit           Method
+================================ ============================= =============== ==========================
+``lookup_latency_min``, _max     every test                    32 cycles       Result edge minus lookup
+                                                                               edge
+``insert24_new_chunk``           ``meas_insert24``             400 cycles      Last beat accepted to
+                                                                               ``irq_o``, worst of 20,
+                                                                               uniform lookups
+``insert24_new_chunk_hammered``  ``meas_insert24_hammer``      1,200 cycles    The same with the banks of
+                                                                               the insert hammered, one
+                                                                               idle slot in 128
+``default_route_change``         ``meas_default_change``       20,000 cycles   Delete, add and modify of
+                                                                               /0 over 496 level-24 and
+                                                                               240 level-32 chunks
+``modify_rate_short``            ``meas_modify_rate_short``    16 cycles       5,000 single-entry
+                                                                               modifies, mean
+``modify_rate``                  ``meas_modify_rate``          16 cycles       100,000 single-entry
+                                                                               modifies, mean (long list)
+``modify_rate_v6_short``         ``meas_modify_rate_v6_short`` 16 cycles       4,000 single-entry modifies
+                                                                               of IPv6 /48 routes, mean,
+                                                                               uniform IPv4 lookups in
+                                                                               another table
+================================ ============================= =============== ==========================
 
 The insert times are measured to the interrupt rather than to the
 completion's entry into the FIFO, so they include the registered interrupt

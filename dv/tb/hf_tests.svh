@@ -57,6 +57,14 @@ class hf_tests;
       "ecc_double_chunk": ecc_double_chunk();
       "ecc_single": ecc_single();
       "ecc_log_overflow": ecc_log_overflow();
+      "collapse_reuse": collapse_reuse();
+      "link_before_fill": link_before_fill();
+      "read_inside_window": read_inside_window();
+      "copy_behind_read": copy_behind_read();
+      "scrub_churn": scrub_churn();
+      "hammered_upset": hammered_upset();
+      "freelist_upset": freelist_upset();
+      "free_chunk_double": free_chunk_double();
       "random_mixed": random_mixed(RANDOM_PLAIN);
       "random_hammer": random_mixed(RANDOM_HAMMER);
       "random_dense": random_mixed(RANDOM_DENSE);
@@ -69,6 +77,7 @@ class hf_tests;
       "meas_default_change": meas_default_change();
       "meas_modify_rate_short": meas_modify_rate(5000);
       "meas_modify_rate": meas_modify_rate(100000);
+      "meas_modify_rate_v6_short": meas_modify_rate_v6(4000);
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -1788,6 +1797,762 @@ class hf_tests;
              (cycles_total * 100 / count) % 100);
     env.check(cycles_total <= 16 * count, $sformatf(
               "%0d modifies took %0d cycles, the limit is 16 each", count, cycles_total));
+  endtask
+
+  // ===========================================================================
+  // Shared steps of the ordering and upset tests
+  // ===========================================================================
+
+  // Entries from level 16 down the key's path, each against the model
+  task check_path(int unsigned table_id, bit [63:0] key, int unsigned last_level);
+    hf_cmd c;
+    bit [31:0] value;
+    bit [31:0] mask;
+    int unsigned chunk;
+    c = env.readback(hf_regs::ARR_ENT[0], key[63:48], table_id);
+    expect_readback(c, $sformatf("level-16 entry of %s", prefix_text(key, 64, 0)));
+    chunk = c.cpl_hi[14:0];
+    for (int level = 1; level <= last_level; level++) begin
+      if (!model.chunk_live(table_id, level, key)) break;
+      c = env.readback(hf_regs::ARR_ENT[level], (chunk << 8) | key[48-8*level+:8], table_id);
+      model.predict_entry(table_id, level, key, value, mask);
+      c.exp_data  = value;
+      c.data_mask = mask;
+      expect_readback(c, $sformatf("level %0d entry on the path of %h", level, key));
+      chunk = c.cpl_hi[14:0];
+    end
+  endtask
+
+  // Chunk ID held by a pivot entry at level 16
+  task chunk_of(int unsigned table_id, bit [63:0] key, output int unsigned chunk);
+    hf_cmd c = env.readback(hf_regs::ARR_ENT[0], key[63:48], table_id);
+    expect_readback(c, "pivot entry");
+    env.check(c.cpl_hi[21], $sformatf("level-16 entry of %h is no pivot: %h", key, c.cpl_hi));
+    chunk = c.cpl_hi[14:0];
+  endtask
+
+  // Word of a chunk array found by the four lanes that readback returned
+  function bit find_word(hf_pkg::hf_array_e array, bit [21:0] lanes[4], output int unsigned bank,
+                         output int unsigned row);
+    for (bank = 0; bank < 8; bank++) begin
+      if (!hf_mem_backdoor_pkg::exists(array, bank)) continue;
+      for (row = 0; row < hf_mem_backdoor_pkg::rows(array, bank); row++) begin
+        hf_mem_backdoor_pkg::word_t w = hf_mem_backdoor_pkg::peek(array, bank, row);
+        if (w[0+:22] == lanes[0] && w[22+:22] == lanes[1] && w[44+:22] == lanes[2] &&
+            w[66+:22] == lanes[3])
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Records are kept as word_id values with DOUBLE in bit 31
+  task drain_errlog(ref bit [31:0] records[$]);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    int unsigned guard = 0;
+    forever begin
+      bfm.rd(hf_regs::ERRLOG_LO, lo);
+      if ((lo & hf_regs::ERRLOG_VALID) == 0 || guard++ > 64) break;
+      bfm.rd(hf_regs::ERRLOG_HI, hi);
+      records.push_back({(lo & hf_regs::ERRLOG_DOUBLE) != 0, 6'd0, 6'(hf_dpi_errlog_array(lo)),
+                         3'(hf_dpi_errlog_bank(lo)), 16'(hf_dpi_errlog_row(lo))});
+    end
+  endtask
+
+  function bit [31:0] word_id(hf_pkg::hf_array_e array, int unsigned bank, int unsigned row);
+    return {7'd0, 6'(array), 3'(bank), 16'(row)};
+  endfunction
+
+  task clear_errors();
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR | hf_regs::CTRL_ERRLOG_CLEAR);
+  endtask
+
+  // ===========================================================================
+  // Chunk reuse after a collapse with the level-24 pool exhausted
+  // ===========================================================================
+
+  task collapse_reuse();
+    bit [63:0] leaf[2] = '{v4(10, 1, 5, 0), v4(10, 2, 7, 0)};
+    int unsigned leaf_nh[2] = '{40, 41};
+    int unsigned fill = model.pool[1] - 1;
+    int unsigned live;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    void'(env.nh_write(leaf_nh[0], hf_regs::NH_FORWARD, 18'h10105));
+    void'(env.nh_write(leaf_nh[1], hf_regs::NH_FORWARD, 18'h10207));
+    env.run(env.add(0, v4(10, 1, 0, 0), 16, 1));
+    env.run(env.add(0, v4(10, 2, 0, 0), 16, 2));
+    for (int i = 0; i < 2; i++) begin
+      hot(0, leaf[i], 24);
+      hot(0, leaf[i], 16);
+    end
+
+    // Every level-24 chunk but one taken by /24s under other /16s
+    for (int i = 0; i < fill; i++) begin
+      void'(env.add(0, v4(20 + i / 200, i % 200, 9, 0), 24, env.any_nh()));
+      if (bfm.beat_q.size() > 1000) env.cycles(400);
+    end
+    env.wait_idle();
+    env.check_pools();
+    env.check(model.pool_free(1) == 1, $sformatf(
+              "%0d level-24 chunks free after the fill, expected 1", model.pool_free(1)));
+
+    // Delete the holder of the last chunk and add the other /24 in the same burst
+    bfm.min_burst_beats = 8;
+    bfm.max_burst_beats = 8;
+    env.run(env.add(0, leaf[0], 24, leaf_nh[0]));
+    live = 0;
+    env.cycles(200);
+    for (int round = 0; round < 20; round++) begin
+      hf_cmd c;
+      void'(env.delete_route(0, leaf[live], 24));
+      c = env.add(0, leaf[1-live], 24, leaf_nh[1-live]);
+      expect_status(c, hf_regs::S_OK, "add that needs the chunk being reclaimed");
+      env.run(c);
+      live = 1 - live;
+      env.cycles(200 + $urandom_range(400));
+    end
+    env.wait_idle();
+    check_path(0, leaf[0], 1);
+    check_path(0, leaf[1], 1);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Splits with the new chunk's entry bank hammered
+  // ===========================================================================
+
+  task link_before_fill();
+    lookups_on();
+    src.key_mode = KEYS_HAMMER;
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    for (int round = 0; round < 24; round++) begin
+      bit [63:0] parent = v4(30 + round, 1 + $urandom_range(250), 0, 0);
+      bit [63:0] leaf = parent | {16'd0, 8'($urandom), 40'd0};
+      bit [63:0] host = leaf | {24'd0, 8'($urandom), 32'd0};
+      src.hot.delete();
+      hot(0, parent, 16);
+      hot(0, leaf, 24);
+      hot(0, host, 32);
+      src.hammer_bank[0] = parent[52:50];
+      src.hammer_bank[1] = leaf[44:42];
+      src.hammer_bank[2] = host[36:34];
+      env.run(env.add(0, parent, 16, env.any_nh()));
+      env.cycles(100);
+      if (round % 2 == 0) begin
+        env.run(env.add(0, leaf, 24, env.any_nh()));
+        env.cycles(150);
+        env.run(env.add(0, host, 32, env.any_nh()));
+      end else begin
+        // Two new chunks in one command
+        env.run(env.add(0, host, 32, env.any_nh()));
+      end
+      env.cycles(150);
+      check_path(0, host, 2);
+      void'(env.delete_route(0, host, 32));
+      if (model.present(0, 24, leaf)) void'(env.delete_route(0, leaf, 24));
+      env.run(env.delete_route(0, parent, 16));
+      env.cycles(100);
+    end
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Dependent commands inside one read latency
+  // ===========================================================================
+
+  task read_inside_window();
+    hf_route_t r[3];
+    int unsigned first_nh[3] = '{1, 2, 4};
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    r[0] = '{0, v4(10, 50, 0, 0), 16};
+    r[1] = '{0, v4(10, 51, 3, 0), 24};
+    r[2] = '{0, v4(10, 52, 3, 9), 32};
+    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
+    foreach (r[i]) begin
+      env.run(env.add(0, r[i].prefix, r[i].length, first_nh[i]));
+      hot(0, r[i].prefix, r[i].length);
+    end
+    env.wait_idle();
+
+    // Modify away and back in one burst, first with the lookup port idle
+    bfm.min_burst_beats = 8;
+    bfm.max_burst_beats = 8;
+    for (int pass = 0; pass < 2; pass++) begin
+      src.enabled = pass == 1;
+      for (int round = 0; round < 24; round++) begin
+        hf_route_t route = r[round % 3];
+        void'(env.modify(0, route.prefix, route.length, 10 + $urandom_range(20)));
+        void'(env.modify(0, route.prefix, route.length, first_nh[round % 3]));
+        if (round % 2) env.wait_idle();
+        else env.cycles($urandom_range(20));
+      end
+      env.wait_idle();
+      foreach (r[i]) begin
+        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
+                  "model lost the original next hop");
+        check_path(0, r[i].prefix, 2);
+      end
+    end
+    src.enabled = 1;
+
+    // Add and delete of one /32 in one burst with the scrubber at its highest rate
+    env.run(env.add(0, v4(10, 60, 0, 0), 16, 5));
+    env.run(env.add(0, v4(10, 61, 0, 0), 16, 6));
+    env.run(env.add(0, v4(10, 60, 7, 200), 32, 7));
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    for (int round = 0; round < 24; round++) begin
+      // Under 10.60.7 the level-32 chunk stays, so both are single-entry writes
+      bit [63:0] host = v4(10, 60 + round % 2, 7, $urandom_range(199));
+      hot(0, host, 32);
+      void'(env.add(0, host, 32, 8 + $urandom_range(20)));
+      void'(env.delete_route(0, host, 32));
+      env.wait_idle();
+      env.check(!model.present(0, 32, host), "model still holds the /32");
+      check_path(0, host, 2);
+    end
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.cycles(200);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Single-entry modify followed by a split in the same word
+  // ===========================================================================
+
+  task copy_behind_read();
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    for (int round = 0; round < 24; round++) begin
+      bit [63:0] parent = v4(40 + round, 1, 0, 0);
+      int unsigned word = $urandom_range(63);
+      int unsigned lane_mod = $urandom_range(3);
+      int unsigned lane_split = (lane_mod + 1 + $urandom_range(2)) % 4;
+      bit [63:0] modified = v4(40 + round, 1, word * 4 + lane_mod, 0);
+      bit [63:0] split = v4(40 + round, 1, word * 4 + lane_split, 0);
+      bit [63:0] host = split | {24'd0, 8'($urandom), 32'd0};
+      src.hot.delete();
+      hot(0, modified, 24);
+      hot(0, split, 24);
+      hot(0, parent, 16);
+      // Odd rounds hammer the bank of the word, so the modify's write waits
+      src.key_mode = round % 2 ? KEYS_HAMMER : KEYS_MIXED;
+      src.hammer_bank[0] = parent[52:50];
+      src.hammer_bank[1] = 3'(word);
+      src.hammer_bank[2] = 3'($urandom);
+      bfm.min_burst_beats = 4;
+      bfm.max_burst_beats = 32;
+      env.run(env.add(0, parent, 16, 1));
+      env.run(env.add(0, modified, 24, 2));
+      env.run(env.add(0, split, 24, 3));
+      env.cycles(100);
+      bfm.min_burst_beats = 8;
+      bfm.max_burst_beats = 8;
+      void'(env.modify(0, modified, 24, 4 + round));
+      void'(env.add(0, host, 32, 30 + round));
+      env.wait_idle();
+      check_path(0, modified, 1);
+      check_path(0, host, 2);
+      env.cycles(200);
+    end
+    src.key_mode = KEYS_MIXED;
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Scrubber at its highest rate during churn with upsets
+  // ===========================================================================
+
+  task scrub_churn();
+    hf_pkg::hf_array_e visible[] = '{
+        hf_pkg::ARR_ENT_L16, hf_pkg::ARR_ENT_L24, hf_pkg::ARR_ENT_L32, hf_pkg::ARR_ENT_L40,
+        hf_pkg::ARR_ENT_L48, hf_pkg::ARR_ENT_L56, hf_pkg::ARR_ENT_L64, hf_pkg::ARR_HDR_L24,
+        hf_pkg::ARR_HDR_L32, hf_pkg::ARR_HDR_L40, hf_pkg::ARR_HDR_L48, hf_pkg::ARR_HDR_L56,
+        hf_pkg::ARR_HDR_L64, hf_pkg::ARR_NH, hf_pkg::ARR_GROUP, hf_pkg::ARR_BUCKET
+    };
+    // Upper halves of the resolver tables, which no command of this test writes
+    hf_pkg::hf_array_e quiet[] = '{hf_pkg::ARR_NH, hf_pkg::ARR_GROUP, hf_pkg::ARR_BUCKET};
+    int unsigned upset_count[bit [31:0]];
+    int unsigned record_count[bit [31:0]];
+    hf_mem_backdoor_pkg::word_t quiet_value[bit [31:0]];
+    bit [31:0] records[$];
+    hf_route_gen gen4;
+    hf_route_gen gen6;
+    int unsigned upsets = 0;
+    int unsigned repaired;
+    int unsigned singles;
+    int unsigned lost;
+    int unsigned unlogged = 0;
+    longint unsigned pass_start;
+    longint unsigned pass_cycles;
+    bit [31:0] value;
+    lookups_on(4'b0101);
+    src.uniform_pct = 20;
+    src.idle_mode = IDLE_BURSTS;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(200, 6);
+    gen4 = new(0, 0, env.reduced);
+    gen6 = new(2, 1, env.reduced);
+    load(gen4, 1000);
+    load(gen6, 300);
+    env.check_pools();
+    clear_errors();
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+
+    for (int i = 0; i < 2000; i++) begin
+      int unsigned pick = $urandom_range(99);
+      hf_route_gen gen = $urandom_range(3) != 0 ? gen4 : gen6;
+      bit [63:0] p;
+      int unsigned l;
+      if (pick < 35) begin
+        gen.next(p, l);
+        void'(env.add(gen.table_id, p, l, env.any_nh()));
+        track(gen.table_id, p, l);
+      end else if (pick < 65) begin
+        hf_route_t r = pick_route();
+        void'(env.delete_route(r.table_id, r.prefix, r.length));
+      end else if (pick < 92) begin
+        hf_route_t r = pick_route();
+        void'(env.modify(r.table_id, r.prefix, r.length, env.any_nh()));
+      end else if (pick < 96) begin
+        void'(env.nh_write(env.nh_forward[$urandom_range(env.nh_forward.size()-1)],
+                           hf_regs::NH_FORWARD, $urandom_range(18'h3ffff)));
+      end else begin
+        void'(env.bucket_write($urandom_range(200), $urandom_range(18'h3ffff)));
+      end
+      if (bfm.beat_q.size() > 400) env.cycles(200);
+
+      // One single-bit upset every 20 commands, in a word not upset before
+      if (i % 20 == 10) begin
+        bit quiet_pick = (i / 20) % 4 == 0;
+        for (int tries = 0; tries < 8; tries++) begin
+          hf_pkg::hf_array_e array;
+          int unsigned bank;
+          int unsigned row;
+          int unsigned bits[$];
+          bit [31:0] id;
+          if (quiet_pick) begin
+            array = quiet[$urandom_range(2)];
+            bank = $urandom_range(7);
+            if (!hf_mem_backdoor_pkg::exists(array, bank)) continue;
+            row = hf_mem_backdoor_pkg::rows(array, bank) / 2 +
+                $urandom_range(hf_mem_backdoor_pkg::rows(array, bank) / 2 - 1);
+            if (!hf_mem_backdoor_pkg::is_known(array, bank, row)) continue;
+            id = word_id(array, bank, row);
+            if (upset_count.exists(id)) continue;
+            quiet_value[id] = hf_mem_backdoor_pkg::peek(array, bank, row);
+            hf_mem_backdoor_pkg::flip_random(array, bank, row, 1, bits);
+          end else begin
+            array = visible[$urandom_range(visible.size() - 1)];
+            bank = $urandom_range(7);
+            if (!hf_mem_backdoor_pkg::exists(array, bank)) continue;
+            if (!hf_mem_backdoor_pkg::pick_known_row(array, bank, row)) continue;
+            id = word_id(array, bank, row);
+            if (upset_count.exists(id)) continue;
+            hf_mem_backdoor_pkg::flip_random(array, bank, row, 1, bits);
+          end
+          upset_count[id] = 1;
+          upsets++;
+          break;
+        end
+      end
+      if (i % 40 == 39) drain_errlog(records);
+    end
+    env.wait_idle();
+
+    // Every quiet word repaired by the scrubber
+    pass_start = vif.cycle;
+    do begin
+      env.cycles(2000);
+      repaired = 0;
+      foreach (quiet_value[id])
+        if (hf_mem_backdoor_pkg::peek(hf_pkg::hf_array_e'(id[24:19]), id[18:16], id[15:0]) ==
+            quiet_value[id])
+          repaired++;
+    end while (repaired < quiet_value.size() && vif.cycle - pass_start < 600000);
+    pass_cycles = vif.cycle - pass_start;
+    env.note($sformatf("%0d of %0d quiet upsets repaired after %0d cycles", repaired,
+                       quiet_value.size(), pass_cycles));
+    env.check(repaired == quiet_value.size(), $sformatf(
+              "%0d of %0d upsets in quiet words left unrepaired", quiet_value.size() - repaired,
+              quiet_value.size()));
+    env.cycles(pass_cycles);
+    drain_errlog(records);
+
+    // Counters and records against the upsets, where a lost record counts in ERR_OVFL
+    bfm.rd(hf_regs::ERR_SINGLE, singles);
+    bfm.rd(hf_regs::ERR_OVFL, lost);
+    env.note($sformatf("%0d upsets (%0d quiet), ERR_SINGLE %0d, ERR_OVFL %0d, %0d records",
+                       upsets, quiet_value.size(), singles, lost, records.size()));
+    env.check(singles >= quiet_value.size() && singles <= upsets, $sformatf(
+              "ERR_SINGLE reads %0d after %0d upsets in distinct words, %0d of them quiet",
+              singles, upsets, quiet_value.size()));
+    env.check(records.size() <= singles && records.size() + lost >= singles, $sformatf(
+              "%0d error records and ERR_OVFL %0d for ERR_SINGLE %0d", records.size(), lost,
+              singles));
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value == 0, $sformatf("ERR_DOUBLE reads %0d with single-bit upsets only", value));
+    foreach (records[i]) begin
+      bit [31:0] id = records[i] & 32'h7fff_ffff;
+      env.check(!records[i][31], $sformatf("double-bit record for word %h", id));
+      env.check(upset_count.exists(id), $sformatf("error record for word %h, never upset", id));
+      if (!record_count.exists(id)) record_count[id] = 0;
+      record_count[id]++;
+    end
+    foreach (record_count[id])
+      env.check(record_count[id] <= 1, $sformatf("%0d records for one upset of word %h",
+                                                 record_count[id], id));
+    foreach (quiet_value[id]) if (!record_count.exists(id)) unlogged++;
+    env.check(unlogged <= lost, $sformatf(
+              "%0d quiet upsets without a record, ERR_OVFL %0d", unlogged, lost));
+
+    // A further pass finds nothing left to correct
+    clear_errors();
+    env.cycles(pass_cycles);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 0, $sformatf("ERR_SINGLE reads %0d on a pass after the repairs", value));
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.check_pools();
+  endtask
+
+  // ===========================================================================
+  // Single-bit upset in a word read by every lookup
+  // ===========================================================================
+
+  task hammer_one_word(hf_pkg::hf_array_e array, int unsigned bank, int unsigned row,
+                       bit [63:0] key, int unsigned level, int unsigned scrub_cycles);
+    hf_mem_backdoor_pkg::word_t original;
+    bit [31:0] records[$];
+    bit [31:0] value;
+    string where = $sformatf("array %h bank %0d row %0d", array, bank, row);
+    clear_errors();
+    original = hf_mem_backdoor_pkg::peek(array, bank, row);
+    hf_mem_backdoor_pkg::flip(array, bank, row, $urandom_range(87));
+    env.cycles(3000);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 1, $sformatf("ERR_SINGLE reads %0d after one upset in %s", value, where));
+    drain_errlog(records);
+    env.check(records.size() == 1, $sformatf("%0d error records for one upset in %s",
+                                             records.size(), where));
+    if (records.size() != 0)
+      env.check(records[0] == word_id(array, bank, row), $sformatf(
+                "error record %h, expected a single-bit record of %s", records[0], where));
+    env.check(hf_mem_backdoor_pkg::peek(array, bank, row) == original, {where, " not repaired"});
+
+    // Readback and a scrub pass find the word clean
+    check_path(0, key, level);
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    env.cycles(scrub_cycles);
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    records.delete();
+    drain_errlog(records);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 1 && records.size() == 0, $sformatf(
+              "ERR_SINGLE %0d and %0d new records after the readback and a scrub of %s", value,
+              records.size(), where));
+  endtask
+
+  task hammered_upset();
+    bit [63:0] parent = v4(10, 70, 0, 0);
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    bit [21:0] lanes[4];
+    hf_cmd c;
+    int unsigned chunk;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, parent, 16, 1));
+    for (int i = 0; i < 4; i++) env.run(env.add(0, v4(10, 70, 20 + i, 0), 24, 2 + i));
+    env.wait_idle();
+
+    // Level-16 word: every key under 10.68/14
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
+    expect_readback(c, "pivot entry");
+    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    if (found) hammer_one_word(hf_pkg::ARR_ENT_L16, bank, row, parent, 0, 140000);
+
+    // Level-24 word: every key under 10.70.20/22
+    src.hot.delete();
+    hot(0, v4(10, 70, 20, 0), 22);
+    chunk_of(0, parent, chunk);
+    for (int i = 0; i < 4; i++) begin
+      c = env.readback(hf_regs::ARR_ENT[1], (chunk << 8) | (20 + i), 0);
+      expect_readback(c, "level-24 entry");
+      lanes[i] = c.cpl_hi[21:0];
+    end
+    found = find_word(hf_pkg::ARR_ENT_L24, lanes, bank, row);
+    env.check(found, "level-24 word of 10.70.20/22 not found through the backdoor");
+    if (found) hammer_one_word(hf_pkg::ARR_ENT_L24, bank, row, v4(10, 70, 20, 0), 1, 80000);
+  endtask
+
+  // ===========================================================================
+  // Upsets in the level-24 free list and in a free chunk
+  // ===========================================================================
+
+  // Splits 10.<second>.37/24 under a new /16 leaf and returns its chunk
+  task split_one(int unsigned second, output int unsigned chunk);
+    bit [63:0] parent = v4(10, second, 0, 0);
+    hf_cmd c;
+    env.run(env.add(0, parent, 16, 1 + second % 8));
+    c = env.add(0, v4(10, second, 37, 0), 24, 9 + second % 8);
+    expect_status(c, hf_regs::S_OK, "split to a new level-24 chunk");
+    hot(0, parent, 16);
+    hot(0, v4(10, second, 37, 0), 24);
+    env.run(c);
+    chunk_of(0, parent, chunk);
+  endtask
+
+  function int unsigned free_id(int unsigned row);
+    hf_mem_backdoor_pkg::word_t w = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_FREE_L24, 0, row);
+    return w & ((1 << $clog2(model.pool[1])) - 1);
+  endfunction
+
+  // Free-list row that holds a chunk ID, by its data bits
+  function bit free_row_of(int unsigned chunk, output int unsigned row);
+    for (row = 0; row < hf_mem_backdoor_pkg::rows(hf_pkg::ARR_FREE_L24, 0); row++)
+      if (free_id(row) == chunk) return 1;
+    return 0;
+  endfunction
+
+  // Free-list row of the chunk that one split takes, so the next pops follow it
+  task learn_free_row(output int unsigned row, output bit ok);
+    int unsigned chunk;
+    ok = 0;
+    if (!hf_mem_backdoor_pkg::exists(hf_pkg::ARR_FREE_L24, 0)) begin
+      env.check(0, "level-24 free list not registered with the backdoor");
+      return;
+    end
+    split_one(80, chunk);
+    if (!free_row_of(chunk, row)) begin
+      env.check(0, $sformatf("chunk %0d not found in the level-24 free list", chunk));
+      return;
+    end
+    env.note($sformatf("chunk %0d came from free-list row %0d", chunk, row));
+    ok = 1;
+  endtask
+
+  task freelist_upset();
+    int unsigned rows;
+    int unsigned row;
+    int unsigned expected;
+    int unsigned chunk;
+    int unsigned used[$];
+    bit ok;
+    hf_cmd c;
+    bit [31:0] value;
+    bit [31:0] records[$];
+    bit [63:0] parent = v4(10, 84, 0, 0);
+    bit [63:0] leaf = v4(10, 84, 37, 0);
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(32, 0);
+    learn_free_row(row, ok);
+    if (!ok) return;
+    rows = hf_mem_backdoor_pkg::rows(hf_pkg::ARR_FREE_L24, 0);
+    chunk_of(0, v4(10, 80, 0, 0), chunk);
+    used.push_back(chunk);
+
+    // Single-bit upset in a data bit two entries ahead, past any entry read early
+    clear_errors();
+    row = (row + 2) % rows;
+    expected = free_id(row);
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_FREE_L24, 0, row, $urandom_range($clog2(model.pool[1]) - 1));
+    split_one(81, chunk);
+    used.push_back(chunk);
+    split_one(82, chunk);
+    env.check(chunk == expected, $sformatf(
+              "split took chunk %0d, the corrected free-list row %0d holds %0d", chunk, row,
+              expected));
+    foreach (used[i]) env.check(chunk != used[i], $sformatf("chunk %0d linked twice", chunk));
+    used.push_back(chunk);
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == 1, $sformatf("ERR_SINGLE reads %0d after a free-list upset", value));
+    drain_errlog(records);
+    env.check(records.size() == 1 && records[0] == word_id(hf_pkg::ARR_FREE_L24, 0, row),
+              $sformatf("%0d error records, first %h, expected one for free-list row %0d",
+                        records.size(), records.size() ? records[0] : 0, row));
+
+    // Double-bit upset two entries further on
+    row = (row + 2) % rows;
+    hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_FREE_L24, 0, row, 0, 1);
+    split_one(83, chunk);
+    used.push_back(chunk);
+    env.run(env.add(0, parent, 16, 3));
+    c = env.make(hf_regs::OP_ADD, 0);
+    c.prefix = leaf;
+    c.length = 24;
+    c.nh = 11;
+    c.ecc_any_status = 1;
+    void'(env.issue(c));
+    hot(0, parent, 16);
+    hot(0, leaf, 24);
+    env.run(c);
+    if (c.done && hf_dpi_cpl_status(c.cpl_lo) == hf_regs::S_ECC_ERROR) begin
+      // No command has been issued since, so the command's own version loses the route
+      env.note("split over the double-bit free-list entry failed with ECC_ERROR");
+      model.set_route(0, 24, leaf, 0, 0);
+    end else begin
+      chunk_of(0, parent, chunk);
+      env.note($sformatf("split over the double-bit free-list entry took chunk %0d", chunk));
+      foreach (used[i]) env.check(chunk != used[i], $sformatf("chunk %0d linked twice", chunk));
+      used.push_back(chunk);
+    end
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value == 1, $sformatf("ERR_DOUBLE reads %0d after a free-list double upset", value));
+
+    // Later splits take distinct chunks
+    for (int second = 85; second < 93; second++) begin
+      split_one(second, chunk);
+      foreach (used[i]) env.check(chunk != used[i], $sformatf("chunk %0d linked twice", chunk));
+      used.push_back(chunk);
+    end
+    env.cycles(2000);
+
+    // A pool one short is accepted when the unreadable entry is dropped
+    env.run(env.barrier());
+    bfm.rd(hf_regs::POOL_FREE[1], value);
+    env.note($sformatf("POOL_FREE level 1 reads %0d, the model %0d", value, model.pool_free(1)));
+    env.check(value == model.pool_free(1) || value + 1 == model.pool_free(1), $sformatf(
+              "POOL_FREE level 1 reads %0d, expected %0d or one less", value, model.pool_free(1)));
+  endtask
+
+  task free_chunk_double();
+    int unsigned next_chunk;
+    int unsigned chunk;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned entry = 8'h5d;
+    int unsigned words[2];
+    bit ok;
+    hf_cmd c;
+    bit [21:0] lanes[4];
+    bit [63:0] parent = v4(10, 91, 0, 0);
+    bit [63:0] leaf = v4(10, 91, entry, 0);
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(32, 0);
+    learn_free_row(row, ok);
+    if (!ok) return;
+    next_chunk = free_id((row + 1) % hf_mem_backdoor_pkg::rows(hf_pkg::ARR_FREE_L24, 0));
+
+    // Word 9 of the live chunk of 10.80/16 places a chunk word in bank and row
+    chunk_of(0, v4(10, 80, 0, 0), chunk);
+    for (int i = 0; i < 4; i++) begin
+      c = env.readback(hf_regs::ARR_ENT[1], (chunk << 8) | (36 + i), 0);
+      expect_readback(c, "level-24 entry");
+      lanes[i] = c.cpl_hi[21:0];
+    end
+    ok = find_word(hf_pkg::ARR_ENT_L24, lanes, bank, row);
+    env.check(ok && bank == 1 && row == chunk * 8 + 1, $sformatf(
+              "word 9 of chunk %0d sits in bank %0d row %0d, expected bank 1 row %0d", chunk,
+              bank, row, chunk * 8 + 1));
+    if (!ok || bank != 1 || row != chunk * 8 + 1) return;
+
+    // Two bits in the leaf's word and in another word of the next free chunk
+    words[0] = entry / 4;
+    words[1] = (words[0] + 1 + $urandom_range(62)) % 64;
+    foreach (words[i]) begin
+      hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L24, words[i] % 8,
+                                 next_chunk * 8 + words[i] / 8, 3, 40);
+      env.note($sformatf("double-bit upset in word %0d of free chunk %0d", words[i], next_chunk));
+    end
+    env.run(env.add(0, parent, 16, 2));
+    hot(0, parent, 16);
+    hot(0, leaf, 24);
+    hot(0, parent | {16'd0, 8'(words[1] * 4), 40'd0}, 22);
+    c = env.add(0, leaf, 24, 3);
+    expect_status(c, hf_regs::S_OK, "split into the upset chunk");
+    env.run(c);
+    chunk_of(0, parent, chunk);
+    env.check(chunk == next_chunk, $sformatf(
+              "split took chunk %0d, the free list gave %0d next", chunk, next_chunk));
+    env.cycles(3000);
+    check_path(0, leaf, 1);
+    check_path(0, parent | {16'd0, 8'(words[1] * 4), 40'd0}, 1);
+    env.check(env.sb.action_count[hf_regs::ACT_ERR] == 0, $sformatf(
+              "%0d lookups returned ERR", env.sb.action_count[hf_regs::ACT_ERR]));
+  endtask
+
+  // ===========================================================================
+  // IPv6 modify rate beside IPv4 lookups
+  // ===========================================================================
+
+  task meas_modify_rate_v6(int unsigned count);
+    hf_route_t leaves[$];
+    hf_route_gen gen4;
+    hf_route_gen gen6;
+    longint unsigned start;
+    longint unsigned cycles_total;
+    lookups_on(4'b0001);
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(256, 0);
+
+    // IPv4 keys carry zero below bit 96, written between the source's edges
+    fork
+      forever begin
+        @(negedge vif.clk);
+        vif.lookup_key[95:0] = '0;
+      end
+    join_none
+
+    gen4 = new(0, 0, env.reduced);
+    load(gen4, 300);
+    gen6 = new(2, 1, env.reduced);
+    for (int i = 0; i < 400; i++) begin
+      hf_route_t r;
+      r.table_id = 2;
+      r.prefix = gen6.fill(gen6.paths40[$urandom_range(gen6.paths40.size()-1)], 40) &
+          prefix_mask(48);
+      r.length = 48;
+      if (model.present(2, 48, r.prefix)) continue;
+      void'(env.add(2, r.prefix, 48, 1));
+      leaves.push_back(r);
+    end
+    env.wait_idle();
+    env.check_pools();
+
+    bfm.min_burst_beats = 64;
+    bfm.max_burst_beats = 128;
+    bfm.max_gap = 0;
+    start = vif.cycle;
+    for (int i = 0; i < count; i++) begin
+      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
+      void'(env.modify(2, r.prefix, 48, 1 + $urandom_range(250)));
+      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
+    end
+    env.wait_idle(count * 64);
+    cycles_total = bfm.last_cpl_time - start;
+    $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
+    $display("MEASURE modify_rate_v6_short %0d.%02d cycles_per_command", cycles_total / count,
+             (cycles_total * 100 / count) % 100);
+    env.check(cycles_total <= 16 * count, $sformatf(
+              "%0d IPv6 modifies took %0d cycles, the limit is 16 each", count, cycles_total));
   endtask
 
 endclass
