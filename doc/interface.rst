@@ -571,7 +571,16 @@ completion FIFO, 0x19 to 0x1E level-24 to level-64 free lists and 0x21 to
 0x26 chunk metadata), the bank and row, the syndrome, whether it was a
 double-bit error, and who found it (0 a lookup, 1 a command read, 2 the
 scrubber, 3 a read-modify-write). The scrubber reads every word of every
-array in turn when ``SCRUB_RATE`` is not 0.
+array in turn when ``SCRUB_RATE`` is not 0, one word of each array every
+``SCRUB_RATE`` cycles at most, in cycles that lookups and commands leave
+free, so a pass over an array of W words takes at least W times
+``SCRUB_RATE`` cycles.
+
+A free-list entry that cannot be corrected names no usable chunk. The
+command that popped it fails with ECC_ERROR, and that chunk stays out of its
+pool until the next reset, so the level's ``POOL_FREE`` reads one lower than
+before the command. This is the one case in which a failed command changes a
+pool count.
 
 Concurrency and ordering
 ========================
