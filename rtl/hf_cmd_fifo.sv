@@ -39,25 +39,19 @@ module hf_cmd_fifo
   // Pointers and counts
   // ===========================================================================
 
-  logic    [      ADDR_W-1:0] wr_addr_q;
-  logic    [      ADDR_W-1:0] rd_addr_q;
-  logic    [      ADDR_W-1:0] read_addr_q;
-  logic    [ LEVEL_WIDTH-1:0] stored_q;
-  logic    [ LEVEL_WIDTH-1:0] level_q;
-  logic                       read_q;
-  logic                       read_issue;
-  logic                       pop;
+  logic [      ADDR_W-1:0] wr_addr_q;
+  logic [      ADDR_W-1:0] rd_addr_q;
+  logic [      ADDR_W-1:0] read_addr_q;
+  logic [ LEVEL_WIDTH-1:0] stored_q;
+  logic [ LEVEL_WIDTH-1:0] level_q;
+  logic                    read_q;
+  logic                    read_issue;
+  logic                    pop;
 
-  logic    [       SLOTS-1:0] slot_valid_q;
-  logic    [       SLOTS-1:0] slot_valid_d;
-  logic    [       SLOTS-1:0] slot_kept;
-  logic    [       SLOTS-1:0] slot_fill;
-  hf_cmd_t                    slot_q       [SLOTS];
-  hf_cmd_t                    slot_d       [SLOTS];
-  logic    [SLOT_COUNT_W-1:0] slot_count;
+  logic                    head_valid;
+  logic [SLOT_COUNT_W-1:0] slot_count;
 
-  assign pop = slot_valid_q[0] & cmd_ready_i;
-  assign slot_count = SLOT_COUNT_W'($countones(slot_valid_q));
+  assign pop = head_valid & cmd_ready_i;
 
   // The write of a finished command always wins the port
   assign read_issue = !push_i && (stored_q != '0) &&
@@ -141,68 +135,34 @@ module hf_cmd_fifo
   end
 
   // ===========================================================================
-  // Head slots
+  // Head slots and error report
   // ===========================================================================
 
-  // Slot 0 is the head. A pop shifts the slots down, and a returning read
-  // fills the lowest free slot after the shift.
-  assign slot_kept = pop ? (slot_valid_q >> 1) : slot_valid_q;
-  assign slot_fill = ((slot_kept << 1) | SLOTS'(1)) & ~slot_kept;
+  logic [CMD_W-1:0] head_data;
 
-  always_comb begin
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (pop && i + 1 < SLOTS) begin
-        slot_d[i] = slot_q[i+1];
-      end else begin
-        slot_d[i] = slot_q[i];
-      end
-    end
+  hf_fifo_head #(
+      .ARRAY(ARR_CMD_FIFO),
+      .WIDTH(CMD_W),
+      .SLOTS(SLOTS)
+  ) u_head (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pop_i          (pop),
+      .fill_i         (read_q),
+      .fill_data_i    (read_cmd),
+      .head_valid_o   (head_valid),
+      .head_o         (head_data),
+      .count_o        (slot_count),
+      .read_i         (read_q),
+      .read_single_i  (read_single),
+      .read_double_i  (read_double),
+      .read_row_i     (ROW_W'(read_addr_q)),
+      .read_syndrome_i(read_syndrome),
+      .err_o          (err_o)
+  );
 
-    slot_valid_d = slot_kept;
-    if (read_q) begin
-      slot_valid_d = slot_kept | slot_fill;
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (slot_fill[i]) begin
-          slot_d[i] = read_cmd;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      slot_q[i] <= slot_d[i];
-    end
-  end
-
-  assign cmd_valid_o = slot_valid_q[0];
-  assign cmd_o       = slot_q[0];
-
-  // ===========================================================================
-  // Error report
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o.valid    <= read_q & (read_single | read_double);
-      err_o.source   <= SRC_UPDATE;
-      err_o.double   <= read_double;
-      err_o.array    <= ARR_CMD_FIFO;
-      err_o.bank     <= '0;
-      err_o.row      <= ROW_W'(read_addr_q);
-      err_o.syndrome <= read_syndrome;
-    end
-  end
+  assign cmd_valid_o = head_valid;
+  assign cmd_o       = hf_cmd_t'(head_data);
 
   // ===========================================================================
   // Assertions
@@ -217,8 +177,6 @@ module hf_cmd_fifo
   `HF_ASSERT(a_level_bound, level_q <= LEVEL_WIDTH'(DEPTH))
   `HF_ASSERT(a_stored_bound, stored_q <= LEVEL_WIDTH'(DEPTH))
   `HF_ASSERT(a_level_sum, level_q == stored_q + LEVEL_WIDTH'(slot_count) + LEVEL_WIDTH'(read_q))
-  `HF_ASSERT(a_slots_packed, ((slot_valid_q + 1'b1) & slot_valid_q) == '0)
-  `HF_ASSERT(a_read_room, read_q |-> !slot_kept[SLOTS-1])
   `HF_ASSERT(a_read_not_empty, read_issue |-> stored_q != '0)
   `HF_ASSERT(a_head_stable, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `HF_ASSERT_KNOWN(a_valid_known, cmd_valid_o)

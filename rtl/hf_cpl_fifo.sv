@@ -38,26 +38,20 @@ module hf_cpl_fifo
   // Pointers and counts
   // ===========================================================================
 
-  logic    [      ADDR_W-1:0] wr_addr_q;
-  logic    [      ADDR_W-1:0] rd_addr_q;
-  logic    [      ADDR_W-1:0] read_addr_q;
-  logic    [ LEVEL_WIDTH-1:0] stored_q;
-  logic    [ LEVEL_WIDTH-1:0] level_q;
-  logic                       read_q;
-  logic                       read_issue;
-  logic                       bypass;
-  logic                       pop;
+  logic [      ADDR_W-1:0] wr_addr_q;
+  logic [      ADDR_W-1:0] rd_addr_q;
+  logic [      ADDR_W-1:0] read_addr_q;
+  logic [ LEVEL_WIDTH-1:0] stored_q;
+  logic [ LEVEL_WIDTH-1:0] level_q;
+  logic                    read_q;
+  logic                    read_issue;
+  logic                    bypass;
+  logic                    pop;
 
-  logic    [       SLOTS-1:0] slot_valid_q;
-  logic    [       SLOTS-1:0] slot_valid_d;
-  logic    [       SLOTS-1:0] slot_kept;
-  logic    [       SLOTS-1:0] slot_fill;
-  hf_cpl_t                    slot_q       [SLOTS];
-  hf_cpl_t                    slot_d       [SLOTS];
-  logic    [SLOT_COUNT_W-1:0] slot_count;
+  logic                    head_valid;
+  logic [SLOT_COUNT_W-1:0] slot_count;
 
-  assign pop = pop_i & slot_valid_q[0];
-  assign slot_count = SLOT_COUNT_W'($countones(slot_valid_q));
+  assign pop = pop_i & head_valid;
 
   // A record that finds nothing older in the RAM goes straight to a slot
   assign bypass = push_i && (stored_q == '0) && !read_q && (slot_count < SLOT_COUNT_W'(SLOTS));
@@ -141,66 +135,34 @@ module hf_cpl_fifo
   end
 
   // ===========================================================================
-  // Head slots
+  // Head slots and error report
   // ===========================================================================
 
-  assign slot_kept = pop ? (slot_valid_q >> 1) : slot_valid_q;
-  assign slot_fill = ((slot_kept << 1) | SLOTS'(1)) & ~slot_kept;
+  logic [CPL_W-1:0] head_data;
 
-  always_comb begin
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (pop && i + 1 < SLOTS) begin
-        slot_d[i] = slot_q[i+1];
-      end else begin
-        slot_d[i] = slot_q[i];
-      end
-    end
+  hf_fifo_head #(
+      .ARRAY(ARR_CPL_FIFO),
+      .WIDTH(CPL_W),
+      .SLOTS(SLOTS)
+  ) u_head (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pop_i          (pop),
+      .fill_i         (read_q || bypass),
+      .fill_data_i    (read_q ? read_cpl : push_cpl_i),
+      .head_valid_o   (head_valid),
+      .head_o         (head_data),
+      .count_o        (slot_count),
+      .read_i         (read_q),
+      .read_single_i  (read_single),
+      .read_double_i  (read_double),
+      .read_row_i     (ROW_W'(read_addr_q)),
+      .read_syndrome_i(read_syndrome),
+      .err_o          (err_o)
+  );
 
-    slot_valid_d = slot_kept;
-    if (read_q || bypass) begin
-      slot_valid_d = slot_kept | slot_fill;
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (slot_fill[i]) begin
-          slot_d[i] = read_q ? read_cpl : push_cpl_i;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      slot_q[i] <= slot_d[i];
-    end
-  end
-
-  assign head_valid_o = slot_valid_q[0];
-  assign head_o       = slot_q[0];
-
-  // ===========================================================================
-  // Error report
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o.valid    <= read_q & (read_single | read_double);
-      err_o.source   <= SRC_UPDATE;
-      err_o.double   <= read_double;
-      err_o.array    <= ARR_CPL_FIFO;
-      err_o.bank     <= '0;
-      err_o.row      <= ROW_W'(read_addr_q);
-      err_o.syndrome <= read_syndrome;
-    end
-  end
+  assign head_valid_o = head_valid;
+  assign head_o       = hf_cpl_t'(head_data);
 
   // ===========================================================================
   // Assertions
@@ -217,9 +179,7 @@ module hf_cpl_fifo
   `HF_ASSERT(a_head_ready, level_q != '0 |-> head_valid_o)
   `HF_ASSERT(a_level_bound, level_q <= LEVEL_WIDTH'(DEPTH))
   `HF_ASSERT(a_level_sum, level_q == stored_q + LEVEL_WIDTH'(slot_count) + LEVEL_WIDTH'(read_q))
-  `HF_ASSERT(a_slots_packed, ((slot_valid_q + 1'b1) & slot_valid_q) == '0)
   `HF_ASSERT(a_one_fill, !(read_q && bypass))
-  `HF_ASSERT(a_read_room, read_q |-> !slot_kept[SLOTS-1])
   `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
   `HF_ASSERT_KNOWN(a_level_known, level_q)
   /* verilator lint_on SYNCASYNCNET */

@@ -588,4 +588,120 @@ package hf_pkg;
   localparam int unsigned CPL_FIFO_DEPTH = 256;
   localparam int unsigned ERRLOG_DEPTH = 16;
 
+  // ===========================================================================
+  // Shared elaboration functions
+  // ===========================================================================
+
+  // Memory macro families behind the RAM wrappers
+  typedef enum logic {
+    MACRO_RAM,
+    MACRO_REGFILE
+  } hf_macro_family_e;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned area;
+  } hf_macro_t;
+
+  // Memories of at most this many bits are built from flops
+  localparam int unsigned RAM_FLOP_LIMIT = 4096;
+
+  function automatic int unsigned macro_kinds(hf_macro_family_e family);
+    return (family == MACRO_REGFILE) ? 3 : 9;
+  endfunction
+
+  // Area in thousandths of a square micron, from the Liberty files. A kind
+  // number must select the same macro in the case statement of its wrapper.
+  function automatic hf_macro_t macro_info(hf_macro_family_e family, int unsigned kind);
+    if (family == MACRO_REGFILE) begin
+      case (kind)
+        0:       return '{depth: 128, width: 64, area: 275188};
+        1:       return '{depth: 64, width: 64, area: 229324};
+        default: return '{depth: 32, width: 46, area: 82413};
+      endcase
+    end
+    case (kind)
+      0:       return '{depth: 2048, width: 39, area: 3353857};
+      1:       return '{depth: 256, width: 256, area: 2751883};
+      2:       return '{depth: 256, width: 34, area: 365484};
+      3:       return '{depth: 256, width: 32, area: 343985};
+      4:       return '{depth: 128, width: 64, area: 343985};
+      5:       return '{depth: 64, width: 256, area: 1517411};
+      6:       return '{depth: 64, width: 28, area: 75247};
+      7:       return '{depth: 64, width: 25, area: 67185};
+      default: return '{depth: 64, width: 21, area: 56435};
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_tiles(hf_macro_family_e family, int unsigned kind,
+                                              int unsigned depth, int unsigned width);
+    int unsigned macro_depth;
+    int unsigned macro_width;
+    macro_depth = macro_info(family, kind).depth;
+    macro_width = macro_info(family, kind).width;
+    return ((depth + macro_depth - 1) / macro_depth) * ((width + macro_width - 1) / macro_width);
+  endfunction
+
+  // Fewest macros, then least area
+  function automatic int unsigned macro_kind(hf_macro_family_e family, int unsigned depth,
+                                             int unsigned width);
+    int unsigned best;
+    int unsigned best_count;
+    int unsigned best_area;
+    int unsigned count;
+    int unsigned area;
+    best = 0;
+    best_count = macro_tiles(family, 0, depth, width);
+    best_area = best_count * macro_info(family, 0).area;
+    for (int unsigned kind = 1; kind < macro_kinds(family); kind++) begin
+      count = macro_tiles(family, kind, depth, width);
+      area  = count * macro_info(family, kind).area;
+      if (count < best_count || (count == best_count && area < best_area)) begin
+        best = kind;
+        best_count = count;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  // SECDED parity-check matrix, sized for the widest protected word
+  localparam int unsigned SECDED_DATA_MAX = CMD_W;
+  localparam int unsigned SECDED_CHECK_MAX = secded_check_w(SECDED_DATA_MAX);
+
+  typedef logic [SECDED_DATA_MAX-1:0][SECDED_CHECK_MAX-1:0] hf_secded_columns_t;
+  typedef logic [SECDED_CHECK_MAX-1:0][SECDED_DATA_MAX-1:0] hf_secded_rows_t;
+
+  // Data bit i gets the i-th column of odd weight three or more, taken by
+  // weight and then by value. Check bit j has the unit column j.
+  function automatic hf_secded_columns_t secded_columns(int unsigned data_w, int unsigned check_w);
+    hf_secded_columns_t columns;
+    int unsigned next;
+    columns = '0;
+    next = 0;
+    for (int unsigned weight = 3; weight <= check_w; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_w); value++) begin
+        if (next < data_w && $countones(value) == weight) begin
+          columns[next] = SECDED_CHECK_MAX'(value);
+          next++;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
+  function automatic hf_secded_rows_t secded_rows(int unsigned data_w, int unsigned check_w);
+    hf_secded_columns_t columns;
+    hf_secded_rows_t rows;
+    columns = secded_columns(data_w, check_w);
+    rows = '0;
+    for (int unsigned row = 0; row < check_w; row++) begin
+      for (int unsigned bit_index = 0; bit_index < data_w; bit_index++) begin
+        rows[row][bit_index] = columns[bit_index][row];
+      end
+    end
+    return rows;
+  endfunction
+
 endpackage

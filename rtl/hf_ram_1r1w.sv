@@ -28,59 +28,10 @@ module hf_ram_1r1w
   // Macro choice
   // ===========================================================================
 
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam int unsigned NUM_KINDS = 3;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } macro_t;
-
-  // Area in thousandths of a square micron, from the Liberty files
-  function automatic macro_t macro_info(int unsigned kind);
-    case (kind)
-      0:       return '{depth: 128, width: 64, area: 275188};
-      1:       return '{depth: 64, width: 64, area: 229324};
-      default: return '{depth: 32, width: 46, area: 82413};
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((DEPTH + macro_info(kind).depth - 1) / macro_info(kind).depth) *
-        ((WIDTH + macro_info(kind).width - 1) / macro_info(kind).width);
-  endfunction
-
-  // Fewest macros, then least area
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    int unsigned best_count;
-    int unsigned best_area;
-    best = 0;
-    best_count = tile_count(0);
-    best_area = best_count * macro_info(0).area;
-    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      if (tile_count(
-              kind
-          ) < best_count || (tile_count(
-              kind
-          ) == best_count && tile_count(
-              kind
-          ) * macro_info(
-              kind
-          ).area < best_area)) begin
-        best = kind;
-        best_count = tile_count(kind);
-        best_area = best_count * macro_info(kind).area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_FLOPS = (WIDTH * DEPTH <= FLOP_LIMIT);
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned MACRO_DEPTH = macro_info(KIND).depth;
-  localparam int unsigned MACRO_W = macro_info(KIND).width;
+  localparam bit USE_FLOPS = (WIDTH * DEPTH <= RAM_FLOP_LIMIT);
+  localparam int unsigned KIND = macro_kind(MACRO_REGFILE, DEPTH, WIDTH);
+  localparam int unsigned MACRO_DEPTH = macro_info(MACRO_REGFILE, KIND).depth;
+  localparam int unsigned MACRO_W = macro_info(MACRO_REGFILE, KIND).width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned DEEP = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned WIDE = (WIDTH + MACRO_W - 1) / MACRO_W;

@@ -28,65 +28,10 @@ module hf_ram_sp
   // Macro choice
   // ===========================================================================
 
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam int unsigned NUM_KINDS = 9;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } macro_t;
-
-  // Area in thousandths of a square micron, from the Liberty files
-  function automatic macro_t macro_info(int unsigned kind);
-    case (kind)
-      0:       return '{depth: 2048, width: 39, area: 3353857};
-      1:       return '{depth: 256, width: 256, area: 2751883};
-      2:       return '{depth: 256, width: 34, area: 365484};
-      3:       return '{depth: 256, width: 32, area: 343985};
-      4:       return '{depth: 128, width: 64, area: 343985};
-      5:       return '{depth: 64, width: 256, area: 1517411};
-      6:       return '{depth: 64, width: 28, area: 75247};
-      7:       return '{depth: 64, width: 25, area: 67185};
-      default: return '{depth: 64, width: 21, area: 56435};
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((DEPTH + macro_info(kind).depth - 1) / macro_info(kind).depth) *
-        ((WIDTH + macro_info(kind).width - 1) / macro_info(kind).width);
-  endfunction
-
-  // Fewest macros, then least area
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    int unsigned best_count;
-    int unsigned best_area;
-    best = 0;
-    best_count = tile_count(0);
-    best_area = best_count * macro_info(0).area;
-    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      if (tile_count(
-              kind
-          ) < best_count || (tile_count(
-              kind
-          ) == best_count && tile_count(
-              kind
-          ) * macro_info(
-              kind
-          ).area < best_area)) begin
-        best = kind;
-        best_count = tile_count(kind);
-        best_area = best_count * macro_info(kind).area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_FLOPS = (WIDTH * DEPTH <= FLOP_LIMIT);
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned MACRO_DEPTH = macro_info(KIND).depth;
-  localparam int unsigned MACRO_W = macro_info(KIND).width;
+  localparam bit USE_FLOPS = (WIDTH * DEPTH <= RAM_FLOP_LIMIT);
+  localparam int unsigned KIND = macro_kind(MACRO_RAM, DEPTH, WIDTH);
+  localparam int unsigned MACRO_DEPTH = macro_info(MACRO_RAM, KIND).depth;
+  localparam int unsigned MACRO_W = macro_info(MACRO_RAM, KIND).width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned DEEP = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned WIDE = (WIDTH + MACRO_W - 1) / MACRO_W;

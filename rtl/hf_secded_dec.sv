@@ -20,40 +20,8 @@ module hf_secded_dec #(
   // Parity-check matrix
   // ===========================================================================
 
-  typedef logic [DATA_W-1:0][CHECK_W-1:0] column_set_t;
-  typedef logic [CHECK_W-1:0][DATA_W-1:0] row_set_t;
-
-  // Same matrix as the encoder
-  function automatic column_set_t data_columns();
-    column_set_t columns;
-    int unsigned next;
-    columns = '0;
-    next = 0;
-    for (int unsigned weight = 3; weight <= CHECK_W; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        if (next < DATA_W && $countones(value) == weight) begin
-          columns[next] = CHECK_W'(value);
-          next++;
-        end
-      end
-    end
-    return columns;
-  endfunction
-
-  function automatic row_set_t check_rows();
-    column_set_t columns;
-    row_set_t rows;
-    columns = data_columns();
-    for (int unsigned row = 0; row < CHECK_W; row++) begin
-      for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-        rows[row][bit_index] = columns[bit_index][row];
-      end
-    end
-    return rows;
-  endfunction
-
-  localparam column_set_t COLUMNS = data_columns();
-  localparam row_set_t ROWS = check_rows();
+  localparam hf_pkg::hf_secded_columns_t COLUMNS = hf_pkg::secded_columns(DATA_W, CHECK_W);
+  localparam hf_pkg::hf_secded_rows_t ROWS = hf_pkg::secded_rows(DATA_W, CHECK_W);
 
   // ===========================================================================
   // Syndrome
@@ -68,7 +36,7 @@ module hf_secded_dec #(
 
   always_comb begin
     for (int unsigned row = 0; row < CHECK_W; row++) begin
-      syndrome[row] = check_in[row] ^ (^(data_in & ROWS[row]));
+      syndrome[row] = check_in[row] ^ (^(data_in & ROWS[row][DATA_W-1:0]));
     end
   end
 
@@ -82,7 +50,7 @@ module hf_secded_dec #(
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      flip[bit_index] = (syndrome == COLUMNS[bit_index]);
+      flip[bit_index] = (syndrome == COLUMNS[bit_index][CHECK_W-1:0]);
     end
   end
 
@@ -107,6 +75,8 @@ module hf_secded_dec #(
 
   `HF_ASSERT_STATIC(a_code_width, CODE_W == DATA_W + CHECK_W)
   `HF_ASSERT_STATIC(a_enough_columns, (1 << CHECK_W) - CHECK_W - 1 >= DATA_W)
+  `HF_ASSERT_STATIC(a_matrix_fits,
+                    DATA_W <= hf_pkg::SECDED_DATA_MAX && CHECK_W <= hf_pkg::SECDED_CHECK_MAX)
 
 `ifndef SYNTHESIS
   always_comb begin

@@ -2,7 +2,7 @@
 // hf_mem_bind.sv : backdoor instances in every RAM wrapper
 // =============================================================================
 
-bind hf_ram_sp hf_ram_sp_backdoor #(
+bind hf_ram_sp hf_ram_backdoor #(
     .ARRAY      (ARRAY),
     .BANK       (BANK),
     .WIDTH      (WIDTH),
@@ -14,7 +14,7 @@ bind hf_ram_sp hf_ram_sp_backdoor #(
     .WIDE       (WIDE)
 ) u_backdoor ();
 
-bind hf_ram_1r1w hf_ram_1r1w_backdoor #(
+bind hf_ram_1r1w hf_ram_backdoor #(
     .ARRAY      (ARRAY),
     .BANK       (0),
     .WIDTH      (WIDTH),

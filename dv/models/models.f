@@ -13,6 +13,5 @@ fakeram7_64x21.sv
 fakeregfile_128x64.sv
 fakeregfile_64x64.sv
 fakeregfile_32x46.sv
-hf_ram_sp_backdoor.sv
-hf_ram_1r1w_backdoor.sv
+hf_ram_backdoor.sv
 hf_mem_bind.sv

@@ -1,12 +1,14 @@
 // =============================================================================
-// hf_ram_1r1w_backdoor.sv : backdoor for one register-file RAM wrapper
+// hf_ram_backdoor.sv : backdoor for one RAM wrapper of either kind
 // =============================================================================
 
-// Each instance has its own ARRAY, so every class below belongs to
+// Each instance has its own ARRAY and BANK, so every class below belongs to
 // exactly one wrapper instance. The upward names into the wrapper sit in module
 // functions that the classes call, because Verilator resolves upward names only
-// outside a class.
-module hf_ram_1r1w_backdoor
+// outside a class. They start at the wrapper's generate blocks rather than at
+// its module name, so that both wrappers share this module. No scope here may
+// be named g_flops or g_macro, as it would hide the wrapper's own.
+module hf_ram_backdoor
   import hf_pkg::*;
 #(
     parameter hf_array_e   ARRAY       = ARR_NONE,
@@ -24,13 +26,13 @@ module hf_ram_1r1w_backdoor
   // Flop array
   // ===========================================================================
 
-  if (ARRAY != ARR_NONE && USE_FLOPS) begin : g_flops
+  if (ARRAY != ARR_NONE && USE_FLOPS) begin : g_flop_store
     function automatic hf_mem_backdoor_pkg::word_t read_flops(int unsigned row);
-      return hf_mem_backdoor_pkg::word_t'(hf_ram_1r1w.g_flops.mem_q[row]);
+      return hf_mem_backdoor_pkg::word_t'(g_flops.mem_q[row]);
     endfunction
 
     function automatic void write_flops(int unsigned row, hf_mem_backdoor_pkg::word_t value);
-      hf_ram_1r1w.g_flops.mem_q[row] = value[WIDTH-1:0];
+      g_flops.mem_q[row] = value[WIDTH-1:0];
     endfunction
 
     /* verilator lint_off DECLFILENAME */
@@ -63,16 +65,16 @@ module hf_ram_1r1w_backdoor
   // Macro tiles
   // ===========================================================================
 
-  if (ARRAY != ARR_NONE && !USE_FLOPS) begin : g_macros
+  if (ARRAY != ARR_NONE && !USE_FLOPS) begin : g_tile_store
     for (genvar d = 0; d < DEEP; d++) begin : g_deep
       for (genvar w = 0; w < WIDE; w++) begin : g_wide
         function automatic hf_mem_backdoor_pkg::word_t read_tile(int unsigned row);
           return hf_mem_backdoor_pkg::word_t'(
-              hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
+              g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
         endfunction
 
         function automatic void write_tile(int unsigned row, hf_mem_backdoor_pkg::word_t value);
-          hf_ram_1r1w.g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
+          g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
               value[MACRO_W-1:0];
         endfunction
 
