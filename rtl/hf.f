@@ -34,3 +34,4 @@ hf_planner_walk.sv
 hf_planner_emit.sv
 hf_planner_split.sv
 hf_planner_meta.sv
+hf_fifo_head.sv

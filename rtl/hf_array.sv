@@ -33,6 +33,8 @@ module hf_array
     // Planner reads
     input  logic       rd_valid_i,
     input  hf_rd_req_t rd_req_i,
+    input  logic       rd_next_valid_i,
+    input  hf_rd_req_t rd_next_req_i,
     output logic       rd_gnt_o,
     output logic       rd_rsp_valid_o,
     output hf_rd_rsp_t rd_rsp_o,
@@ -43,11 +45,21 @@ module hf_array
     input  hf_bank_acc_t scrub_i,
     output logic         scrub_gnt_o,
 
+    // Level-16 sweep for the default-route scan
+    input  logic                       sw_start_i,
+    input  logic       [  TABLE_W-1:0] sw_tbl_i,
+    output logic                       sw_busy_o,
+    output logic                       sw_valid_o,
+    output hf_rd_rsp_t                 sw_rsp_o,
+    output logic       [ROOT_BITS-1:0] sw_index_o,
+    input  logic                       sw_pop_i,
+
     output logic        init_done_o,
     output hf_err_rpt_t err_o
 );
 
   localparam bit IS_ENTRY = (ARRAY < ARR_HDR_ROOT);
+  localparam bit SWEEP = (ARRAY == ARR_ENT_L16) && (ROWS >= NUM_TABLES * 2);
 
   // Entries clean to inherited, every other array to zero
   localparam logic [DATA_W-1:0] CLEAN_DATA = IS_ENTRY ? DATA_W'(CLEAN_WORD) : '0;
@@ -102,6 +114,7 @@ module hf_array
   // ===========================================================================
 
   hf_bank_acc_t              up_acc;
+  hf_err_rpt_t               sched_err;
   logic                      up_we;
   logic                      up_all;
   logic         [CODE_W-1:0] up_wdata;
@@ -113,48 +126,56 @@ module hf_array
       .ROWS  (ROWS),
       .LANES (LANES)
   ) u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lk_req_i      (lk_acc_i.req),
-      .lk_bank_i     (lk_acc_i.bank),
-      .op_valid_i    (op_valid_i),
-      .op_i          (op_i),
-      .op_eligible_i (op_eligible_i),
-      .op_code_i     (op_code),
-      .op_done_o     (op_done_o),
-      .rd_valid_i    (rd_valid_i),
-      .rd_req_i      (rd_req_i),
-      .rd_gnt_o      (rd_gnt_o),
-      .rd_rsp_valid_o(rd_rsp_valid_o),
-      .rd_rsp_o      (rd_rsp_o),
-      .clean_i       (clean_i),
-      .clean_code_i  (clean_code),
-      .clean_gnt_o   (clean_gnt_o),
-      .scrub_i       (scrub_i),
-      .scrub_gnt_o   (scrub_gnt_o),
-      .up_acc_o      (up_acc),
-      .up_we_o       (up_we),
-      .up_all_o      (up_all),
-      .up_wdata_o    (up_wdata),
-      .up_data_i     (up_data),
-      .up_syndrome_i (up_syndrome),
-      .up_single_i   (up_single),
-      .up_double_i   (up_double),
-      .merge_data_o  (merge_data),
-      .merge_code_i  (merge_code),
-      .init_done_o   (init_done_o),
-      .err_o         (err_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (lk_acc_i.req),
+      .lk_bank_i      (lk_acc_i.bank),
+      .op_valid_i     (op_valid_i),
+      .op_i           (op_i),
+      .op_eligible_i  (op_eligible_i),
+      .op_code_i      (op_code),
+      .op_done_o      (op_done_o),
+      .rd_valid_i     (rd_valid_i),
+      .rd_req_i       (rd_req_i),
+      .rd_next_valid_i(rd_next_valid_i),
+      .rd_next_req_i  (rd_next_req_i),
+      .rd_gnt_o       (rd_gnt_o),
+      .rd_rsp_valid_o (rd_rsp_valid_o),
+      .rd_rsp_o       (rd_rsp_o),
+      .clean_i        (clean_i),
+      .clean_code_i   (clean_code),
+      .clean_gnt_o    (clean_gnt_o),
+      .scrub_i        (scrub_i),
+      .scrub_gnt_o    (scrub_gnt_o),
+      .up_acc_o       (up_acc),
+      .up_we_o        (up_we),
+      .up_all_o       (up_all),
+      .up_wdata_o     (up_wdata),
+      .up_data_i      (up_data),
+      .up_syndrome_i  (up_syndrome),
+      .up_single_i    (up_single),
+      .up_double_i    (up_double),
+      .merge_data_o   (merge_data),
+      .merge_code_i   (merge_code),
+      .init_done_o    (init_done_o),
+      .err_o          (sched_err)
   );
 
   // ===========================================================================
   // Banks
   // ===========================================================================
 
+  logic [NUM_BANKS-1:0]             sw_req;
+  logic [NUM_BANKS-1:0][ ROW_W-1:0] sw_row;
+  logic [NUM_BANKS-1:0]             sw_gnt;
+  logic [NUM_BANKS-1:0][CODE_W-1:0] sw_rdata;
+
   hf_banked_ram #(
       .ARRAY     (ARRAY),
       .WIDTH     (CODE_W),
       .ROWS      (ROWS),
-      .LK_OUT_REG(LK_OUT_REG)
+      .LK_OUT_REG(LK_OUT_REG),
+      .SWEEP     (SWEEP)
   ) u_ram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -164,8 +185,212 @@ module hf_array
       .up_we_i   (up_we),
       .up_all_i  (up_all),
       .up_wdata_i(up_wdata),
-      .up_rdata_o(up_rdata)
+      .up_rdata_o(up_rdata),
+      .sw_req_i  (sw_req),
+      .sw_row_i  (sw_row),
+      .sw_gnt_o  (sw_gnt),
+      .sw_rdata_o(sw_rdata)
   );
+
+  // ===========================================================================
+  // Level-16 sweep
+  // ===========================================================================
+
+  // Every bank walks the table's rows on its own whenever neither the lookup
+  // nor the update access uses it, so the pass takes about 2,048 cycles per
+  // table. Only words that hold an inheriting pivot or an error are kept.
+  // The planner starts a sweep only once the write queues have drained, so
+  // no queued write can be missed.
+  if (SWEEP) begin : g_sweep
+    localparam int unsigned TABLE_ROWS = ROWS / NUM_TABLES;
+    localparam int unsigned PTR_W = $clog2(TABLE_ROWS);
+    localparam int unsigned FIFO_DEPTH = 4;
+    localparam int unsigned FILL_W = $clog2(FIFO_DEPTH + 1);
+    localparam int unsigned FPTR_W = $clog2(FIFO_DEPTH);
+
+    typedef struct packed {
+      logic [DATA_W-1:0] data;
+      logic [SYND_W-1:0] syndrome;
+      logic              single;
+      logic              uncorrectable;
+      logic [PTR_W-1:0]  ptr;
+    } kept_t;
+
+    logic                              active_q;
+    logic  [  TABLE_W-1:0]             tbl_q;
+    logic  [NUM_BANKS-1:0]             done_q;
+    logic  [NUM_BANKS-1:0]             stage1_q;
+    logic  [NUM_BANKS-1:0]             stage2_q;
+    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr_q;
+    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr1_q;
+    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr2_q;
+    logic  [NUM_BANKS-1:0][FILL_W-1:0] cnt_q;
+    logic  [NUM_BANKS-1:0]             keep;
+    logic  [NUM_BANKS-1:0]             bank_pop;
+    kept_t                             kept     [NUM_BANKS];
+    kept_t                             head     [NUM_BANKS];
+    logic                              any;
+    logic  [   BANK_W-1:0]             sel;
+    logic                              head_err;
+    logic                              finished;
+
+    // Banks
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_bank
+      hf_word_t              word;
+      logic     [ LANES-1:0] pass_on;
+      kept_t                 fifo_q  [FIFO_DEPTH];
+      logic     [FPTR_W-1:0] wr_q;
+      logic     [FPTR_W-1:0] rd_q;
+      logic                  push;
+
+      assign sw_req[b] = active_q && !done_q[b] &&
+          (32'(cnt_q[b]) + 32'(stage1_q[b]) + 32'(stage2_q[b]) < FIFO_DEPTH);
+      assign sw_row[b] = ROW_W'({tbl_q, ptr_q[b]});
+
+      hf_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_sweep_dec (
+          .code_i    (sw_rdata[b]),
+          .data_o    (kept[b].data),
+          .syndrome_o(kept[b].syndrome),
+          .single_o  (kept[b].single),
+          .double_o  (kept[b].uncorrectable)
+      );
+
+      assign kept[b].ptr = ptr2_q[b];
+      assign word = hf_word_t'(WORD_DATA_W'(kept[b].data));
+
+      always_comb begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          pass_on[lane] = word[lane].child && word[lane].inherited;
+        end
+      end
+
+      assign keep[b] = (pass_on != '0) || kept[b].single || kept[b].uncorrectable;
+      assign push    = stage2_q[b] && keep[b];
+      assign head[b] = fifo_q[rd_q];
+
+      always_ff @(posedge clk_i) begin
+        if (push) begin
+          fifo_q[wr_q] <= kept[b];
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wr_q     <= '0;
+          rd_q     <= '0;
+          cnt_q[b] <= '0;
+        end else begin
+          if (push) begin
+            wr_q <= wr_q + 1'b1;
+          end
+          if (bank_pop[b]) begin
+            rd_q <= rd_q + 1'b1;
+          end
+          cnt_q[b] <= cnt_q[b] + FILL_W'(push) - FILL_W'(bank_pop[b]);
+        end
+      end
+
+      `HF_ASSERT(a_sweep_fifo_room, push |-> (cnt_q[b] < FILL_W'(FIFO_DEPTH)))
+    end
+
+    // Row walk
+    assign finished = active_q && (&done_q) && (stage1_q == '0) && (stage2_q == '0) &&
+        (cnt_q == '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q <= 1'b0;
+        tbl_q    <= '0;
+        done_q   <= '0;
+        stage1_q <= '0;
+        stage2_q <= '0;
+        ptr_q    <= '0;
+        ptr1_q   <= '0;
+        ptr2_q   <= '0;
+      end else begin
+        stage1_q <= sw_gnt;
+        stage2_q <= stage1_q;
+        ptr1_q   <= ptr_q;
+        ptr2_q   <= ptr1_q;
+        if (sw_start_i) begin
+          active_q <= 1'b1;
+          tbl_q    <= sw_tbl_i;
+          done_q   <= '0;
+          ptr_q    <= '0;
+        end else begin
+          if (finished) begin
+            active_q <= 1'b0;
+          end
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (sw_gnt[b]) begin
+              ptr_q[b] <= ptr_q[b] + 1'b1;
+              if (ptr_q[b] == PTR_W'(TABLE_ROWS - 1)) begin
+                done_q[b] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Kept words, lowest bank first
+    always_comb begin
+      any = 1'b0;
+      sel = '0;
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (cnt_q[b] != '0) begin
+          any = 1'b1;
+          sel = BANK_W'(b);
+        end
+      end
+    end
+
+    // An error report waits for a cycle in which the scheduler reports none
+    assign head_err   = head[sel].single || head[sel].uncorrectable;
+    assign sw_busy_o  = active_q;
+    assign sw_valid_o = any && !(head_err && sched_err.valid);
+    assign sw_index_o = ROOT_BITS'({head[sel].ptr, sel, LANE_W'(0)});
+
+    always_comb begin
+      sw_rsp_o        = '0;
+      sw_rsp_o.data   = WORD_DATA_W'(head[sel].data);
+      sw_rsp_o.single = head[sel].single;
+      sw_rsp_o.double = head[sel].uncorrectable;
+      bank_pop        = '0;
+      bank_pop[sel]   = sw_pop_i;
+      err_o           = sched_err;
+      if (!sched_err.valid && sw_pop_i && head_err) begin
+        err_o          = '0;
+        err_o.valid    = 1'b1;
+        err_o.source   = SRC_PLANNER;
+        err_o.double   = head[sel].uncorrectable;
+        err_o.array    = ARRAY;
+        err_o.bank     = sel;
+        err_o.row      = ROW_W'({tbl_q, head[sel].ptr});
+        err_o.syndrome = head[sel].syndrome;
+      end
+    end
+
+    // Lint counts the reset in disable iff as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    `HF_ASSERT(a_sweep_pop_valid, sw_pop_i |-> sw_valid_o)
+    `HF_ASSERT(a_sweep_start_idle, sw_start_i |-> !active_q)
+    `HF_ASSERT_STATIC(a_sweep_index, PTR_W + BANK_W + LANE_W == ROOT_BITS)
+  end else begin : g_no_sweep
+    // Sweep controls are unused outside the level-16 entry array
+    logic unused_sweep;
+
+    assign unused_sweep = ^{sw_start_i, sw_tbl_i, sw_pop_i, sw_gnt, sw_rdata};
+    assign sw_req       = '0;
+    assign sw_row       = '0;
+    assign sw_busy_o    = 1'b0;
+    assign sw_valid_o   = 1'b0;
+    assign sw_rsp_o     = '0;
+    assign sw_index_o   = '0;
+    assign err_o        = sched_err;
+  end
 
   // ===========================================================================
   // Assertions

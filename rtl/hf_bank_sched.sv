@@ -35,6 +35,8 @@ module hf_bank_sched
     // Planner reads
     input  logic       rd_valid_i,
     input  hf_rd_req_t rd_req_i,
+    input  logic       rd_next_valid_i,
+    input  hf_rd_req_t rd_next_req_i,
     output logic       rd_gnt_o,
     output logic       rd_rsp_valid_o,
     output hf_rd_rsp_t rd_rsp_o,
@@ -175,11 +177,11 @@ module hf_bank_sched
     up_all_o   = 1'b0;
     up_wdata_o = grant.wdata;
     if (!init_done_q) begin
-      up_acc_o.req  = init_fire;
-      up_acc_o.row  = init_row;
-      up_we_o       = init_fire;
-      up_all_o      = init_fire;
-      up_wdata_o    = clean_code_i;
+      up_acc_o.req = init_fire;
+      up_acc_o.row = init_row;
+      up_we_o      = init_fire;
+      up_all_o     = init_fire;
+      up_wdata_o   = clean_code_i;
     end else begin
       up_acc_o.req  = grant.valid;
       up_acc_o.bank = grant.bank;
@@ -364,22 +366,29 @@ module hf_bank_sched
 
   // Next cycle's candidates are worked out for each grant outcome of this
   // cycle (none, first, second) and the outcome selects one set at the end,
-  // so the late lookup bank only drives the final mux.
+  // so the late lookup bank only drives the final mux. An outcome that grants
+  // the planner read offers the planner's next read in its place, so reads
+  // can be granted on consecutive cycles.
   localparam int unsigned NUM_HYP = 3;
 
+  logic                    next_mine;
   logic [NUM_HYP-1:0][1:0] hyp_valid;
-  req_e                    hyp_src   [NUM_HYP][2];
+  req_e                    hyp_src       [NUM_HYP][2];
+  logic [NUM_HYP-1:0]      hyp_read_next;
+
+  assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
-    logic               taken_valid;
-    req_e               taken_src;
-    logic               taken_we;
-    logic [ BANK_W-1:0] taken_bank;
-    logic [  ROW_W-1:0] taken_row;
-    logic               rmw_busy;
-    logic [ BANK_W-1:0] rmw_bank;
-    logic [  ROW_W-1:0] rmw_row;
-    logic [NUM_REQ-1:0] avail;
+    logic                           taken_valid;
+    req_e                           taken_src;
+    logic                           taken_we;
+    logic [ BANK_W-1:0]             taken_bank;
+    logic [  ROW_W-1:0]             taken_row;
+    logic                           rmw_busy;
+    logic [ BANK_W-1:0]             rmw_bank;
+    logic [  ROW_W-1:0]             rmw_row;
+    logic [NUM_REQ-1:0]             avail;
+    logic [NUM_REQ-1:0][BANK_W-1:0] bank;
 
     always_comb begin
       taken_valid = 1'b0;
@@ -407,8 +416,15 @@ module hf_bank_sched
 
       // A granted request still shows on its inputs this cycle
       avail = req_base;
+      bank = req_bank;
+      hyp_read_next[h] = 1'b0;
       if (taken_valid) begin
         avail[taken_src] = 1'b0;
+        if (taken_src == REQ_READ) begin
+          avail[REQ_READ]  = next_mine;
+          bank[REQ_READ]   = rd_next_req_i.bank;
+          hyp_read_next[h] = 1'b1;
+        end
       end
 
       // Hold writes to the word under read-modify-write, and further RMW reads
@@ -433,7 +449,7 @@ module hf_bank_sched
         end
       end
       for (int r = NUM_REQ - 1; r >= 0; r--) begin
-        if (avail[r] && hyp_valid[h][0] && (req_bank[r] != req_bank[hyp_src[h][0]])) begin
+        if (avail[r] && hyp_valid[h][0] && (bank[r] != bank[hyp_src[h][0]])) begin
           hyp_valid[h][1] = 1'b1;
           hyp_src[h][1]   = req_e'(r);
         end
@@ -455,6 +471,10 @@ module hf_bank_sched
       cand_d[k].row   = req_row[src];
       cand_d[k].we    = req_we[src];
       cand_d[k].wdata = req_wdata[src];
+      if ((src == REQ_READ) && hyp_read_next[outcome]) begin
+        cand_d[k].bank = rd_next_req_i.bank;
+        cand_d[k].row  = rd_next_req_i.row;
+      end
     end
   end
 

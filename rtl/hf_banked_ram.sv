@@ -10,7 +10,8 @@ module hf_banked_ram
     parameter hf_array_e   ARRAY      = ARR_NONE,
     parameter int unsigned WIDTH      = WORD_W,
     parameter int unsigned ROWS       = 256,
-    parameter bit          LK_OUT_REG = 1'b1
+    parameter bit          LK_OUT_REG = 1'b1,
+    parameter bit          SWEEP      = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -20,7 +21,13 @@ module hf_banked_ram
     input  logic                     up_we_i,
     input  logic                     up_all_i,
     input  logic         [WIDTH-1:0] up_wdata_i,
-    output logic         [WIDTH-1:0] up_rdata_o
+    output logic         [WIDTH-1:0] up_rdata_o,
+
+    // Sweep reads, one per idle bank, data two cycles after the grant
+    input  logic [NUM_BANKS-1:0]            sw_req_i,
+    input  logic [NUM_BANKS-1:0][ROW_W-1:0] sw_row_i,
+    output logic [NUM_BANKS-1:0]            sw_gnt_o,
+    output logic [NUM_BANKS-1:0][WIDTH-1:0] sw_rdata_o
 );
 
   localparam int unsigned ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -34,16 +41,19 @@ module hf_banked_ram
   logic [ADDR_W-1:0] bank_addr[NUM_BANKS];
   logic [WIDTH-1:0] bank_rdata[NUM_BANKS];
 
-  // The lookup always wins its bank; the scheduler keeps updates off it
+  // The lookup always wins its bank; the scheduler keeps updates off it. A
+  // sweep read takes a bank that neither uses.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic lk_hit;
     logic up_hit;
 
-    assign lk_hit       = lk_acc_i.req && (lk_acc_i.bank == BANK_W'(b));
-    assign up_hit       = up_acc_i.req && (up_all_i || (up_acc_i.bank == BANK_W'(b)));
-    assign bank_req[b]  = lk_hit || up_hit;
-    assign bank_we[b]   = !lk_hit && up_hit && up_we_i;
-    assign bank_addr[b] = lk_hit ? ADDR_W'(lk_acc_i.row) : ADDR_W'(up_acc_i.row);
+    assign lk_hit = lk_acc_i.req && (lk_acc_i.bank == BANK_W'(b));
+    assign up_hit = up_acc_i.req && (up_all_i || (up_acc_i.bank == BANK_W'(b)));
+    assign sw_gnt_o[b] = SWEEP && sw_req_i[b] && !lk_hit && !up_hit;
+    assign bank_req[b] = lk_hit || up_hit || sw_gnt_o[b];
+    assign bank_we[b] = !lk_hit && up_hit && up_we_i;
+    assign bank_addr[b] = lk_hit ? ADDR_W'(lk_acc_i.row) :
+        (up_hit ? ADDR_W'(up_acc_i.row) : ADDR_W'(sw_row_i[b]));
 
     hf_ram_sp #(
         .ARRAY(ARRAY),
@@ -58,6 +68,8 @@ module hf_banked_ram
         .wdata_i(up_wdata_i),
         .rdata_o(bank_rdata[b])
     );
+
+    `HF_ASSERT(a_sweep_row_range, sw_gnt_o[b] |-> (32'(sw_row_i[b]) < ROWS))
   end
 
   // ===========================================================================
@@ -114,6 +126,35 @@ module hf_banked_ram
   end
 
   assign up_rdata_o = up_rdata_q;
+
+  if (SWEEP) begin : g_sweep
+    logic [NUM_BANKS-1:0]            sw_rd_q;
+    logic [NUM_BANKS-1:0][WIDTH-1:0] sw_rdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sw_rd_q <= '0;
+      end else begin
+        sw_rd_q <= sw_gnt_o;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (sw_rd_q[b]) begin
+          sw_rdata_q[b] <= bank_rdata[b];
+        end
+      end
+    end
+
+    assign sw_rdata_o = sw_rdata_q;
+  end else begin : g_no_sweep
+    // Row and request inputs are unused without the sweep
+    logic unused_sweep;
+
+    assign unused_sweep = ^{sw_req_i, sw_row_i};
+    assign sw_rdata_o   = '0;
+  end
 
   // ===========================================================================
   // Assertions

@@ -21,12 +21,23 @@ module hf_planner
     // Array reads
     output logic                        rd_valid_o,
     output hf_rd_req_t                  rd_req_o,
+    output logic                        rd_next_valid_o,
+    output hf_rd_req_t                  rd_next_req_o,
     input  logic                        rd_gnt_i,
     input  logic       [ NUM_SCHED-1:0] rd_rsp_valid_i,
-    input  hf_rd_rsp_t                  rd_rsp_i      [NUM_SCHED],
+    input  hf_rd_rsp_t                  rd_rsp_i       [NUM_SCHED],
     input  hf_header_t [NUM_TABLES-1:0] root_hdr_i,
     output hf_rd_req_t                  hz_req_o,
     input  logic                        hz_hit_i,
+
+    // Level-16 sweep
+    output logic                       sw_start_o,
+    output logic       [  TABLE_W-1:0] sw_tbl_o,
+    input  logic                       sw_busy_i,
+    input  logic                       sw_valid_i,
+    input  hf_rd_rsp_t                 sw_rsp_i,
+    input  logic       [ROOT_BITS-1:0] sw_index_i,
+    output logic                       sw_pop_o,
 
     // Write queues and sequencer
     output logic      [NUM_WQ-1:0] wq_push_o,
@@ -92,6 +103,8 @@ module hf_planner
     S_CHECK,
     S_WRITE,
     S_ROOT,
+    S_DRAIN,
+    S_SWEEP,
     S_SPLIT_HDR,
     S_POOL,
     S_POP,
@@ -114,7 +127,10 @@ module hf_planner
   logic        [     SEQ_W-1:0]              seq_q;
   logic                                      take;
   logic                                      end_fire;
+  logic                                      end_ready;
   logic                                      cmd_end_q;
+  logic        [     SEQ_W-1:0]              end_seq_q;
+  hf_cpl_t                                   end_cpl_q;
   logic        [           3:0]              reserved;
   logic                                      is_add;
   logic                                      is_delete;
@@ -183,6 +199,8 @@ module hf_planner
   logic                                      scan_start;
   logic                                      write_start;
   logic                                      range_active;
+  logic                                      range_emit;
+  logic                                      sweeping;
   logic                                      throttle;
   logic                                      eval_pop;
   logic                                      check;
@@ -298,9 +316,13 @@ module hf_planner
   // ===========================================================================
 
   // Commands still unseen by the sequencer count against its slots and the
-  // completion FIFO; the one that ended in this cycle may be among them.
-  assign reserved = 4'(inflight_i) + 4'(cmd_end_q);
-  assign take        = (state_q == S_IDLE) && init_done_i && cmd_valid_i &&
+  // completion FIFO; the one that ended in this cycle may be among them. The
+  // next command is also taken in the cycle the current one ends, and then
+  // the ending command counts as well.
+  assign end_ready = (state_q == S_END) && emit_free && !seed_push && read_idle && !one_valid &&
+      engine_idle && !rebuild_pend && !meta_write_busy;
+  assign reserved = 4'(inflight_i) + 4'(cmd_end_q) + 4'(state_q == S_END);
+  assign take = ((state_q == S_IDLE) || end_ready) && init_done_i && cmd_valid_i &&
       (reserved < 4'(SEQ_SLOTS)) && (cpl_free_i > 9'(reserved));
   assign cmd_ready_o = take;
 
@@ -363,25 +385,27 @@ module hf_planner
       .DEPTH   (8),
       .RD_TAG_W(RD_TAG_W)
   ) u_read (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_valid_i   (read_valid),
-      .req_i         (read_req),
-      .req_tag_i     ({push_rd_valid, push_rd_valid ? push_rd_tag : PUSH_TAG_W'(0)}),
-      .req_ready_o   (read_ready),
-      .rsp_valid_o   (rsp_any),
-      .rsp_o         (rsp),
-      .rsp_tag_o     (rsp_tag),
-      .rsp_pop_i     (rsp_pop || push_rsp_pop),
-      .idle_o        (read_idle),
-      .rd_valid_o    (rd_valid_o),
-      .rd_req_o      (rd_req_o),
-      .rd_gnt_i      (rd_gnt_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .root_hdr_i    (root_hdr_i),
-      .hz_req_o      (hz_req_o),
-      .hz_hit_i      (hz_hit_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (read_valid),
+      .req_i          (read_req),
+      .req_tag_i      ({push_rd_valid, push_rd_valid ? push_rd_tag : PUSH_TAG_W'(0)}),
+      .req_ready_o    (read_ready),
+      .rsp_valid_o    (rsp_any),
+      .rsp_o          (rsp),
+      .rsp_tag_o      (rsp_tag),
+      .rsp_pop_i      (rsp_pop || push_rsp_pop),
+      .idle_o         (read_idle),
+      .rd_valid_o     (rd_valid_o),
+      .rd_req_o       (rd_req_o),
+      .rd_next_valid_o(rd_next_valid_o),
+      .rd_next_req_o  (rd_next_req_o),
+      .rd_gnt_i       (rd_gnt_i),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .root_hdr_i     (root_hdr_i),
+      .hz_req_o       (hz_req_o),
+      .hz_hit_i       (hz_hit_i)
   );
 
   // ===========================================================================
@@ -389,6 +413,9 @@ module hf_planner
   // ===========================================================================
 
   assign range_active = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
+  assign sweeping     = (state_q == S_SWEEP);
+  assign range_emit   = range_active || sweeping;
+  assign sw_tbl_o     = cmd_q.tbl;
   assign throttle     = (state_q inside {S_RANGE_ONE, S_WRITE});
   assign walk_capture = (state_q == S_WALK) && rsp_valid;
 
@@ -426,7 +453,9 @@ module hf_planner
       .read_valid_o       (main_read_valid),
       .read_req_o         (main_read_req),
       .read_ready_i       (main_ready),
-      .rsp_i              (rsp),
+      .rsp_i              (sweeping ? sw_rsp_i : rsp),
+      .sweep_i            (sweeping),
+      .sweep_index_i      (sw_index_i),
       .one_valid_o        (one_valid),
       .walk_level_o       (walk_level),
       .chunk_o            (chunk),
@@ -720,6 +749,8 @@ module hf_planner
     rebuilt_close     = 1'b0;
     reclaim_fire      = 1'b0;
     rebuild_fire      = 1'b0;
+    sw_start_o        = 1'b0;
+    sw_pop_o          = 1'b0;
 
     unique case (state_q)
       S_IDLE: begin
@@ -916,8 +947,31 @@ module hf_planner
             );
             emit_load_queue = '0;
             scan_start = 1'b1;
-            state_d = S_WRITE;
+            state_d = S_DRAIN;
           end
+        end
+      end
+
+      // The sweep reads without hazard checks, so every queued write must
+      // have been performed first
+      S_DRAIN: begin
+        if (drained_i) begin
+          sw_start_o = 1'b1;
+          state_d    = S_SWEEP;
+        end
+      end
+
+      // Words with inheriting pivots from the sweep, in any order
+      S_SWEEP: begin
+        if (sw_valid_i && emit_free) begin
+          sw_pop_o = 1'b1;
+          if (sw_rsp_i.double) begin
+            err_d = 1'b1;
+          end else begin
+            emit_load = 1'b1;
+          end
+        end else if (!sw_busy_i && !sw_valid_i) begin
+          state_d = meta_after;
         end
       end
 
@@ -1082,10 +1136,14 @@ module hf_planner
         if (rebuild_pend && emit_idle) begin
           rebuild_fire = 1'b1;
         end
-        if (emit_free && !emit_load && !seed_push && read_idle && !one_valid && engine_idle &&
-            !rebuild_pend && !meta_write_busy) begin
+        if (end_ready) begin
           end_fire = 1'b1;
           state_d  = S_IDLE;
+          if (take) begin
+            state_d  = S_DECODE;
+            status_d = ST_OK;
+            data_d   = '0;
+          end
         end
       end
 
@@ -1093,7 +1151,7 @@ module hf_planner
     endcase
 
     // Range words feed the emitter: the entry op, then child header rewrites
-    if (emit_load && range_active) begin
+    if (emit_load && range_emit) begin
       emit_load_op = (eval_write_lanes != '0);
       emit_load_op_data =
           make_op(seq_q, WQ_LIVE, eval_addr, eval_write_lanes, WORD_DATA_W'(eval_word));
@@ -1173,14 +1231,22 @@ module hf_planner
   assign seq_abort_o      = seq_abort_q;
   assign seq_id_o         = seq_q;
   assign cmd_end_o        = cmd_end_q;
-  assign cmd_end_seq_o    = seq_q;
+  assign cmd_end_seq_o    = end_seq_q;
+  assign cmd_end_cpl_o    = end_cpl_q;
 
-  always_comb begin
-    cmd_end_cpl_o        = '0;
-    cmd_end_cpl_o.tag    = cmd_q.tag;
-    cmd_end_cpl_o.opcode = cmd_q.opcode;
-    cmd_end_cpl_o.status = status_q;
-    cmd_end_cpl_o.data   = (status_q == ST_OK) ? data_q : '0;
+  // The record is kept because the next command may be taken at the end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_seq_q <= '0;
+      end_cpl_q <= '0;
+    end else if (end_fire) begin
+      end_seq_q        <= seq_q;
+      end_cpl_q        <= '0;
+      end_cpl_q.tag    <= cmd_q.tag;
+      end_cpl_q.opcode <= cmd_q.opcode;
+      end_cpl_q.status <= status_q;
+      end_cpl_q.data   <= (status_q == ST_OK) ? data_q : '0;
+    end
   end
 
   // ===========================================================================
@@ -1191,7 +1257,7 @@ module hf_planner
   /* verilator lint_off SYNCASYNCNET */
 
   `HF_ASSERT(a_commit_xor_abort, !(seq_commit_o && seq_abort_o))
-  `HF_ASSERT(a_take_when_idle, cmd_ready_o |-> (state_q == S_IDLE))
+  `HF_ASSERT(a_take_when_idle, cmd_ready_o |-> ((state_q == S_IDLE) || end_fire))
   `HF_ASSERT(a_end_one, cmd_end_o |=> !cmd_end_o)
   `HF_ASSERT(a_commit_once, seq_commit_o |-> (state_q != S_IDLE))
   `HF_ASSERT(a_seq_in_push, (wq_push_o != '0) |-> (wq_op_o.seq == seq_q))

@@ -27,9 +27,11 @@ module hf_planner_read
     // Arrays, write-queue hazard and root headers
     output logic                        rd_valid_o,
     output hf_rd_req_t                  rd_req_o,
+    output logic                        rd_next_valid_o,
+    output hf_rd_req_t                  rd_next_req_o,
     input  logic                        rd_gnt_i,
     input  logic       [ NUM_SCHED-1:0] rd_rsp_valid_i,
-    input  hf_rd_rsp_t                  rd_rsp_i      [NUM_SCHED],
+    input  hf_rd_rsp_t                  rd_rsp_i       [NUM_SCHED],
     input  hf_header_t [NUM_TABLES-1:0] root_hdr_i,
     output hf_rd_req_t                  hz_req_o,
     input  logic                        hz_hit_i
@@ -54,56 +56,103 @@ module hf_planner_read
   endfunction
 
   // ===========================================================================
-  // Hazard stage
+  // Issue queue
   // ===========================================================================
 
-  logic                      hold_valid_q;
-  hf_rd_req_t                hold_req_q;
-  logic       [RD_TAG_W-1:0] hold_tag_q;
-  logic                      issue_valid_q;
-  hf_rd_req_t                issue_req_q;
-  logic       [RD_TAG_W-1:0] issue_tag_q;
-  logic                      issue_root;
-  logic                      issue_done;
-  logic                      hold_advance;
-  logic                      req_fire;
-  logic       [   OCC_W-1:0] pending_q;
+  // The hazard check is made on the oldest slot not yet cleared and a slot
+  // keeps its clearance, so the head stays offered until its grant. The slot
+  // behind the head is offered as the next read, which lets a scheduler grant
+  // reads on consecutive cycles.
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned SLOT_W = $clog2(SLOTS + 1);
 
-  assign issue_root   = (issue_req_q.array == ARR_HDR_ROOT);
-  assign issue_done   = issue_valid_q && (issue_root || rd_gnt_i);
-  assign hold_advance = hold_valid_q && !hz_hit_i && (!issue_valid_q || issue_done);
-  assign req_ready_o  = (pending_q < OCC_W'(DEPTH)) && (!hold_valid_q || hold_advance);
-  assign req_fire     = req_valid_i && req_ready_o;
-  assign hz_req_o     = hold_req_q;
+  typedef struct packed {
+    logic                valid;
+    logic                clear;
+    hf_rd_req_t          req;
+    logic [RD_TAG_W-1:0] tag;
+  } slot_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q  <= 1'b0;
-      hold_req_q    <= '0;
-      hold_tag_q    <= '0;
-      issue_valid_q <= 1'b0;
-      issue_req_q   <= '0;
-      issue_tag_q   <= '0;
-    end else begin
-      if (req_fire) begin
-        hold_valid_q <= 1'b1;
-        hold_req_q   <= req_i;
-        hold_tag_q   <= req_tag_i;
-      end else if (hold_advance) begin
-        hold_valid_q <= 1'b0;
-      end
-      if (hold_advance) begin
-        issue_valid_q <= 1'b1;
-        issue_req_q   <= hold_req_q;
-        issue_tag_q   <= hold_tag_q;
-      end else if (issue_done) begin
-        issue_valid_q <= 1'b0;
+  slot_t              slot_q     [SLOTS];
+  slot_t              slot_d     [SLOTS];
+  logic  [ SLOTS-1:0] slot_clear;
+  logic  [SLOT_W-1:0] count_q;
+  logic  [SLOT_W-1:0] count_left;
+  logic  [ OCC_W-1:0] pending_q;
+  logic               check_any;
+  logic  [SLOT_W-1:0] check_sel;
+  logic               head_ready;
+  logic               issue_root;
+  logic               issue_done;
+  logic               next_root;
+  logic               req_fire;
+
+  always_comb begin
+    check_any = 1'b0;
+    check_sel = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (slot_q[i].valid && !slot_q[i].clear) begin
+        check_any = 1'b1;
+        check_sel = SLOT_W'(i);
       end
     end
   end
 
-  assign rd_valid_o = issue_valid_q && !issue_root;
-  assign rd_req_o   = issue_req_q;
+  assign hz_req_o = slot_q[check_sel].req;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_clear[i] = slot_q[i].valid &&
+          (slot_q[i].clear || (check_any && (check_sel == SLOT_W'(i)) && !hz_hit_i));
+    end
+  end
+
+  assign head_ready      = slot_clear[0];
+  assign issue_root      = (slot_q[0].req.array == ARR_HDR_ROOT);
+  assign issue_done      = head_ready && (issue_root || rd_gnt_i);
+  assign next_root       = (slot_q[1].req.array == ARR_HDR_ROOT);
+  assign req_ready_o     = (pending_q < OCC_W'(DEPTH)) && (count_q < SLOT_W'(SLOTS));
+  assign req_fire        = req_valid_i && req_ready_o;
+
+  assign rd_valid_o      = head_ready && !issue_root;
+  assign rd_req_o        = slot_q[0].req;
+  assign rd_next_valid_o = rd_valid_o && slot_clear[1] && !next_root;
+  assign rd_next_req_o   = slot_q[1].req;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_d[i]       = slot_q[i];
+      slot_d[i].clear = slot_clear[i];
+    end
+    count_left = count_q;
+    if (issue_done) begin
+      for (int i = 0; i < SLOTS - 1; i++) begin
+        slot_d[i] = slot_d[i+1];
+      end
+      slot_d[SLOTS-1] = '0;
+      count_left      = count_q - 1'b1;
+    end
+    if (req_fire) begin
+      slot_d[count_left].valid = 1'b1;
+      slot_d[count_left].clear = 1'b0;
+      slot_d[count_left].req   = req_i;
+      slot_d[count_left].tag   = req_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_q[i] <= '0;
+      end
+      count_q <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_q[i] <= slot_d[i];
+      end
+      count_q <= count_left + SLOT_W'(req_fire);
+    end
+  end
 
   // ===========================================================================
   // Response tracking
@@ -126,9 +175,9 @@ module hf_planner_read
     end else begin
       track_valid_q <= {track_valid_q[RSP_LATENCY-2:0], issue_done};
       track_root_q  <= {track_root_q[RSP_LATENCY-2:0], issue_root};
-      track_sched_q <= {track_sched_q[RSP_LATENCY-2:0], sched_index(issue_req_q.array)};
-      track_tbl_q   <= {track_tbl_q[RSP_LATENCY-2:0], issue_req_q.row[TABLE_W-1:0]};
-      track_tag_q   <= {track_tag_q[RSP_LATENCY-2:0], issue_tag_q};
+      track_sched_q <= {track_sched_q[RSP_LATENCY-2:0], sched_index(slot_q[0].req.array)};
+      track_tbl_q   <= {track_tbl_q[RSP_LATENCY-2:0], slot_q[0].req.row[TABLE_W-1:0]};
+      track_tag_q   <= {track_tag_q[RSP_LATENCY-2:0], slot_q[0].tag};
     end
   end
 
@@ -153,13 +202,13 @@ module hf_planner_read
   logic       [RD_TAG_W-1:0] tag_fifo_q [DEPTH];
   logic       [   PTR_W-1:0] wr_ptr_q;
   logic       [   PTR_W-1:0] rd_ptr_q;
-  logic       [   OCC_W-1:0] count_q;
+  logic       [   OCC_W-1:0] fill_q;
   logic                      fifo_empty;
   logic                      bypass;
   logic                      fifo_push;
   logic                      fifo_pop;
 
-  assign fifo_empty  = (count_q == '0);
+  assign fifo_empty  = (fill_q == '0);
   assign bypass      = fifo_empty && arrive && rsp_pop_i;
   assign fifo_push   = arrive && !bypass;
   assign fifo_pop    = rsp_pop_i && !fifo_empty;
@@ -179,7 +228,7 @@ module hf_planner_read
     if (!rst_ni) begin
       wr_ptr_q  <= '0;
       rd_ptr_q  <= '0;
-      count_q   <= '0;
+      fill_q    <= '0;
       pending_q <= '0;
     end else begin
       if (fifo_push) begin
@@ -188,7 +237,7 @@ module hf_planner_read
       if (fifo_pop) begin
         rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
-      count_q   <= count_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
+      fill_q    <= fill_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
       pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_pop_i && rsp_valid_o);
     end
   end
@@ -206,7 +255,12 @@ module hf_planner_read
       a_rsp_on_time,
       (arrive && !track_root_q[RSP_LATENCY-1]) |-> rd_rsp_valid_i[track_sched_q[RSP_LATENCY-1]])
   `HF_ASSERT(a_pop_valid, rsp_pop_i |-> rsp_valid_o)
-  `HF_ASSERT(a_fifo_room, fifo_push |-> (count_q < OCC_W'(DEPTH)))
-  `HF_ASSERT(a_pending_cover, count_q <= pending_q)
+  `HF_ASSERT(a_fifo_room, fifo_push |-> (fill_q < OCC_W'(DEPTH)))
+  `HF_ASSERT(a_pending_cover, OCC_W'(fill_q) + OCC_W'(count_q) <= pending_q)
+  `HF_ASSERT(a_next_held, (rd_next_valid_o && !issue_done) |=> (rd_next_valid_o && $stable
+                          (rd_next_req_o)))
+  `HF_ASSERT(a_next_promoted, (rd_next_valid_o && issue_done) |=> (rd_valid_o && (rd_req_o == $past
+                              (rd_next_req_o))))
+  `HF_ASSERT(a_slots_packed, !slot_q[0].valid |-> (count_q == '0))
 
 endmodule

@@ -45,11 +45,13 @@ module hf_planner_walk
     input hf_rd_req_t one_req_i,
 
     // Read port
-    output logic       read_valid_o,
-    output hf_rd_req_t read_req_o,
-    input  logic       read_ready_i,
-    input  hf_rd_rsp_t rsp_i,
-    output logic       one_valid_o,
+    output logic                       read_valid_o,
+    output hf_rd_req_t                 read_req_o,
+    input  logic                       read_ready_i,
+    input  hf_rd_rsp_t                 rsp_i,
+    input  logic                       sweep_i,
+    input  logic       [ROOT_BITS-1:0] sweep_index_i,
+    output logic                       one_valid_o,
 
     // Walk
     output logic      [   LEVEL_W-1:0]              walk_level_o,
@@ -110,7 +112,7 @@ module hf_planner_walk
       (32'(seed_free_i) >= LANES * (32'(issue_count_q - eval_count_q) + 2));
 
   assign issue_index = range_base_i + IDX_W'(issue_count_q << LANE_W);
-  assign eval_index = range_base_i + IDX_W'(eval_count_q << LANE_W);
+  assign eval_index = sweep_i ? sweep_index_i : range_base_i + IDX_W'(eval_count_q << LANE_W);
   assign range_req = entry_addr(target_i, tbl_i, chunk_q, issue_index);
   assign range_issue = range_active_i && !issue_stop_q && (issue_count_q < range_words_i) &&
       seed_room;

@@ -141,6 +141,15 @@ module hf_top
   // Planner reads and hazards
   logic                           rd_valid;
   hf_rd_req_t                     rd_req;
+  logic                           rd_next_valid;
+  hf_rd_req_t                     rd_next_req;
+  logic                           sweep_start;
+  logic [TABLE_W-1:0]             sweep_tbl;
+  logic                           sweep_pop;
+  logic [NUM_SCHED-1:0]           sweep_busy;
+  logic [NUM_SCHED-1:0]           sweep_valid;
+  hf_rd_rsp_t                     sweep_rsp      [NUM_SCHED];
+  logic [ROOT_BITS-1:0]           sweep_index    [NUM_SCHED];
   logic [NUM_SCHED-1:0]           rd_gnt;
   logic [NUM_SCHED-1:0]           rd_rsp_valid;
   hf_rd_rsp_t                     rd_rsp         [NUM_SCHED];
@@ -296,12 +305,21 @@ module hf_top
     .cpl_free_i       (cpl_free),
     .rd_valid_o       (rd_valid),
     .rd_req_o         (rd_req),
+    .rd_next_valid_o  (rd_next_valid),
+    .rd_next_req_o    (rd_next_req),
     .rd_gnt_i         (|rd_gnt),
     .rd_rsp_valid_i   (rd_rsp_valid),
     .rd_rsp_i         (rd_rsp),
     .root_hdr_i       (root_hdr),
     .hz_req_o         (hz_req),
     .hz_hit_i         (|hz_hit),
+    .sw_start_o       (sweep_start),
+    .sw_tbl_o         (sweep_tbl),
+    .sw_busy_i        (sweep_busy[0]),
+    .sw_valid_i       (sweep_valid[0]),
+    .sw_rsp_i         (sweep_rsp[0]),
+    .sw_index_i       (sweep_index[0]),
+    .sw_pop_o         (sweep_pop),
     .wq_push_o        (wq_push),
     .wq_op_o          (wq_op),
     .wq_full_i        (wq_full),
@@ -336,6 +354,16 @@ module hf_top
     .reclaim_seq_o    (reclaim_seq),
     .err_o            (err_rpt[ERR_PLANNER])
   );
+
+  // Only the level-16 entry array sweeps
+  logic unused_sweep;
+
+  always_comb begin
+    unused_sweep = 1'b0;
+    for (int s = 1; s < NUM_SCHED; s++) begin
+      unused_sweep = unused_sweep ^ (^{sweep_busy[s], sweep_valid[s], sweep_rsp[s], sweep_index[s]});
+    end
+  end
 
   assign alloc_pop_valid[0] = 1'b0;
   assign alloc_pop_id[0]    = '0;
@@ -561,9 +589,18 @@ module hf_top
       .op_done_o    (sched_done[l]),
       .rd_valid_i   (rd_valid),
       .rd_req_i     (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
       .rd_gnt_o     (rd_gnt[l]),
       .rd_rsp_valid_o(rd_rsp_valid[l]),
       .rd_rsp_o     (rd_rsp[l]),
+      .sw_start_i   (sweep_start),
+      .sw_tbl_i     (sweep_tbl),
+      .sw_busy_o    (sweep_busy[l]),
+      .sw_valid_o   (sweep_valid[l]),
+      .sw_rsp_o     (sweep_rsp[l]),
+      .sw_index_o   (sweep_index[l]),
+      .sw_pop_i     (sweep_pop),
       .clean_i      (clean_acc[l]),
       .clean_gnt_o  (clean_gnt[l]),
       .scrub_i      (scrub_acc[l]),
@@ -595,9 +632,18 @@ module hf_top
       .op_done_o    (sched_done[S]),
       .rd_valid_i   (rd_valid),
       .rd_req_i     (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
       .rd_gnt_o     (rd_gnt[S]),
       .rd_rsp_valid_o(rd_rsp_valid[S]),
       .rd_rsp_o     (rd_rsp[S]),
+      .sw_start_i   (sweep_start),
+      .sw_tbl_i     (sweep_tbl),
+      .sw_busy_o    (sweep_busy[S]),
+      .sw_valid_o   (sweep_valid[S]),
+      .sw_rsp_o     (sweep_rsp[S]),
+      .sw_index_o   (sweep_index[S]),
+      .sw_pop_i     (sweep_pop),
       .clean_i      (clean_acc[S]),
       .clean_gnt_o  (clean_gnt[S]),
       .scrub_i      (scrub_acc[S]),
@@ -626,9 +672,18 @@ module hf_top
     .op_done_o    (sched_done[SCHED_NH]),
     .rd_valid_i   (rd_valid),
     .rd_req_i     (rd_req),
+    .rd_next_valid_i(rd_next_valid),
+    .rd_next_req_i  (rd_next_req),
     .rd_gnt_o     (rd_gnt[SCHED_NH]),
     .rd_rsp_valid_o(rd_rsp_valid[SCHED_NH]),
     .rd_rsp_o     (rd_rsp[SCHED_NH]),
+    .sw_start_i   (sweep_start),
+    .sw_tbl_i     (sweep_tbl),
+    .sw_busy_o    (sweep_busy[SCHED_NH]),
+    .sw_valid_o   (sweep_valid[SCHED_NH]),
+    .sw_rsp_o     (sweep_rsp[SCHED_NH]),
+    .sw_index_o   (sweep_index[SCHED_NH]),
+    .sw_pop_i     (sweep_pop),
     .clean_i      (clean_acc[SCHED_NH]),
     .clean_gnt_o  (clean_gnt[SCHED_NH]),
     .scrub_i      (scrub_acc[SCHED_NH]),
@@ -656,9 +711,18 @@ module hf_top
     .op_done_o    (sched_done[SCHED_GROUP]),
     .rd_valid_i   (rd_valid),
     .rd_req_i     (rd_req),
+    .rd_next_valid_i(rd_next_valid),
+    .rd_next_req_i  (rd_next_req),
     .rd_gnt_o     (rd_gnt[SCHED_GROUP]),
     .rd_rsp_valid_o(rd_rsp_valid[SCHED_GROUP]),
     .rd_rsp_o     (rd_rsp[SCHED_GROUP]),
+    .sw_start_i   (sweep_start),
+    .sw_tbl_i     (sweep_tbl),
+    .sw_busy_o    (sweep_busy[SCHED_GROUP]),
+    .sw_valid_o   (sweep_valid[SCHED_GROUP]),
+    .sw_rsp_o     (sweep_rsp[SCHED_GROUP]),
+    .sw_index_o   (sweep_index[SCHED_GROUP]),
+    .sw_pop_i     (sweep_pop),
     .clean_i      (clean_acc[SCHED_GROUP]),
     .clean_gnt_o  (clean_gnt[SCHED_GROUP]),
     .scrub_i      (scrub_acc[SCHED_GROUP]),
@@ -686,9 +750,18 @@ module hf_top
     .op_done_o    (sched_done[SCHED_BUCKET]),
     .rd_valid_i   (rd_valid),
     .rd_req_i     (rd_req),
+    .rd_next_valid_i(rd_next_valid),
+    .rd_next_req_i  (rd_next_req),
     .rd_gnt_o     (rd_gnt[SCHED_BUCKET]),
     .rd_rsp_valid_o(rd_rsp_valid[SCHED_BUCKET]),
     .rd_rsp_o     (rd_rsp[SCHED_BUCKET]),
+    .sw_start_i   (sweep_start),
+    .sw_tbl_i     (sweep_tbl),
+    .sw_busy_o    (sweep_busy[SCHED_BUCKET]),
+    .sw_valid_o   (sweep_valid[SCHED_BUCKET]),
+    .sw_rsp_o     (sweep_rsp[SCHED_BUCKET]),
+    .sw_index_o   (sweep_index[SCHED_BUCKET]),
+    .sw_pop_i     (sweep_pop),
     .clean_i      (clean_acc[SCHED_BUCKET]),
     .clean_gnt_o  (clean_gnt[SCHED_BUCKET]),
     .scrub_i      (scrub_acc[SCHED_BUCKET]),
@@ -727,7 +800,20 @@ module hf_top
   // Counted from the front-end register, because lookups at the two edges
   // of the reset release are not taken
   `HF_ASSERT(a_latency, level_ctx[0].valid |-> ##(LOOKUP_LATENCY - 1) result_valid_o, clk_i, rst_n)
-  `HF_ASSERT(a_no_stray_result,
-             result_valid_o |-> $past(level_ctx[0].valid, LOOKUP_LATENCY - 1), clk_i, rst_n)
+
+`ifndef SYNTHESIS
+  // Lookups in flight, one bit per stage after the front end
+  logic [LOOKUP_LATENCY-2:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= {flight_q[LOOKUP_LATENCY-3:0], level_ctx[0].valid};
+    end
+  end
+
+  `HF_ASSERT(a_no_stray_result, result_valid_o |-> flight_q[LOOKUP_LATENCY-2], clk_i, rst_n)
+`endif
 
 endmodule

@@ -20,6 +20,7 @@ UNIT_MAP = {
     "hf_cmd_fifo.sv":     ("cmd",       "cmd_axi"),
     "hf_csr.sv":          ("cmd",       "csr"),
     "hf_cpl_fifo.sv":     ("cmd",       "csr"),
+    "hf_fifo_head.sv":    ("cmd",       "cmd_axi"),
     "hf_errlog.sv":       ("cmd",       "csr"),
     "hf_planner.sv":      ("planner",   "planner"),
     "hf_planner_read.sv": ("planner",   "planner"),
@@ -134,3 +135,21 @@ def read_names(path, columns):
                 fail(f"{path.name}:{number}: cannot parse '{line}'")
             rows.append(fields)
     return rows
+
+
+def locate(lines, row):
+    """Line number of a row's text in the current file, and a note.
+
+    A line that moved is found by its text. Where the text stands on several
+    lines, the one nearest the recorded number is taken, because edits above
+    a statement shift it by a few lines without changing it.
+    """
+    number = row["line"]
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, ""
+    found = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not found:
+        return None, "line gone"
+    nearest = min(found, key=lambda candidate: (abs(candidate - number), candidate))
+    return nearest, f"line moved from {number} to {nearest}"
+

@@ -12,7 +12,7 @@ from pathlib import Path
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from common import HERE, ROOT, TABLE, fail, read_names, read_table
+from common import HERE, ROOT, TABLE, fail, locate, read_names, read_table
 
 BUILD = ROOT / "build" / "mutants" / "equiv"
 MODELS = ROOT / "dv" / "models"
@@ -33,8 +33,8 @@ def macro_ports():
 def mutated_copy(row, folder):
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"].strip():
+    number, _ = locate(lines, row)
+    if number is None:
         return None
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"].strip() + "\n"

@@ -17,7 +17,7 @@ from pathlib import Path
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from common import HERE, ROOT, TABLE, UNITS, fail, read_names, read_table
+from common import HERE, ROOT, TABLE, UNITS, fail, locate, read_names, read_table
 from equiv import equivalence_list, prove
 
 BUILD = ROOT / "build" / "mutants"
@@ -107,15 +107,9 @@ def make_copy(folder, test, row=None):
         if not path.exists():
             return None, "line gone (file removed)"
         lines = path.read_text().splitlines(keepends=True)
-        number = row["line"]
-        if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
-            found = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
-            if not found:
-                return None, "line gone"
-            if len(found) > 1:
-                return None, f"line moved, {len(found)} matches"
-            note = f"line moved from {number} to {found[0]}"
-            number = found[0]
+        number, note = locate(lines, row)
+        if number is None:
+            return None, note
         old = lines[number - 1]
         indent = old[:len(old) - len(old.lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"

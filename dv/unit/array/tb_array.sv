@@ -122,6 +122,14 @@ module tb_array;
 
   logic rd_valid;
   hf_rd_req_t rd_req;
+  logic rd_next_valid;
+  hf_rd_req_t rd_next_req;
+
+  // No array here is the level-16 entry array, so none sweeps
+  logic [2:0] sw_busy;
+  logic [2:0] sw_valid;
+  hf_rd_rsp_t sw_rsp[3];
+  logic [ROOT_BITS-1:0] sw_index[3];
   hf_header_t [NUM_TABLES-1:0] root_hdr;
   logic root_done;
 
@@ -227,9 +235,18 @@ module tb_array;
       .op_done_o     (done[0]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i (rd_next_req),
       .rd_gnt_o      (rd_gnt[0]),
       .rd_rsp_valid_o(rd_rsp_valid[0]),
       .rd_rsp_o      (rd_rsp[0]),
+      .sw_start_i     (1'b0),
+      .sw_tbl_i       ('0),
+      .sw_busy_o      (sw_busy[0]),
+      .sw_valid_o     (sw_valid[0]),
+      .sw_rsp_o       (sw_rsp[0]),
+      .sw_index_o     (sw_index[0]),
+      .sw_pop_i       (1'b0),
       .clean_i       (clean_acc[0]),
       .clean_gnt_o   (clean_gnt[0]),
       .scrub_i       (scrub_acc[0]),
@@ -256,9 +273,18 @@ module tb_array;
       .op_done_o     (done[1]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i (rd_next_req),
       .rd_gnt_o      (rd_gnt[1]),
       .rd_rsp_valid_o(rd_rsp_valid[1]),
       .rd_rsp_o      (rd_rsp[1]),
+      .sw_start_i     (1'b0),
+      .sw_tbl_i       ('0),
+      .sw_busy_o      (sw_busy[1]),
+      .sw_valid_o     (sw_valid[1]),
+      .sw_rsp_o       (sw_rsp[1]),
+      .sw_index_o     (sw_index[1]),
+      .sw_pop_i       (1'b0),
       .clean_i       (clean_acc[1]),
       .clean_gnt_o   (clean_gnt[1]),
       .scrub_i       (scrub_acc[1]),
@@ -285,9 +311,18 @@ module tb_array;
       .op_done_o     (done[2]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i (rd_next_req),
       .rd_gnt_o      (rd_gnt[2]),
       .rd_rsp_valid_o(rd_rsp_valid[2]),
       .rd_rsp_o      (rd_rsp[2]),
+      .sw_start_i     (1'b0),
+      .sw_tbl_i       ('0),
+      .sw_busy_o      (sw_busy[2]),
+      .sw_valid_o     (sw_valid[2]),
+      .sw_rsp_o       (sw_rsp[2]),
+      .sw_index_o     (sw_index[2]),
+      .sw_pop_i       (1'b0),
       .clean_i       (clean_acc[2]),
       .clean_gnt_o   (clean_gnt[2]),
       .scrub_i       (scrub_acc[2]),
@@ -379,10 +414,16 @@ module tb_array;
   int unsigned lookup_mode = 0;  // 0 idle, 1 random, 2 hammer
   bit background_on = 1'b0;
   bit rd_wait_rsp = 1'b0;
-  int unsigned rd_array = 0;
-  longint unsigned rd_grant_time;
-  logic [WORD_DATA_W-1:0] rd_expect;
-  bit rd_expect_upset;
+
+  // Granted planner reads awaiting their responses, oldest first
+  typedef struct {
+    int unsigned            a;
+    longint unsigned        grant_time;
+    logic [WORD_DATA_W-1:0] expect_data;
+    bit                     upset;
+  } rd_pend_t;
+
+  rd_pend_t rd_pend[$];
 
   // Expected error reports, consumed as they arrive
   typedef struct {
@@ -632,37 +673,44 @@ module tb_array;
         end
       end
 
-      // Planner read response, three cycles after the grant
-      if (rd_wait_rsp && longint'(cycle) == longint'(rd_grant_time) + 3) begin
-        expect_true(rd_rsp_valid[rd_array], "planner read response missing");
-        if (!rd_expect_upset) begin
-          expect_true(
-              rd_rsp[rd_array].data == WORD_DATA_W'(rd_expect) &&
-                      !rd_rsp[rd_array].single && !rd_rsp[rd_array].double,
-              $sformatf(
-              "planner read of array %0d: got %h want %h",
-              rd_array,
-              rd_rsp[rd_array].data,
-              rd_expect
-              ));
-        end
-        rd_wait_rsp = 1'b0;
-      end else begin
-        for (int a = 0; a < NUM_ARR; a++) begin
-          if (rd_rsp_valid[a] && !(rd_wait_rsp && longint'(cycle) == longint'(rd_grant_time) + 3))
-            fail($sformatf("unexpected read response from array %0d", a));
+      // Planner read responses, three cycles after their grants
+      for (int a = 0; a < NUM_ARR; a++) begin
+        bit due;
+        due = (rd_pend.size() != 0) && (rd_pend[0].a == a) &&
+            (longint'(cycle) == longint'(rd_pend[0].grant_time) + 3);
+        if (due) begin
+          expect_true(rd_rsp_valid[a], "planner read response missing");
+          if (!rd_pend[0].upset) begin
+            expect_true(rd_rsp[a].data == WORD_DATA_W'(rd_pend[0].expect_data) &&
+                            !rd_rsp[a].single && !rd_rsp[a].double, $sformatf(
+                        "planner read of array %0d: got %h want %h",
+                        a,
+                        rd_rsp[a].data,
+                        rd_pend[0].expect_data
+                        ));
+          end
+          void'(rd_pend.pop_front());
+        end else if (rd_rsp_valid[a]) begin
+          fail($sformatf("unexpected read response from array %0d", a));
         end
       end
+      if (rd_pend.size() != 0 && longint'(cycle) > longint'(rd_pend[0].grant_time) + 3) begin
+        fail("planner read response overdue");
+        void'(rd_pend.pop_front());
+      end
+      rd_wait_rsp = (rd_pend.size() != 0);
       if (rd_valid && (|rd_gnt)) begin
-        int unsigned a;
-        a = index_of(rd_req.array);
-        expect_true($onehot(rd_gnt) && rd_gnt[a], "read granted by the wrong array");
+        rd_pend_t entry;
+        entry.a = index_of(rd_req.array);
+        expect_true($onehot(rd_gnt) && rd_gnt[entry.a], "read granted by the wrong array");
+        entry.grant_time = cycle;
+        entry.expect_data = model[entry.a][rd_req.bank][rd_req.row];
+        entry.upset = upset[entry.a][rd_req.bank][rd_req.row];
+        rd_pend.push_back(entry);
         rd_wait_rsp = 1'b1;
-        rd_array = a;
-        rd_grant_time = cycle;
-        rd_expect = model[a][rd_req.bank][rd_req.row];
-        rd_expect_upset = upset[a][rd_req.bank][rd_req.row];
       end
+
+      if (sw_busy != '0 || sw_valid != '0) fail("sweep active outside the level-16 array");
 
       // Cleaning writes and scrub grants
       for (int a = 0; a < NUM_ARR; a++) begin
@@ -943,12 +991,61 @@ module tb_array;
     rd_valid <= 1'b0;
   endtask
 
+  // A stream of planner reads offered as the planner read port does: the
+  // head until its grant, and the read behind it as the next read
+  task automatic planner_read_stream(hf_array_e array, int unsigned count,
+                                     output int unsigned cycles);
+    hf_rd_req_t stream[$];
+    for (int i = 0; i < count; i++) begin
+      hf_rd_req_t req;
+      req.array = array;
+      req.bank  = BANK_W'(i % NUM_BANKS);
+      req.row   = ROW_W'($urandom_range(array_rows(array) - 1));
+      stream.push_back(req);
+    end
+    cycles = 0;
+    while (stream.size() != 0) begin
+      rd_valid      <= 1'b1;
+      rd_req        <= stream[0];
+      rd_next_valid <= (stream.size() > 1);
+      rd_next_req   <= (stream.size() > 1) ? stream[1] : '0;
+      tick();
+      cycles++;
+      if (|rd_gnt_q) void'(stream.pop_front());
+    end
+    rd_valid      <= 1'b0;
+    rd_next_valid <= 1'b0;
+  endtask
+
+  // Back-to-back planner reads: one grant per cycle with the banks free,
+  // correct data in grant order under random lookups
+  task automatic read_stream_cases();
+    int unsigned cycles;
+    for (int a = 0; a < NUM_ARR; a++) begin
+      lookup_mode = 0;
+      wait_quiet();
+      planner_read_stream(ARR_ID[a], 64, cycles);
+      $display("tb_array: 64 streamed reads of array %0d in %0d cycles", a, cycles);
+      expect_true(cycles <= 64 + 1, $sformatf(
+                  "64 reads of array %0d took %0d cycles with free banks", a, cycles));
+      lookup_mode = 1;
+      planner_read_stream(ARR_ID[a], 256, cycles);
+      $display("tb_array: 256 streamed reads of array %0d under lookups in %0d cycles", a, cycles);
+      expect_true(cycles <= 256 + 256 / 4, $sformatf(
+                  "256 reads of array %0d took %0d cycles under lookups", a, cycles));
+    end
+    lookup_mode = 0;
+    wait_quiet();
+  endtask
+
   // Random planner reads in the background
   bit reads_on = 1'b0;
 
   initial begin
-    rd_valid = 1'b0;
-    rd_req   = '0;
+    rd_valid      = 1'b0;
+    rd_req        = '0;
+    rd_next_valid = 1'b0;
+    rd_next_req   = '0;
     forever begin
       @(negedge clk);
       if (reads_on && !rd_valid && $urandom_range(99) < 20) begin
@@ -1282,6 +1379,8 @@ module tb_array;
     check_stored("after random commands");
 
     late_pass_case(seq);
+
+    read_stream_cases();
 
     // Error correction cases
     lookup_mode = 1;

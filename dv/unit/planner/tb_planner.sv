@@ -22,6 +22,15 @@ module tb_planner;
   logic          [           8:0]       cpl_free;
   logic                                 rd_valid;
   hf_rd_req_t                           rd_req;
+  logic                                 rd_next_valid;
+  hf_rd_req_t                           rd_next_req;
+  logic                                 sw_start;
+  logic          [   TABLE_W-1:0]       sw_tbl;
+  logic                                 sw_busy = 1'b0;
+  logic                                 sw_valid = 1'b0;
+  hf_rd_rsp_t                           sw_rsp = '0;
+  logic          [ ROOT_BITS-1:0]       sw_index = '0;
+  logic                                 sw_pop;
   logic                                 rd_gnt;
   logic          [ NUM_SCHED-1:0]       rd_rsp_valid;
   hf_rd_rsp_t                           rd_rsp          [ NUM_SCHED];
@@ -73,12 +82,21 @@ module tb_planner;
       .cpl_free_i       (cpl_free),
       .rd_valid_o       (rd_valid),
       .rd_req_o         (rd_req),
+      .rd_next_valid_o  (rd_next_valid),
+      .rd_next_req_o    (rd_next_req),
       .rd_gnt_i         (rd_gnt),
       .rd_rsp_valid_i   (rd_rsp_valid),
       .rd_rsp_i         (rd_rsp),
       .root_hdr_i       (root_hdr),
       .hz_req_o         (hz_req),
       .hz_hit_i         (hz_hit),
+      .sw_start_o       (sw_start),
+      .sw_tbl_o         (sw_tbl),
+      .sw_busy_i        (sw_busy),
+      .sw_valid_i       (sw_valid),
+      .sw_rsp_i         (sw_rsp),
+      .sw_index_i       (sw_index),
+      .sw_pop_o         (sw_pop),
       .wq_push_o        (wq_push),
       .wq_op_o          (wq_op),
       .wq_full_i        (wq_full),
@@ -132,6 +150,10 @@ module tb_planner;
   bit                ent_bad            [NUM_LEVELS] [int];
   hf_header_t        root_q             [NUM_TABLES];
   int                grant_percent = 88;
+  bit                next_offered_q = 1'b0;
+  hf_rd_req_t        next_req_q;
+  bit                rd_gnt_prev_q = 1'b0;
+  int unsigned       back_to_back_grants = 0;
 
   function automatic int addr_key(logic [BANK_W-1:0] bank, logic [ROW_W-1:0] row);
     return int'(row) * NUM_BANKS + int'(bank);
@@ -357,6 +379,16 @@ module tb_planner;
         end
       end
 
+      // The next read offered with a granted read is the following head
+      if (next_offered_q && !(rd_valid && rd_req == next_req_q)) begin
+        fail_check("offered next read is not the following head");
+      end
+      if (rd_next_valid && !rd_valid) fail_check("next read offered without a head");
+      next_offered_q <= rd_valid && rd_gnt && rd_next_valid;
+      next_req_q     <= rd_next_req;
+      if (rd_valid && rd_gnt && rd_gnt_prev_q) back_to_back_grants++;
+      rd_gnt_prev_q <= rd_valid && rd_gnt;
+
       // Planner reads, after this cycle's writes
       rsp_pipe[2] <= rsp_pipe[1];
       rsp_pipe[1] <= rsp_pipe[0];
@@ -364,6 +396,14 @@ module tb_planner;
       if (rd_valid && rd_gnt) begin
         int sched;
         hf_rd_rsp_t rsp;
+        for (int q = 0; q < NUM_WQ; q++) begin
+          foreach (wq[q][i]) begin
+            if (wq[q][i].array == rd_req.array && wq[q][i].bank == rd_req.bank &&
+                wq[q][i].row == rd_req.row) begin
+              fail_check("planner read granted over a queued write to its word");
+            end
+          end
+        end
         rsp = array_read(rd_req, sched);
         rsp_pipe[0].valid <= 1'b1;
         rsp_pipe[0].sched <= sched;
@@ -500,6 +540,70 @@ module tb_planner;
         end
       end
     end
+  end
+
+  // Level-16 sweep: every bank walks the table's rows when a random idle
+  // slot allows, and words with inheriting pivots or errors are kept
+  localparam int SWEEP_ROWS = entry_rows(0) / NUM_TABLES;
+
+  bit           sweep_active = 1'b0;
+  int           sweep_tbl;
+  int           sweep_ptr    [NUM_BANKS];
+  hf_rd_rsp_t   sweep_kept_rsp[$];
+  int           sweep_kept_index[$];
+  int unsigned  sweep_words = 0;
+
+  always @(posedge clk) begin
+    if (sw_pop) begin
+      if (sweep_kept_rsp.size() == 0) fail_check("sweep pop without a word");
+      else begin
+        void'(sweep_kept_rsp.pop_front());
+        void'(sweep_kept_index.pop_front());
+      end
+    end
+    if (sw_start) begin
+      if (sweep_active) fail_check("sweep started twice");
+      if (!drained) fail_check("sweep started before the queues drained");
+      sweep_active = 1'b1;
+      sweep_tbl    = int'(sw_tbl);
+      foreach (sweep_ptr[b]) sweep_ptr[b] = 0;
+    end else if (sweep_active) begin
+      bit all_done;
+      all_done = 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (sweep_ptr[b] < SWEEP_ROWS && sweep_kept_rsp.size() < 16 &&
+            $urandom_range(7) != 0) begin
+          hf_rd_req_t req;
+          hf_rd_rsp_t rsp;
+          hf_word_t   word;
+          bit         keep;
+          int         sched;
+          req       = '0;
+          req.array = ARR_ENT_L16;
+          req.bank  = BANK_W'(b);
+          req.row   = ROW_W'(sweep_tbl * SWEEP_ROWS + sweep_ptr[b]);
+          rsp       = array_read(req, sched);
+          word      = hf_word_t'(rsp.data);
+          keep      = rsp.single || rsp.double;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (word[lane].child && word[lane].inherited) keep = 1'b1;
+          end
+          if (keep) begin
+            sweep_kept_rsp.push_back(rsp);
+            sweep_kept_index.push_back((sweep_ptr[b] * NUM_BANKS + b) * LANES);
+          end
+          sweep_ptr[b]++;
+          sweep_words++;
+        end
+        if (sweep_ptr[b] < SWEEP_ROWS) all_done = 1'b0;
+      end
+      if (all_done && sweep_kept_rsp.size() == 0) sweep_active = 1'b0;
+    end
+    #0.2;
+    sw_busy  = sweep_active;
+    sw_valid = (sweep_kept_rsp.size() != 0);
+    sw_rsp   = sw_valid ? sweep_kept_rsp[0] : '0;
+    sw_index = sw_valid ? ROOT_BITS'(sweep_kept_index[0]) : '0;
   end
 
   // Inputs that answer this cycle's requests
@@ -1517,6 +1621,12 @@ module tb_planner;
     end
 
     $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
+    $display("[tb] reads granted on consecutive cycles: %0d", back_to_back_grants);
+    $display("[tb] level-16 words swept: %0d", sweep_words);
+    if (default_route_cmds != 0 && sweep_words == 0) fail_check("default route without a sweep");
+    if (wide_range_cmds != 0 && back_to_back_grants == 0) begin
+      fail_check("no planner reads on consecutive cycles");
+    end
     foreach (status_seen[op, st]) begin
       $display("[tb]   opcode %0d status %0d: %0d", op, st, status_seen[op][st]);
     end

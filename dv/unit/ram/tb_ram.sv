@@ -35,6 +35,7 @@ module tb_ram;
     localparam int unsigned WIDTH = WIDTHS[g];
     localparam int unsigned ROWS = DEPTHS[g];
     localparam int unsigned LK_LATENCY = OUT_REG[g] ? 2 : 1;
+    localparam bit SWEEP = (g == 0);
 
     hf_bank_acc_t lk_acc;
     hf_bank_acc_t up_acc;
@@ -42,12 +43,17 @@ module tb_ram;
     logic [WIDTH-1:0] up_wdata;
     logic [WIDTH-1:0] lk_rdata;
     logic [WIDTH-1:0] up_rdata;
+    logic [NUM_BANKS-1:0] sw_req;
+    logic [NUM_BANKS-1:0][ROW_W-1:0] sw_row;
+    logic [NUM_BANKS-1:0] sw_gnt;
+    logic [NUM_BANKS-1:0][WIDTH-1:0] sw_rdata;
 
     hf_banked_ram #(
         .ARRAY     (ARRAY),
         .WIDTH     (WIDTH),
         .ROWS      (ROWS),
-        .LK_OUT_REG(OUT_REG[g])
+        .LK_OUT_REG(OUT_REG[g]),
+        .SWEEP     (SWEEP)
     ) u_dut (
         .clk_i     (clk),
         .rst_ni    (rst_n),
@@ -57,7 +63,11 @@ module tb_ram;
         .up_we_i   (up_we),
         .up_all_i  (1'b0),
         .up_wdata_i(up_wdata),
-        .up_rdata_o(up_rdata)
+        .up_rdata_o(up_rdata),
+        .sw_req_i  (sw_req),
+        .sw_row_i  (sw_row),
+        .sw_gnt_o  (sw_gnt),
+        .sw_rdata_o(sw_rdata)
     );
 
     // Reference contents; a missing row reads as X
@@ -88,6 +98,12 @@ module tb_ram;
     bit lk_pending[$];
     bit up_pending[$];
 
+    // Sweep reads: grants of the last cycle and expected data by cycle
+    logic [NUM_BANKS-1:0] sw_expect_gnt;
+    logic [NUM_BANKS-1:0] sw_pending[$];
+    logic [NUM_BANKS-1:0][WIDTH-1:0] sw_expect[$];
+    int unsigned sw_reads = 0;
+
     task automatic run(int unsigned cycles, int unsigned write_percent);
       int unsigned lk_bank;
       int unsigned up_bank;
@@ -96,8 +112,26 @@ module tb_ram;
       lk_expect  = '{LK_LATENCY{'0}};
       up_pending = '{2{1'b0}};
       up_expect  = '{2{'0}};
+      sw_pending = '{2{'0}};
+      sw_expect  = '{2{'0}};
+      sw_req = '0;
+      sw_row = '0;
+      sw_expect_gnt = '0;
       for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+        logic [NUM_BANKS-1:0][WIDTH-1:0] sw_words;
+        logic [NUM_BANKS-1:0] sw_done;
         @(negedge clk);
+
+        // Sweep grants of the accesses still applied, then their data
+        check($sformatf("%s sweep grants", ARRAY.name()), sw_gnt, sw_expect_gnt);
+        sw_done = sw_pending.pop_front();
+        sw_words = sw_expect.pop_front();
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (sw_done[b]) begin
+            check($sformatf("%s sweep read bank %0d", ARRAY.name(), b), sw_rdata[b], sw_words[b]);
+            sw_reads++;
+          end
+        end
 
         // Compare reads issued earlier
         if (lk_pending.pop_front())
@@ -140,11 +174,28 @@ module tb_ram;
           up_expect.push_back('0);
           up_pending.push_back(1'b0);
         end
+
+        // Sweep reads in every bank that neither access uses
+        sw_req = NUM_BANKS'($urandom());
+        sw_expect_gnt = '0;
+        sw_words = '0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          sw_row[b] = ROW_W'($urandom_range(ROWS - 1));
+          if (SWEEP && sw_req[b] && !(lk_acc.req && lk_bank == b) &&
+              !(up_acc.req && up_bank == b)) begin
+            sw_expect_gnt[b] = 1'b1;
+            sw_words[b] = expected(b, sw_row[b]);
+          end
+        end
+        sw_pending.push_back(sw_expect_gnt);
+        sw_expect.push_back(sw_words);
       end
       @(negedge clk);
+      check($sformatf("%s sweep grants", ARRAY.name()), sw_gnt, sw_expect_gnt);
       lk_acc = '0;
       up_acc = '0;
       up_we  = 1'b0;
+      sw_req = '0;
       repeat (3) @(negedge clk);
     endtask
 
@@ -322,6 +373,8 @@ module tb_ram;
       g_rf[1].run(500);
       g_rf[2].run(1000);
     join
+    $display("tb_ram: %0d sweep reads checked", g_banked[0].sw_reads);
+    check("sweep reads made", g_banked[0].sw_reads > 1000, 1);
     g_banked[0].backdoor();
     g_banked[1].backdoor();
     g_banked[2].backdoor();
