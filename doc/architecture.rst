@@ -253,8 +253,15 @@ reclaiming chunks together fall short.
 
 Header rewrites keep every chunk header equal to the route its parent entry
 resolves to. The children of pivots in P's range are rewritten directly. A
-/0 change rewrites the root header and then reads the table's 16,384
-level-16 words for pivots whose child header must follow.
+/0 change rewrites the root header and then sweeps the table's 16,384
+level-16 words for inheriting pivots. In the sweep each of the eight
+level-16 banks walks its 2,048 rows of the table on its own, in every cycle
+that neither a lookup nor the update access takes that bank, corrects each
+word in its own decoder, and keeps only words with an inheriting pivot or an
+error in a four-word FIFO, from which the planner takes one word per cycle.
+The sweep makes no hazard check per word, so it starts only once every
+queued write has been performed. No level-16 entry write can be queued by the
+/0 change itself.
 
 A command commits once it can no longer fail, after validation, the walk, the
 range reads and allocation. A range of more than one word is checked in one
@@ -268,10 +275,14 @@ in-flight write to the same word exists, so it always sees earlier commands.
 The planner plans one command at a time and takes the next one as soon as the
 previous one has queued its last write, so planning overlaps with the
 performing of earlier writes but two walks never overlap. Its reads are
-pipelined (several in flight, one issued per cycle). This meets the modify
-rate (14.3 cycles per single-entry modify in the planner's unit test) without
-the read records and restarts that overlapped walks would need, which is a
-change from the plan of four commands in flight.
+pipelined: a three-slot read queue holds each read until its hazard check
+clears, the head read is offered to its array, and the read behind it is
+offered as the next read, so one array can grant reads on consecutive
+cycles. This meets the IPv4 modify rate without the read records and
+restarts that overlapped walks would need, which is a change from the plan of
+four commands in flight. An IPv6 modify walks five levels with dependent
+reads and does not meet the rate, which overlapped commands would be needed
+for.
 
 The planner is split into the following modules.
 
@@ -356,7 +367,10 @@ Each array has one scheduler and one update access per cycle, which never
 uses the bank of the lookup in that cycle. The scheduler registers two
 candidates each cycle, the best request and the best request in another
 bank, and grants the first unless the lookup takes its bank, so the lookup
-access only drives two 3-bit compares. The update access goes, in order
+access only drives two 3-bit compares. When it grants a planner read, it
+takes the planner's next read as the following candidate, so reads to one
+array are not limited to one every two cycles. The level-16 entry array also
+carries the sweep described under the planner. The update access goes, in order
 of priority, to the initialization sweep, the write half of a
 read-modify-write, a planner read, the oldest eligible queued operation, a
 cleaning write and a scrub read. A partial entry word is written by
@@ -399,19 +413,19 @@ Lookup in exactly 32 cycles     fixed stage map, lookups always win   32
                                 read-modify-write, completion
 Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 banks, each waiting up to 128 cycles
-/0 change, 20,000 cycles        root header from its register, one    about
-                                pass over 16,384 level-16 words on    18,700
-                                one update read path, header writes
-                                of inheriting children
-Single-entry modify, 16 cycles  walk reads, one read-modify-write,    about 16
-                                next command taken as soon as the
-                                previous has queued its writes
+/0 change, 20,000 cycles        root header from its register, a      about
+                                sweep of 2,048 rows in each of the    2,400 plus
+                                eight level-16 banks, header writes   3 cycles per
+                                and pushes through inheriting         inheriting
+                                children                              chunk
+Single-entry modify, 16 cycles  walk reads, one read-modify-write,    about 13
+                                next command taken in the cycle the   for an IPv4
+                                previous one ends                     /24
 =============================== ===================================== ==========
 
-The /0 estimate leaves little margin, because one update read path serves
-all eight banks of the level-16 array. Separate update read registers per
-bank would scan eight words per cycle and bring the pass to about 2,400
-cycles.
+The push engine's metadata unit takes about three cycles per chunk, so a
+/0 change over a full level-24 pool of inheriting chunks exceeds the limit.
+A two-deep pipeline in that unit would remove most of it.
 
 Ordering model
 ==============
