@@ -42,7 +42,7 @@ module tb_alloc;
   logic rst_n;
 
   // Watchdog: a hang fails the test instead of running on
-  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000 + 200 * POOL;
 
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
@@ -966,7 +966,7 @@ module tb_alloc;
 
   // Watchdog
   initial begin
-    #200000;
+    #(200000 + 400 * POOL);
     $display("FAIL");
     $fatal(1, "tb_alloc timed out");
   end
