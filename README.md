@@ -1,0 +1,94 @@
+# Henna-FIB
+
+Henna-FIB is a hitless IPv4 and IPv6 longest-prefix-match engine in
+SystemVerilog. It accepts one lookup per clock and returns each result exactly
+32 cycles later, never stalling, while route commands arriving over AXI4 are
+applied in the memory bank cycles that lookups leave free. It targets 600 MHz
+in ASAP7.
+
+```
+ lookup ─► front end ─► L16 ─► L24 ─► L32 ─► L40 ─► L48 ─► L56 ─► L64 ─► resolver ─► ECMP ─► result
+                         │      │      │      │      │      │      │        │            │
+                   ┌─────┴──────┴──────┴──────┴──────┴──────┴──────┴────────┴────────────┴─────┐
+                   │   banked arrays (8 banks each), one scheduler per array, lookups first    │
+                   └─────▲────────────────────────▲─────────────────────────▲──────────────────┘
+                         │ level write queues      │ planner reads           │ scrub, cleaning
+ AXI4 window ─► command FIFO ─► planner ◄─► chunk allocators ─► sequencer ─► completion FIFO ─► AXI4-Lite, irq
+```
+
+## Features
+
+- Four route tables, each IPv4 (/0 to /32) or IPv6 (/0 to /64), in a
+  split-level array: a direct level-16 table and pools of 256-entry chunks
+  at levels 24 to 64, with chunk headers that carry inherited routes.
+- 32,768 next hops (forward, ECMP, drop, punt) and 4,096 ECMP groups of 16 to
+  1,024 buckets over a 262,144-bucket pool, selected by multiply-shift of a
+  16-bit flow hash.
+- Copy-on-write route changes, per-level write queues ordered by command
+  sequence numbers, deferred chunk reclamation, in-order completions.
+- AXI4 64-bit command window with a 512-entry command FIFO, AXI4-Lite
+  registers, a 256-entry completion FIFO and an interrupt.
+- SECDED on every memory, a scrubber and an error log.
+
+The specification of the ports and registers is `doc/interface.rst`, the
+microarchitecture `doc/architecture.rst`, and the review of the plan
+`doc/design_review.rst`. The software register header is
+`include/hf_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, the package `hf_pkg.sv`, file list `hf.f` |
+| `dv/` | testbench, tests, unit tests, memory models, known issues |
+| `doc/` | specification, architecture, design review, test plan |
+| `include/` | register header |
+| `syn/` | timing constraints |
+| `model/` | ordering protocol models |
+| `tools/` | tool commands and their versions (see `tools/README.rst`) |
+
+## Build and test
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make ci
+```
+
+which runs `make lint` (Verilator and slang on the full and reduced
+configurations), `make test` (unit and top-level tests in the simulator),
+`make elab` (the synthesis front end checks for latches, loops, undriven and
+multiply driven nets), `make formal` (proofs of the write queue, sequencer,
+reclaim wait and allocator counts) and `make mutants` (30 deliberate one-line
+faults, each applied to a copy of the RTL and run against its test). Outside
+CI, `make model` runs the ordering models (it needs the `rumur` package),
+`make coverage` measures line and branch coverage in Verilator, `make synth`
+synthesizes the full-size design, and
+`python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
+tests. The tools behind each step and their versions are listed in
+`tools/README.rst`.
+
+## Measured results
+
+Figures are given only where a make target measured them. The targets are
+those of the specification (interface specification, section on timing
+budgets).
+
+| Figure | Target | Measured | By |
+|---|---|---|---|
+| Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
+| /24 insert with a new level-24 chunk, random lookups | 400 cycles | 42 cycles | `make test` (`meas_insert24`) |
+| The same, one bank of every level hammered | 1,200 cycles | 522 cycles | `make test` (`meas_insert24_hammer`) |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,411 cycles | `make test` (`meas_default_change`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks) | 20,000 cycles | 24,583 cycles (missed) | long list (`meas_default_change.full`) |
+| Single-entry IPv4 /24 modify rate | 16 cycles each | 13.32 cycles | `make test` (`meas_modify_rate_short`, 5,000 commands) |
+| The same over 100,000 commands | 16 cycles each | 13.31 cycles | long list (`meas_modify_rate`) |
+| Single-entry IPv6 /48 modify rate | 16 cycles each | 28.4 cycles (missed) | `make test` (`meas_modify_rate_v6_short`, 4,000 commands) |
+| Full-size synthesis | 600 MHz | 419,992 cells (94,687 registers); the 1,667 ps clock met by 44 ps in the synthesis estimate of the layout, before placement | `make synth` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 26 caught, 3 proved equivalent, 1 waived | `make mutants` |
+| Formal proofs | every property proved | 9 runs pass, 3 of them bounded (depths in `formal/README.rst`) | `make formal` |
+| Line and branch coverage | 90% | not yet measured over the whole suite | `make coverage` |
+
+Place and route has not been run. Tests that fail, targets missed and
+features not yet built are listed, each with its reason, in
+`dv/known_issues.list`.
