@@ -77,8 +77,8 @@ budgets).
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
-| /24 insert with a new level-24 chunk, random lookups | 400 cycles | 42 cycles | `make test` (`meas_insert24`) |
-| The same, one bank of every level hammered | 1,200 cycles | 522 cycles | `make test` (`meas_insert24_hammer`) |
+| /24 insert with a new level-24 chunk, random lookups | 400 cycles | 41 cycles | `make test` (`meas_insert24`) |
+| The same, one bank of every level hammered | 1,200 cycles | 519 cycles | `make test` (`meas_insert24_hammer`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,411 cycles | `make test` (`meas_default_change`) |
 | The same, full-size pools (8,176 inheriting level-24 chunks) | 20,000 cycles | 24,583 cycles (missed) | long list (`meas_default_change.full`) |
 | Single-entry IPv4 /24 modify rate | 16 cycles each | 13.32 cycles | `make test` (`meas_modify_rate_short`, 5,000 commands) |
