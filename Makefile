@@ -18,7 +18,7 @@ CONFIGS      := full reduced
 define_full    :=
 define_reduced := -DHF_CFG_REDUCED
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth clean
 
 all: ci
 
@@ -28,7 +28,14 @@ ci: lint test elab formal mutants
 # Lint
 # ==============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-format lint-verilator lint-slang
+
+# Every RTL file as the formatter writes it
+lint-format:
+	@echo "lint format"
+	@status=0; for f in rtl/*.sv; do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
+	done; exit $$status
 
 lint-verilator:
 	@for cfg in $(CONFIGS); do \

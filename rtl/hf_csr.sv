@@ -41,7 +41,7 @@ module hf_csr
     input  hf_err_rpt_t                        log_i,
     input  logic                               err_single_i,
     input  logic                               err_double_i,
-    input  logic        [LOST_W-1:0]           err_lost_i,
+    input  logic        [    LOST_W-1:0]       err_lost_i,
     input  logic        [NUM_LEVELS-1:0][15:0] pool_free_i,
     input  logic                               lookup_accept_i,
 
@@ -307,12 +307,12 @@ module hf_csr
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
 
   // Reports the scrubber could not take count as lost records too
-  logic [COUNTER_W:0]   ovfl_add;
-  logic [COUNTER_W:0]   ovfl_sum;
+  logic [  COUNTER_W:0] ovfl_add;
+  logic [  COUNTER_W:0] ovfl_sum;
   logic [COUNTER_W-1:0] ovfl_next;
 
-  assign ovfl_add  = (COUNTER_W + 1)'(log_drop) + (COUNTER_W + 1)'(err_lost_i);
-  assign ovfl_sum  = {1'b0, err_ovfl_q} + ovfl_add;
+  assign ovfl_add = (COUNTER_W + 1)'(log_drop) + (COUNTER_W + 1)'(err_lost_i);
+  assign ovfl_sum = {1'b0, err_ovfl_q} + ovfl_add;
   assign ovfl_next = counter_clear ? COUNTER_W'(ovfl_add) :
       (ovfl_sum[COUNTER_W] ? '1 : ovfl_sum[COUNTER_W-1:0]);
 

@@ -182,12 +182,7 @@ package hf_pkg;
   typedef struct packed {logic [ADJ_W-1:0] adj;} hf_bucket_t;
 
   // Freshly cleaned chunk contents
-  localparam hf_entry_t CLEAN_ENTRY = '{
-      child: 1'b0,
-      inherited: 1'b1,
-      length: '0,
-      payload: '0
-  };
+  localparam hf_entry_t CLEAN_ENTRY = '{child: 1'b0, inherited: 1'b1, length: '0, payload: '0};
   localparam hf_word_t CLEAN_WORD = {LANES{CLEAN_ENTRY}};
   localparam hf_header_t CLEAN_HEADER = '0;
 
@@ -204,38 +199,38 @@ package hf_pkg;
 
   // Used in write-queue operations, planner reads, readback and the error log
   typedef enum logic [5:0] {
-    ARR_ENT_L16    = 6'h00,
-    ARR_ENT_L24    = 6'h01,
-    ARR_ENT_L32    = 6'h02,
-    ARR_ENT_L40    = 6'h03,
-    ARR_ENT_L48    = 6'h04,
-    ARR_ENT_L56    = 6'h05,
-    ARR_ENT_L64    = 6'h06,
-    ARR_HDR_ROOT   = 6'h08,
-    ARR_HDR_L24    = 6'h09,
-    ARR_HDR_L32    = 6'h0a,
-    ARR_HDR_L40    = 6'h0b,
-    ARR_HDR_L48    = 6'h0c,
-    ARR_HDR_L56    = 6'h0d,
-    ARR_HDR_L64    = 6'h0e,
-    ARR_NH         = 6'h10,
-    ARR_GROUP      = 6'h11,
-    ARR_BUCKET     = 6'h12,
-    ARR_CMD_FIFO   = 6'h14,
-    ARR_CPL_FIFO   = 6'h15,
-    ARR_FREE_L24   = 6'h19,
-    ARR_FREE_L32   = 6'h1a,
-    ARR_FREE_L40   = 6'h1b,
-    ARR_FREE_L48   = 6'h1c,
-    ARR_FREE_L56   = 6'h1d,
-    ARR_FREE_L64   = 6'h1e,
-    ARR_META_L24   = 6'h21,
-    ARR_META_L32   = 6'h22,
-    ARR_META_L40   = 6'h23,
-    ARR_META_L48   = 6'h24,
-    ARR_META_L56   = 6'h25,
-    ARR_META_L64   = 6'h26,
-    ARR_NONE       = 6'h3f
+    ARR_ENT_L16  = 6'h00,
+    ARR_ENT_L24  = 6'h01,
+    ARR_ENT_L32  = 6'h02,
+    ARR_ENT_L40  = 6'h03,
+    ARR_ENT_L48  = 6'h04,
+    ARR_ENT_L56  = 6'h05,
+    ARR_ENT_L64  = 6'h06,
+    ARR_HDR_ROOT = 6'h08,
+    ARR_HDR_L24  = 6'h09,
+    ARR_HDR_L32  = 6'h0a,
+    ARR_HDR_L40  = 6'h0b,
+    ARR_HDR_L48  = 6'h0c,
+    ARR_HDR_L56  = 6'h0d,
+    ARR_HDR_L64  = 6'h0e,
+    ARR_NH       = 6'h10,
+    ARR_GROUP    = 6'h11,
+    ARR_BUCKET   = 6'h12,
+    ARR_CMD_FIFO = 6'h14,
+    ARR_CPL_FIFO = 6'h15,
+    ARR_FREE_L24 = 6'h19,
+    ARR_FREE_L32 = 6'h1a,
+    ARR_FREE_L40 = 6'h1b,
+    ARR_FREE_L48 = 6'h1c,
+    ARR_FREE_L56 = 6'h1d,
+    ARR_FREE_L64 = 6'h1e,
+    ARR_META_L24 = 6'h21,
+    ARR_META_L32 = 6'h22,
+    ARR_META_L40 = 6'h23,
+    ARR_META_L48 = 6'h24,
+    ARR_META_L56 = 6'h25,
+    ARR_META_L64 = 6'h26,
+    ARR_NONE     = 6'h3f
   } hf_array_e;
 
   function automatic hf_array_e entry_array(int unsigned level);
@@ -291,25 +286,25 @@ package hf_pkg;
   // that undefined codes survive to the planner, which rejects them.
   typedef struct packed {
     // beat 3
-    logic [31:0]          data;
-    logic [7:0]           rsvd3;
-    logic [23:0]          index;
+    logic [31:0]         data;
+    logic [7:0]          rsvd3;
+    logic [23:0]         index;
     // beat 2
-    logic [40:0]          rsvd2;
-    logic [PLEN_W-1:0]    repl_length;
-    logic                 repl_valid;
-    logic [NH_IDX_W-1:0]  nh;
+    logic [40:0]         rsvd2;
+    logic [PLEN_W-1:0]   repl_length;
+    logic                repl_valid;
+    logic [NH_IDX_W-1:0] nh;
     // beat 1: key bits 127:64
-    logic [63:0]          prefix;
+    logic [63:0]         prefix;
     // beat 0
-    logic [17:0]          rsvd0_hi;
-    logic [5:0]           array;
-    logic                 rsvd0_mid;
-    logic [PLEN_W-1:0]    length;
-    logic [SWTAG_W-1:0]   tag;
-    logic [5:0]           rsvd0_lo;
-    logic [TABLE_W-1:0]   tbl;
-    logic [7:0]           opcode;
+    logic [17:0]         rsvd0_hi;
+    logic [5:0]          array;
+    logic                rsvd0_mid;
+    logic [PLEN_W-1:0]   length;
+    logic [SWTAG_W-1:0]  tag;
+    logic [5:0]          rsvd0_lo;
+    logic [TABLE_W-1:0]  tbl;
+    logic [7:0]          opcode;
   } hf_cmd_t;
 
   localparam int unsigned CPL_W = 64;
@@ -463,40 +458,40 @@ package hf_pkg;
 
   // Carried from stage to stage down the levels
   typedef struct packed {
-    logic                 valid;
-    logic [TABLE_W-1:0]   tbl;
-    logic [KEY_W-1:0]     key;
-    logic [HASH_W-1:0]    hash;
-    logic [TAG_W-1:0]     tag;
-    logic                 bypass;
-    logic                 ipv6;
-    logic                 miss_punt;
-    logic                 walking;
-    logic [CHUNK_W-1:0]   chunk;
-    logic                 rt_valid;
-    logic [PLEN_W-1:0]    rt_length;
-    logic [NH_IDX_W-1:0]  rt_nh;
-    logic                 err;
+    logic                valid;
+    logic [TABLE_W-1:0]  tbl;
+    logic [KEY_W-1:0]    key;
+    logic [HASH_W-1:0]   hash;
+    logic [TAG_W-1:0]    tag;
+    logic                bypass;
+    logic                ipv6;
+    logic                miss_punt;
+    logic                walking;
+    logic [CHUNK_W-1:0]  chunk;
+    logic                rt_valid;
+    logic [PLEN_W-1:0]   rt_length;
+    logic [NH_IDX_W-1:0] rt_nh;
+    logic                err;
   } hf_lk_ctx_t;
 
   // Carried from the resolver through the ECMP stages and back
   typedef struct packed {
-    logic                valid;
-    logic [TAG_W-1:0]    tag;
-    logic [HASH_W-1:0]   hash;
-    hf_action_e          action;
-    logic [ADJ_W-1:0]    adj;
-    logic [RLEN_W-1:0]   length;
-    logic                ecmp;
-    logic [GROUP_W-1:0]  group;
+    logic               valid;
+    logic [TAG_W-1:0]   tag;
+    logic [HASH_W-1:0]  hash;
+    hf_action_e         action;
+    logic [ADJ_W-1:0]   adj;
+    logic [RLEN_W-1:0]  length;
+    logic               ecmp;
+    logic [GROUP_W-1:0] group;
   } hf_res_ctx_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [TAG_W-1:0]    tag;
-    hf_action_e          action;
-    logic [ADJ_W-1:0]    adj;
-    logic [RLEN_W-1:0]   length;
+    logic              valid;
+    logic [TAG_W-1:0]  tag;
+    hf_action_e        action;
+    logic [ADJ_W-1:0]  adj;
+    logic [RLEN_W-1:0] length;
   } hf_result_t;
 
   // ===========================================================================
@@ -553,25 +548,25 @@ package hf_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = 12;
 
-  localparam logic [CSR_ADDR_W-1:0] CSR_ID         = 12'h000;
-  localparam logic [CSR_ADDR_W-1:0] CSR_CONFIG     = 12'h004;
-  localparam logic [CSR_ADDR_W-1:0] CSR_CTRL       = 12'h008;
-  localparam logic [CSR_ADDR_W-1:0] CSR_STATUS     = 12'h00c;
-  localparam logic [CSR_ADDR_W-1:0] CSR_TABLE_CFG  = 12'h010;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ID = 12'h000;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CONFIG = 12'h004;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CTRL = 12'h008;
+  localparam logic [CSR_ADDR_W-1:0] CSR_STATUS = 12'h00c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TABLE_CFG = 12'h010;
   localparam logic [CSR_ADDR_W-1:0] CSR_INT_STATUS = 12'h014;
   localparam logic [CSR_ADDR_W-1:0] CSR_INT_ENABLE = 12'h018;
   localparam logic [CSR_ADDR_W-1:0] CSR_FIFO_LEVEL = 12'h01c;
-  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_LO     = 12'h020;
-  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_HI     = 12'h024;
-  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_LO  = 12'h028;
-  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_HI  = 12'h02c;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_LO = 12'h020;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CPL_HI = 12'h024;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_LO = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERRLOG_HI = 12'h02c;
   localparam logic [CSR_ADDR_W-1:0] CSR_ERR_SINGLE = 12'h030;
   localparam logic [CSR_ADDR_W-1:0] CSR_ERR_DOUBLE = 12'h034;
-  localparam logic [CSR_ADDR_W-1:0] CSR_ERR_OVFL   = 12'h038;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERR_OVFL = 12'h038;
   localparam logic [CSR_ADDR_W-1:0] CSR_SCRUB_RATE = 12'h03c;
-  localparam logic [CSR_ADDR_W-1:0] CSR_CMD_DONE   = 12'h040;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CMD_DONE = 12'h040;
   localparam logic [CSR_ADDR_W-1:0] CSR_CMD_FAILED = 12'h044;
-  localparam logic [CSR_ADDR_W-1:0] CSR_LOOKUPS    = 12'h048;
+  localparam logic [CSR_ADDR_W-1:0] CSR_LOOKUPS = 12'h048;
   localparam logic [CSR_ADDR_W-1:0] CSR_POOL_FREE0 = 12'h050;
 
   localparam logic [31:0] HF_ID_VALUE = 32'h4846_0100;

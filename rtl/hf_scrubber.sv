@@ -9,18 +9,18 @@ module hf_scrubber
 #(
     parameter int unsigned REPAIR_DEPTH = 4
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 init_done_i,
-    input  logic         [                 15:0] scrub_rate_i,
-    input  hf_err_rpt_t                          err_i       [  NUM_ERR],
-    output hf_bank_acc_t                         scrub_o     [NUM_SCHED],
-    input  logic         [        NUM_SCHED-1:0] scrub_gnt_i,
-    output logic                                 log_push_o,
-    output hf_err_rpt_t                          log_o,
-    output logic                                 single_inc_o,
-    output logic                                 double_inc_o,
-    output logic         [LOST_W-1:0]            lost_count_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         init_done_i,
+    input  logic         [         15:0] scrub_rate_i,
+    input  hf_err_rpt_t                  err_i       [  NUM_ERR],
+    output hf_bank_acc_t                 scrub_o     [NUM_SCHED],
+    input  logic         [NUM_SCHED-1:0] scrub_gnt_i,
+    output logic                         log_push_o,
+    output hf_err_rpt_t                  log_o,
+    output logic                         single_inc_o,
+    output logic                         double_inc_o,
+    output logic         [   LOST_W-1:0] lost_count_o
 );
 
   localparam int unsigned ERR_IDX_W = $clog2(NUM_ERR);

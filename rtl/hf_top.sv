@@ -7,74 +7,74 @@
 module hf_top
   import hf_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Lookup port
-  input  logic                  lookup_valid_i,
-  input  logic [TABLE_W-1:0]    lookup_table_i,
-  input  logic [KEY_W-1:0]      lookup_key_i,
-  input  logic [HASH_W-1:0]     lookup_hash_i,
-  input  logic [TAG_W-1:0]      lookup_tag_i,
+    // Lookup port
+    input logic               lookup_valid_i,
+    input logic [TABLE_W-1:0] lookup_table_i,
+    input logic [  KEY_W-1:0] lookup_key_i,
+    input logic [ HASH_W-1:0] lookup_hash_i,
+    input logic [  TAG_W-1:0] lookup_tag_i,
 
-  // Result port
-  output logic                  result_valid_o,
-  output logic [TAG_W-1:0]      result_tag_o,
-  output logic [1:0]            result_action_o,
-  output logic [ADJ_W-1:0]      result_adj_o,
-  output logic [RLEN_W-1:0]     result_length_o,
+    // Result port
+    output logic              result_valid_o,
+    output logic [ TAG_W-1:0] result_tag_o,
+    output logic [       1:0] result_action_o,
+    output logic [ ADJ_W-1:0] result_adj_o,
+    output logic [RLEN_W-1:0] result_length_o,
 
-  // Command window, AXI4 subordinate
-  input  logic [AXI_ID_W-1:0]   cmd_awid_i,
-  input  logic [AXI_ADDR_W-1:0] cmd_awaddr_i,
-  input  logic [7:0]            cmd_awlen_i,
-  input  logic [2:0]            cmd_awsize_i,
-  input  logic [1:0]            cmd_awburst_i,
-  input  logic                  cmd_awvalid_i,
-  output logic                  cmd_awready_o,
-  input  logic [BEAT_W-1:0]     cmd_wdata_i,
-  input  logic [BEAT_W/8-1:0]   cmd_wstrb_i,
-  input  logic                  cmd_wlast_i,
-  input  logic                  cmd_wvalid_i,
-  output logic                  cmd_wready_o,
-  output logic [AXI_ID_W-1:0]   cmd_bid_o,
-  output logic [1:0]            cmd_bresp_o,
-  output logic                  cmd_bvalid_o,
-  input  logic                  cmd_bready_i,
-  input  logic [AXI_ID_W-1:0]   cmd_arid_i,
-  input  logic [AXI_ADDR_W-1:0] cmd_araddr_i,
-  input  logic [7:0]            cmd_arlen_i,
-  input  logic [2:0]            cmd_arsize_i,
-  input  logic [1:0]            cmd_arburst_i,
-  input  logic                  cmd_arvalid_i,
-  output logic                  cmd_arready_o,
-  output logic [AXI_ID_W-1:0]   cmd_rid_o,
-  output logic [BEAT_W-1:0]     cmd_rdata_o,
-  output logic [1:0]            cmd_rresp_o,
-  output logic                  cmd_rlast_o,
-  output logic                  cmd_rvalid_o,
-  input  logic                  cmd_rready_i,
+    // Command window, AXI4 subordinate
+    input  logic [  AXI_ID_W-1:0] cmd_awid_i,
+    input  logic [AXI_ADDR_W-1:0] cmd_awaddr_i,
+    input  logic [           7:0] cmd_awlen_i,
+    input  logic [           2:0] cmd_awsize_i,
+    input  logic [           1:0] cmd_awburst_i,
+    input  logic                  cmd_awvalid_i,
+    output logic                  cmd_awready_o,
+    input  logic [    BEAT_W-1:0] cmd_wdata_i,
+    input  logic [  BEAT_W/8-1:0] cmd_wstrb_i,
+    input  logic                  cmd_wlast_i,
+    input  logic                  cmd_wvalid_i,
+    output logic                  cmd_wready_o,
+    output logic [  AXI_ID_W-1:0] cmd_bid_o,
+    output logic [           1:0] cmd_bresp_o,
+    output logic                  cmd_bvalid_o,
+    input  logic                  cmd_bready_i,
+    input  logic [  AXI_ID_W-1:0] cmd_arid_i,
+    input  logic [AXI_ADDR_W-1:0] cmd_araddr_i,
+    input  logic [           7:0] cmd_arlen_i,
+    input  logic [           2:0] cmd_arsize_i,
+    input  logic [           1:0] cmd_arburst_i,
+    input  logic                  cmd_arvalid_i,
+    output logic                  cmd_arready_o,
+    output logic [  AXI_ID_W-1:0] cmd_rid_o,
+    output logic [    BEAT_W-1:0] cmd_rdata_o,
+    output logic [           1:0] cmd_rresp_o,
+    output logic                  cmd_rlast_o,
+    output logic                  cmd_rvalid_o,
+    input  logic                  cmd_rready_i,
 
-  // Register port, AXI4-Lite subordinate
-  input  logic [CSR_ADDR_W-1:0] csr_awaddr_i,
-  input  logic                  csr_awvalid_i,
-  output logic                  csr_awready_o,
-  input  logic [CSR_DATA_W-1:0] csr_wdata_i,
-  input  logic [3:0]            csr_wstrb_i,
-  input  logic                  csr_wvalid_i,
-  output logic                  csr_wready_o,
-  output logic [1:0]            csr_bresp_o,
-  output logic                  csr_bvalid_o,
-  input  logic                  csr_bready_i,
-  input  logic [CSR_ADDR_W-1:0] csr_araddr_i,
-  input  logic                  csr_arvalid_i,
-  output logic                  csr_arready_o,
-  output logic [CSR_DATA_W-1:0] csr_rdata_o,
-  output logic [1:0]            csr_rresp_o,
-  output logic                  csr_rvalid_o,
-  input  logic                  csr_rready_i,
+    // Register port, AXI4-Lite subordinate
+    input  logic [CSR_ADDR_W-1:0] csr_awaddr_i,
+    input  logic                  csr_awvalid_i,
+    output logic                  csr_awready_o,
+    input  logic [CSR_DATA_W-1:0] csr_wdata_i,
+    input  logic [           3:0] csr_wstrb_i,
+    input  logic                  csr_wvalid_i,
+    output logic                  csr_wready_o,
+    output logic [           1:0] csr_bresp_o,
+    output logic                  csr_bvalid_o,
+    input  logic                  csr_bready_i,
+    input  logic [CSR_ADDR_W-1:0] csr_araddr_i,
+    input  logic                  csr_arvalid_i,
+    output logic                  csr_arready_o,
+    output logic [CSR_DATA_W-1:0] csr_rdata_o,
+    output logic [           1:0] csr_rresp_o,
+    output logic                  csr_rvalid_o,
+    input  logic                  csr_rready_i,
 
-  output logic                  irq_o
+    output logic irq_o
 );
 
   // ===========================================================================
@@ -84,9 +84,9 @@ module hf_top
   logic rst_n;
 
   hf_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // ===========================================================================
@@ -94,200 +94,200 @@ module hf_top
   // ===========================================================================
 
   // Configuration and status
-  hf_table_cfg_t [NUM_TABLES-1:0] table_cfg;
-  logic [15:0]                    scrub_rate;
-  logic                           init_done;
-  logic [NUM_SCHED-1:0]           sched_init_done;
-  logic [NUM_LEVELS-1:0]          alloc_init_done;
-  logic [NUM_LEVELS-1:0][15:0]    pool_free;
-  logic [NUM_LEVELS-1:0][15:0]    pool_reclaiming;
-  logic                           lookup_accept;
+  hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
+  logic          [          15:0]       scrub_rate;
+  logic                                 init_done;
+  logic          [ NUM_SCHED-1:0]       sched_init_done;
+  logic          [NUM_LEVELS-1:0]       alloc_init_done;
+  logic          [NUM_LEVELS-1:0][15:0] pool_free;
+  logic          [NUM_LEVELS-1:0][15:0] pool_reclaiming;
+  logic                                 lookup_accept;
 
   // Lookup chain: ctx[l] enters level l, ctx[NUM_LEVELS] enters the resolver
-  hf_lk_ctx_t                     level_ctx      [NUM_LEVELS+1];
-  hf_header_t [NUM_TABLES-1:0]    root_hdr;
-  hf_res_ctx_t                    ecmp_req;
-  hf_res_ctx_t                    ecmp_rsp;
-  hf_result_t                     result;
+  hf_lk_ctx_t                           level_ctx       [NUM_LEVELS+1];
+  hf_header_t    [NUM_TABLES-1:0]       root_hdr;
+  hf_res_ctx_t                          ecmp_req;
+  hf_res_ctx_t                          ecmp_rsp;
+  hf_result_t                           result;
 
   // Lookup accesses and read data per array
-  hf_bank_acc_t                   lk_acc         [NUM_SCHED];
-  logic [WORD_W-1:0]              ent_lk_rdata   [NUM_LEVELS];
-  logic [HDR_W-1:0]               hdr_lk_rdata   [NUM_LEVELS];
-  logic [NH_W-1:0]                nh_lk_rdata;
-  logic [GROUPE_W-1:0]            group_lk_rdata;
-  logic [BUCKETE_W-1:0]           bucket_lk_rdata;
-  hf_bank_acc_t                   hdr_lk_acc     [NUM_LEVELS];
-  hf_err_rpt_t                    err_lk_hdr     [NUM_LEVELS];
+  hf_bank_acc_t                         lk_acc          [   NUM_SCHED];
+  logic          [    WORD_W-1:0]       ent_lk_rdata    [  NUM_LEVELS];
+  logic          [     HDR_W-1:0]       hdr_lk_rdata    [  NUM_LEVELS];
+  logic          [      NH_W-1:0]       nh_lk_rdata;
+  logic          [  GROUPE_W-1:0]       group_lk_rdata;
+  logic          [ BUCKETE_W-1:0]       bucket_lk_rdata;
+  hf_bank_acc_t                         hdr_lk_acc      [  NUM_LEVELS];
+  hf_err_rpt_t                          err_lk_hdr      [  NUM_LEVELS];
 
   // Error reports
-  hf_err_rpt_t                    err_rpt        [NUM_ERR];
-  hf_err_rpt_t                    log_rec;
-  logic                           log_push;
-  logic                           err_single_inc;
-  logic                           err_double_inc;
-  logic [LOST_W-1:0]              err_lost;
+  hf_err_rpt_t                          err_rpt         [     NUM_ERR];
+  hf_err_rpt_t                          log_rec;
+  logic                                 log_push;
+  logic                                 err_single_inc;
+  logic                                 err_double_inc;
+  logic          [    LOST_W-1:0]       err_lost;
 
   // Command path
-  logic                           cmd_valid;
-  hf_cmd_t                        cmd;
-  logic                           cmd_ready;
-  logic [9:0]                     cmd_level;
-  logic                           win_err;
-  logic                           cpl_push;
-  hf_cpl_t                        cpl;
-  logic [8:0]                     cpl_free;
+  logic                                 cmd_valid;
+  hf_cmd_t                              cmd;
+  logic                                 cmd_ready;
+  logic          [           9:0]       cmd_level;
+  logic                                 win_err;
+  logic                                 cpl_push;
+  hf_cpl_t                              cpl;
+  logic          [           8:0]       cpl_free;
 
   // Planner reads and hazards
-  logic                           rd_valid;
-  hf_rd_req_t                     rd_req;
-  logic                           rd_next_valid;
-  hf_rd_req_t                     rd_next_req;
-  logic                           sweep_start;
-  logic [TABLE_W-1:0]             sweep_tbl;
-  logic                           sweep_pop;
-  logic [NUM_SCHED-1:0]           sweep_busy;
-  logic [NUM_SCHED-1:0]           sweep_valid;
-  hf_rd_rsp_t                     sweep_rsp      [NUM_SCHED];
-  logic [ROOT_BITS-1:0]           sweep_index    [NUM_SCHED];
-  logic [NUM_SCHED-1:0]           rd_gnt;
-  logic [NUM_SCHED-1:0]           rd_rsp_valid;
-  hf_rd_rsp_t                     rd_rsp         [NUM_SCHED];
-  hf_rd_req_t                     hz_req;
-  logic [NUM_WQ-1:0]              hz_hit;
+  logic                                 rd_valid;
+  hf_rd_req_t                           rd_req;
+  logic                                 rd_next_valid;
+  hf_rd_req_t                           rd_next_req;
+  logic                                 sweep_start;
+  logic          [   TABLE_W-1:0]       sweep_tbl;
+  logic                                 sweep_pop;
+  logic          [ NUM_SCHED-1:0]       sweep_busy;
+  logic          [ NUM_SCHED-1:0]       sweep_valid;
+  hf_rd_rsp_t                           sweep_rsp       [   NUM_SCHED];
+  logic          [ ROOT_BITS-1:0]       sweep_index     [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]       rd_gnt;
+  logic          [ NUM_SCHED-1:0]       rd_rsp_valid;
+  hf_rd_rsp_t                           rd_rsp          [   NUM_SCHED];
+  hf_rd_req_t                           hz_req;
+  logic          [    NUM_WQ-1:0]       hz_hit;
 
   // Write queues
-  logic [NUM_WQ-1:0]              wq_push;
-  hf_wq_op_t                      wq_op;
-  logic [NUM_WQ-1:0]              wq_full;
-  logic [NUM_WQ-1:0]              wq_head_valid;
-  hf_wq_op_t                      wq_head        [NUM_WQ];
-  logic [NUM_WQ-1:0]              wq_eligible;
-  logic [NUM_WQ-1:0]              wq_pop;
-  logic [NUM_SCHED-1:0]           sched_done;
-  logic                           root_done;
+  logic          [    NUM_WQ-1:0]       wq_push;
+  hf_wq_op_t                            wq_op;
+  logic          [    NUM_WQ-1:0]       wq_full;
+  logic          [    NUM_WQ-1:0]       wq_head_valid;
+  hf_wq_op_t                            wq_head         [      NUM_WQ];
+  logic          [    NUM_WQ-1:0]       wq_eligible;
+  logic          [    NUM_WQ-1:0]       wq_pop;
+  logic          [ NUM_SCHED-1:0]       sched_done;
+  logic                                 root_done;
 
   // Command lifecycle
-  logic                           seq_commit;
-  logic                           seq_abort;
-  logic [SEQ_W-1:0]               seq_id;
-  logic                           cmd_end;
-  logic [SEQ_W-1:0]               cmd_end_seq;
-  hf_cpl_t                        cmd_end_cpl;
-  logic [2:0]                     inflight;
-  logic                           done_valid;
-  logic [SEQ_W-1:0]               done_seq;
-  logic                           drained;
+  logic                                 seq_commit;
+  logic                                 seq_abort;
+  logic          [     SEQ_W-1:0]       seq_id;
+  logic                                 cmd_end;
+  logic          [     SEQ_W-1:0]       cmd_end_seq;
+  hf_cpl_t                              cmd_end_cpl;
+  logic          [           2:0]       inflight;
+  logic                                 done_valid;
+  logic          [     SEQ_W-1:0]       done_seq;
+  logic                                 drained;
 
   // Chunk allocator, one slot per level. Slot 0 stands for the direct level,
   // which has no pool, so its requests are never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_LEVELS-1:0]          alloc_pop_req;
-  logic [NUM_LEVELS-1:0]          alloc_pop_valid;
-  logic [CHUNK_W-1:0]             alloc_pop_id   [NUM_LEVELS];
-  logic [NUM_LEVELS-1:0]          alloc_pop_err;
-  logic [NUM_LEVELS-1:0]          alloc_push;
-  logic [CHUNK_W-1:0]             alloc_push_id  [NUM_LEVELS];
-  logic [NUM_LEVELS-1:0]          meta_rd_req;
-  logic [CHUNK_W-1:0]             meta_rd_id     [NUM_LEVELS];
-  logic [NUM_LEVELS-1:0]          meta_rd_valid;
-  hf_meta_t                       meta_rd_data   [NUM_LEVELS];
-  logic [NUM_LEVELS-1:0]          meta_rd_double;
-  logic [NUM_LEVELS-1:0]          meta_wr;
-  logic [CHUNK_W-1:0]             meta_wr_id     [NUM_LEVELS];
-  hf_meta_t                       meta_wr_data   [NUM_LEVELS];
-  logic [NUM_LEVELS-1:0]          reclaim;
-  logic [CHUNK_W-1:0]             reclaim_id     [NUM_LEVELS];
-  logic [SEQ_W-1:0]               reclaim_seq    [NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       alloc_pop_req;
+  logic          [NUM_LEVELS-1:0]       alloc_pop_valid;
+  logic          [   CHUNK_W-1:0]       alloc_pop_id    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       alloc_pop_err;
+  logic          [NUM_LEVELS-1:0]       alloc_push;
+  logic          [   CHUNK_W-1:0]       alloc_push_id   [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       meta_rd_req;
+  logic          [   CHUNK_W-1:0]       meta_rd_id      [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       meta_rd_valid;
+  hf_meta_t                             meta_rd_data    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       meta_rd_double;
+  logic          [NUM_LEVELS-1:0]       meta_wr;
+  logic          [   CHUNK_W-1:0]       meta_wr_id      [  NUM_LEVELS];
+  hf_meta_t                             meta_wr_data    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]       reclaim;
+  logic          [   CHUNK_W-1:0]       reclaim_id      [  NUM_LEVELS];
+  logic          [     SEQ_W-1:0]       reclaim_seq     [  NUM_LEVELS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Cleaning and scrub slots per scheduler
-  hf_bank_acc_t                   clean_acc      [NUM_SCHED];
-  logic [NUM_SCHED-1:0]           clean_gnt;
-  hf_bank_acc_t                   scrub_acc      [NUM_SCHED];
-  logic [NUM_SCHED-1:0]           scrub_gnt;
+  hf_bank_acc_t                         clean_acc       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]       clean_gnt;
+  hf_bank_acc_t                         scrub_acc       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]       scrub_gnt;
 
   // ===========================================================================
   // Command and register interface
   // ===========================================================================
 
   hf_cmd_axi u_cmd_axi (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .awid_i       (cmd_awid_i),
-    .awaddr_i     (cmd_awaddr_i),
-    .awlen_i      (cmd_awlen_i),
-    .awsize_i     (cmd_awsize_i),
-    .awburst_i    (cmd_awburst_i),
-    .awvalid_i    (cmd_awvalid_i),
-    .awready_o    (cmd_awready_o),
-    .wdata_i      (cmd_wdata_i),
-    .wstrb_i      (cmd_wstrb_i),
-    .wlast_i      (cmd_wlast_i),
-    .wvalid_i     (cmd_wvalid_i),
-    .wready_o     (cmd_wready_o),
-    .bid_o        (cmd_bid_o),
-    .bresp_o      (cmd_bresp_o),
-    .bvalid_o     (cmd_bvalid_o),
-    .bready_i     (cmd_bready_i),
-    .arid_i       (cmd_arid_i),
-    .araddr_i     (cmd_araddr_i),
-    .arlen_i      (cmd_arlen_i),
-    .arsize_i     (cmd_arsize_i),
-    .arburst_i    (cmd_arburst_i),
-    .arvalid_i    (cmd_arvalid_i),
-    .arready_o    (cmd_arready_o),
-    .rid_o        (cmd_rid_o),
-    .rdata_o      (cmd_rdata_o),
-    .rresp_o      (cmd_rresp_o),
-    .rlast_o      (cmd_rlast_o),
-    .rvalid_o     (cmd_rvalid_o),
-    .rready_i     (cmd_rready_i),
-    .cmd_valid_o  (cmd_valid),
-    .cmd_o        (cmd),
-    .cmd_ready_i  (cmd_ready),
-    .level_o      (cmd_level),
-    .win_err_o    (win_err),
-    .err_o        (err_rpt[ERR_CMD_FIFO])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .awid_i     (cmd_awid_i),
+      .awaddr_i   (cmd_awaddr_i),
+      .awlen_i    (cmd_awlen_i),
+      .awsize_i   (cmd_awsize_i),
+      .awburst_i  (cmd_awburst_i),
+      .awvalid_i  (cmd_awvalid_i),
+      .awready_o  (cmd_awready_o),
+      .wdata_i    (cmd_wdata_i),
+      .wstrb_i    (cmd_wstrb_i),
+      .wlast_i    (cmd_wlast_i),
+      .wvalid_i   (cmd_wvalid_i),
+      .wready_o   (cmd_wready_o),
+      .bid_o      (cmd_bid_o),
+      .bresp_o    (cmd_bresp_o),
+      .bvalid_o   (cmd_bvalid_o),
+      .bready_i   (cmd_bready_i),
+      .arid_i     (cmd_arid_i),
+      .araddr_i   (cmd_araddr_i),
+      .arlen_i    (cmd_arlen_i),
+      .arsize_i   (cmd_arsize_i),
+      .arburst_i  (cmd_arburst_i),
+      .arvalid_i  (cmd_arvalid_i),
+      .arready_o  (cmd_arready_o),
+      .rid_o      (cmd_rid_o),
+      .rdata_o    (cmd_rdata_o),
+      .rresp_o    (cmd_rresp_o),
+      .rlast_o    (cmd_rlast_o),
+      .rvalid_o   (cmd_rvalid_o),
+      .rready_i   (cmd_rready_i),
+      .cmd_valid_o(cmd_valid),
+      .cmd_o      (cmd),
+      .cmd_ready_i(cmd_ready),
+      .level_o    (cmd_level),
+      .win_err_o  (win_err),
+      .err_o      (err_rpt[ERR_CMD_FIFO])
   );
 
   hf_csr u_csr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .awaddr_i        (csr_awaddr_i),
-    .awvalid_i       (csr_awvalid_i),
-    .awready_o       (csr_awready_o),
-    .wdata_i         (csr_wdata_i),
-    .wstrb_i         (csr_wstrb_i),
-    .wvalid_i        (csr_wvalid_i),
-    .wready_o        (csr_wready_o),
-    .bresp_o         (csr_bresp_o),
-    .bvalid_o        (csr_bvalid_o),
-    .bready_i        (csr_bready_i),
-    .araddr_i        (csr_araddr_i),
-    .arvalid_i       (csr_arvalid_i),
-    .arready_o       (csr_arready_o),
-    .rdata_o         (csr_rdata_o),
-    .rresp_o         (csr_rresp_o),
-    .rvalid_o        (csr_rvalid_o),
-    .rready_i        (csr_rready_i),
-    .irq_o           (irq_o),
-    .init_done_i     (init_done),
-    .cmd_level_i     (cmd_level),
-    .win_err_i       (win_err),
-    .cpl_push_i      (cpl_push),
-    .cpl_i           (cpl),
-    .cpl_free_o      (cpl_free),
-    .log_push_i      (log_push),
-    .log_i           (log_rec),
-    .err_single_i    (err_single_inc),
-    .err_double_i    (err_double_inc),
-    .err_lost_i      (err_lost),
-    .pool_free_i     (pool_free),
-    .lookup_accept_i (lookup_accept),
-    .table_cfg_o     (table_cfg),
-    .scrub_rate_o    (scrub_rate),
-    .err_o           (err_rpt[ERR_CPL_FIFO])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .awaddr_i       (csr_awaddr_i),
+      .awvalid_i      (csr_awvalid_i),
+      .awready_o      (csr_awready_o),
+      .wdata_i        (csr_wdata_i),
+      .wstrb_i        (csr_wstrb_i),
+      .wvalid_i       (csr_wvalid_i),
+      .wready_o       (csr_wready_o),
+      .bresp_o        (csr_bresp_o),
+      .bvalid_o       (csr_bvalid_o),
+      .bready_i       (csr_bready_i),
+      .araddr_i       (csr_araddr_i),
+      .arvalid_i      (csr_arvalid_i),
+      .arready_o      (csr_arready_o),
+      .rdata_o        (csr_rdata_o),
+      .rresp_o        (csr_rresp_o),
+      .rvalid_o       (csr_rvalid_o),
+      .rready_i       (csr_rready_i),
+      .irq_o          (irq_o),
+      .init_done_i    (init_done),
+      .cmd_level_i    (cmd_level),
+      .win_err_i      (win_err),
+      .cpl_push_i     (cpl_push),
+      .cpl_i          (cpl),
+      .cpl_free_o     (cpl_free),
+      .log_push_i     (log_push),
+      .log_i          (log_rec),
+      .err_single_i   (err_single_inc),
+      .err_double_i   (err_double_inc),
+      .err_lost_i     (err_lost),
+      .pool_free_i    (pool_free),
+      .lookup_accept_i(lookup_accept),
+      .table_cfg_o    (table_cfg),
+      .scrub_rate_o   (scrub_rate),
+      .err_o          (err_rpt[ERR_CPL_FIFO])
   );
 
   // ===========================================================================
@@ -295,64 +295,64 @@ module hf_top
   // ===========================================================================
 
   hf_planner u_planner (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .init_done_i      (init_done),
-    .table_cfg_i      (table_cfg),
-    .cmd_valid_i      (cmd_valid),
-    .cmd_i            (cmd),
-    .cmd_ready_o      (cmd_ready),
-    .cpl_free_i       (cpl_free),
-    .rd_valid_o       (rd_valid),
-    .rd_req_o         (rd_req),
-    .rd_next_valid_o  (rd_next_valid),
-    .rd_next_req_o    (rd_next_req),
-    .rd_gnt_i         (|rd_gnt),
-    .rd_rsp_valid_i   (rd_rsp_valid),
-    .rd_rsp_i         (rd_rsp),
-    .root_hdr_i       (root_hdr),
-    .hz_req_o         (hz_req),
-    .hz_hit_i         (|hz_hit),
-    .sw_start_o       (sweep_start),
-    .sw_tbl_o         (sweep_tbl),
-    .sw_busy_i        (sweep_busy[0]),
-    .sw_valid_i       (sweep_valid[0]),
-    .sw_rsp_i         (sweep_rsp[0]),
-    .sw_index_i       (sweep_index[0]),
-    .sw_pop_o         (sweep_pop),
-    .wq_push_o        (wq_push),
-    .wq_op_o          (wq_op),
-    .wq_full_i        (wq_full),
-    .seq_commit_o     (seq_commit),
-    .seq_abort_o      (seq_abort),
-    .seq_id_o         (seq_id),
-    .cmd_end_o        (cmd_end),
-    .cmd_end_seq_o    (cmd_end_seq),
-    .cmd_end_cpl_o    (cmd_end_cpl),
-    .inflight_i       (inflight),
-    .done_valid_i     (done_valid),
-    .done_seq_i       (done_seq),
-    .drained_i        (drained),
-    .alloc_pop_req_o  (alloc_pop_req),
-    .alloc_pop_valid_i(alloc_pop_valid),
-    .alloc_pop_id_i   (alloc_pop_id),
-    .alloc_pop_err_i  (alloc_pop_err),
-    .alloc_push_o     (alloc_push),
-    .alloc_push_id_o  (alloc_push_id),
-    .pool_free_i      (pool_free),
-    .pool_reclaiming_i(pool_reclaiming),
-    .meta_rd_req_o    (meta_rd_req),
-    .meta_rd_id_o     (meta_rd_id),
-    .meta_rd_valid_i  (meta_rd_valid),
-    .meta_rd_data_i   (meta_rd_data),
-    .meta_rd_double_i (meta_rd_double),
-    .meta_wr_o        (meta_wr),
-    .meta_wr_id_o     (meta_wr_id),
-    .meta_wr_data_o   (meta_wr_data),
-    .reclaim_o        (reclaim),
-    .reclaim_id_o     (reclaim_id),
-    .reclaim_seq_o    (reclaim_seq),
-    .err_o            (err_rpt[ERR_PLANNER])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .init_done_i      (init_done),
+      .table_cfg_i      (table_cfg),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .cmd_ready_o      (cmd_ready),
+      .cpl_free_i       (cpl_free),
+      .rd_valid_o       (rd_valid),
+      .rd_req_o         (rd_req),
+      .rd_next_valid_o  (rd_next_valid),
+      .rd_next_req_o    (rd_next_req),
+      .rd_gnt_i         (|rd_gnt),
+      .rd_rsp_valid_i   (rd_rsp_valid),
+      .rd_rsp_i         (rd_rsp),
+      .root_hdr_i       (root_hdr),
+      .hz_req_o         (hz_req),
+      .hz_hit_i         (|hz_hit),
+      .sw_start_o       (sweep_start),
+      .sw_tbl_o         (sweep_tbl),
+      .sw_busy_i        (sweep_busy[0]),
+      .sw_valid_i       (sweep_valid[0]),
+      .sw_rsp_i         (sweep_rsp[0]),
+      .sw_index_i       (sweep_index[0]),
+      .sw_pop_o         (sweep_pop),
+      .wq_push_o        (wq_push),
+      .wq_op_o          (wq_op),
+      .wq_full_i        (wq_full),
+      .seq_commit_o     (seq_commit),
+      .seq_abort_o      (seq_abort),
+      .seq_id_o         (seq_id),
+      .cmd_end_o        (cmd_end),
+      .cmd_end_seq_o    (cmd_end_seq),
+      .cmd_end_cpl_o    (cmd_end_cpl),
+      .inflight_i       (inflight),
+      .done_valid_i     (done_valid),
+      .done_seq_i       (done_seq),
+      .drained_i        (drained),
+      .alloc_pop_req_o  (alloc_pop_req),
+      .alloc_pop_valid_i(alloc_pop_valid),
+      .alloc_pop_id_i   (alloc_pop_id),
+      .alloc_pop_err_i  (alloc_pop_err),
+      .alloc_push_o     (alloc_push),
+      .alloc_push_id_o  (alloc_push_id),
+      .pool_free_i      (pool_free),
+      .pool_reclaiming_i(pool_reclaiming),
+      .meta_rd_req_o    (meta_rd_req),
+      .meta_rd_id_o     (meta_rd_id),
+      .meta_rd_valid_i  (meta_rd_valid),
+      .meta_rd_data_i   (meta_rd_data),
+      .meta_rd_double_i (meta_rd_double),
+      .meta_wr_o        (meta_wr),
+      .meta_wr_id_o     (meta_wr_id),
+      .meta_wr_data_o   (meta_wr_data),
+      .reclaim_o        (reclaim),
+      .reclaim_id_o     (reclaim_id),
+      .reclaim_seq_o    (reclaim_seq),
+      .err_o            (err_rpt[ERR_PLANNER])
   );
 
   // Only the level-16 entry array sweeps
@@ -377,39 +377,39 @@ module hf_top
 
   for (genvar l = 1; l < NUM_LEVELS; l++) begin : g_alloc
     hf_chunk_alloc #(
-      .LEVEL(l)
+        .LEVEL(l)
     ) u_alloc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .pop_req_i    (alloc_pop_req[l]),
-      .pop_valid_o  (alloc_pop_valid[l]),
-      .pop_id_o     (alloc_pop_id[l]),
-      .pop_err_o    (alloc_pop_err[l]),
-      .push_i       (alloc_push[l]),
-      .push_id_i    (alloc_push_id[l]),
-      .free_count_o (pool_free[l]),
-      .reclaiming_o (pool_reclaiming[l]),
-      .meta_rd_req_i(meta_rd_req[l]),
-      .meta_rd_id_i (meta_rd_id[l]),
-      .meta_rd_valid_o(meta_rd_valid[l]),
-      .meta_rd_data_o (meta_rd_data[l]),
-      .meta_rd_double_o(meta_rd_double[l]),
-      .meta_wr_i    (meta_wr[l]),
-      .meta_wr_id_i (meta_wr_id[l]),
-      .meta_wr_data_i(meta_wr_data[l]),
-      .reclaim_i    (reclaim[l]),
-      .reclaim_id_i (reclaim_id[l]),
-      .reclaim_seq_i(reclaim_seq[l]),
-      .done_valid_i (done_valid),
-      .done_seq_i   (done_seq),
-      .drained_i    (drained),
-      .clean_ent_o  (clean_acc[l]),
-      .clean_ent_gnt_i(clean_gnt[l]),
-      .clean_hdr_o  (clean_acc[NUM_LEVELS+l-1]),
-      .clean_hdr_gnt_i(clean_gnt[NUM_LEVELS+l-1]),
-      .init_done_o  (alloc_init_done[l]),
-      .err_list_o   (err_rpt[ERR_ALLOC+2*(l-1)]),
-      .err_meta_o   (err_rpt[ERR_ALLOC+2*(l-1)+1])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .pop_req_i       (alloc_pop_req[l]),
+        .pop_valid_o     (alloc_pop_valid[l]),
+        .pop_id_o        (alloc_pop_id[l]),
+        .pop_err_o       (alloc_pop_err[l]),
+        .push_i          (alloc_push[l]),
+        .push_id_i       (alloc_push_id[l]),
+        .free_count_o    (pool_free[l]),
+        .reclaiming_o    (pool_reclaiming[l]),
+        .meta_rd_req_i   (meta_rd_req[l]),
+        .meta_rd_id_i    (meta_rd_id[l]),
+        .meta_rd_valid_o (meta_rd_valid[l]),
+        .meta_rd_data_o  (meta_rd_data[l]),
+        .meta_rd_double_o(meta_rd_double[l]),
+        .meta_wr_i       (meta_wr[l]),
+        .meta_wr_id_i    (meta_wr_id[l]),
+        .meta_wr_data_i  (meta_wr_data[l]),
+        .reclaim_i       (reclaim[l]),
+        .reclaim_id_i    (reclaim_id[l]),
+        .reclaim_seq_i   (reclaim_seq[l]),
+        .done_valid_i    (done_valid),
+        .done_seq_i      (done_seq),
+        .drained_i       (drained),
+        .clean_ent_o     (clean_acc[l]),
+        .clean_ent_gnt_i (clean_gnt[l]),
+        .clean_hdr_o     (clean_acc[NUM_LEVELS+l-1]),
+        .clean_hdr_gnt_i (clean_gnt[NUM_LEVELS+l-1]),
+        .init_done_o     (alloc_init_done[l]),
+        .err_list_o      (err_rpt[ERR_ALLOC+2*(l-1)]),
+        .err_meta_o      (err_rpt[ERR_ALLOC+2*(l-1)+1])
     );
   end
 
@@ -425,20 +425,20 @@ module hf_top
 
   for (genvar q = 0; q < NUM_WQ; q++) begin : g_wq
     hf_write_queue #(
-      .DEPTH(WQ_DEPTH)
+        .DEPTH(WQ_DEPTH)
     ) u_wq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .push_i      (wq_push[q]),
-      .push_op_i   (wq_op),
-      .full_o      (wq_full[q]),
-      .abort_i     (seq_abort),
-      .abort_seq_i (seq_id),
-      .head_valid_o(wq_head_valid[q]),
-      .head_o      (wq_head[q]),
-      .pop_i       (wq_pop[q]),
-      .hz_req_i    (hz_req),
-      .hz_hit_o    (hz_hit[q])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .push_i      (wq_push[q]),
+        .push_op_i   (wq_op),
+        .full_o      (wq_full[q]),
+        .abort_i     (seq_abort),
+        .abort_seq_i (seq_id),
+        .head_valid_o(wq_head_valid[q]),
+        .head_o      (wq_head[q]),
+        .pop_i       (wq_pop[q]),
+        .hz_req_i    (hz_req),
+        .hz_hit_o    (hz_hit[q])
     );
   end
 
@@ -454,41 +454,40 @@ module hf_top
       wq_pop[l] = wq_pop[l] | sched_done[NUM_LEVELS+l-1];
     end
     wq_pop[0] = wq_pop[0] | root_done;
-    wq_pop[WQ_SHARED] = sched_done[SCHED_NH] | sched_done[SCHED_GROUP] |
-        sched_done[SCHED_BUCKET];
+    wq_pop[WQ_SHARED] = sched_done[SCHED_NH] | sched_done[SCHED_GROUP] | sched_done[SCHED_BUCKET];
   end
 
   hf_sequencer u_sequencer (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .wq_push_i      (wq_push),
-    .wq_op_i        (wq_op),
-    .head_valid_i   (wq_head_valid),
-    .head_i         (wq_head),
-    .head_eligible_o(wq_eligible),
-    .head_pop_i     (wq_pop),
-    .commit_i       (seq_commit),
-    .abort_i        (seq_abort),
-    .seq_i          (seq_id),
-    .cmd_end_i      (cmd_end),
-    .cmd_end_seq_i  (cmd_end_seq),
-    .cmd_end_cpl_i  (cmd_end_cpl),
-    .cpl_push_o     (cpl_push),
-    .cpl_o          (cpl),
-    .inflight_o     (inflight),
-    .done_valid_o   (done_valid),
-    .done_seq_o     (done_seq),
-    .drained_o      (drained)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .wq_push_i      (wq_push),
+      .wq_op_i        (wq_op),
+      .head_valid_i   (wq_head_valid),
+      .head_i         (wq_head),
+      .head_eligible_o(wq_eligible),
+      .head_pop_i     (wq_pop),
+      .commit_i       (seq_commit),
+      .abort_i        (seq_abort),
+      .seq_i          (seq_id),
+      .cmd_end_i      (cmd_end),
+      .cmd_end_seq_i  (cmd_end_seq),
+      .cmd_end_cpl_i  (cmd_end_cpl),
+      .cpl_push_o     (cpl_push),
+      .cpl_o          (cpl),
+      .inflight_o     (inflight),
+      .done_valid_o   (done_valid),
+      .done_seq_o     (done_seq),
+      .drained_o      (drained)
   );
 
   hf_root_hdr u_root_hdr (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .op_valid_i   (wq_head_valid[0]),
-    .op_i         (wq_head[0]),
-    .op_eligible_i(wq_eligible[0]),
-    .op_done_o    (root_done),
-    .root_hdr_o   (root_hdr)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .op_valid_i   (wq_head_valid[0]),
+      .op_i         (wq_head[0]),
+      .op_eligible_i(wq_eligible[0]),
+      .op_done_o    (root_done),
+      .root_hdr_o   (root_hdr)
   );
 
   // ===========================================================================
@@ -496,67 +495,67 @@ module hf_top
   // ===========================================================================
 
   hf_lookup_fe u_lookup_fe (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .valid_i        (lookup_valid_i),
-    .table_i        (lookup_table_i),
-    .key_i          (lookup_key_i),
-    .hash_i         (lookup_hash_i),
-    .tag_i          (lookup_tag_i),
-    .table_cfg_i    (table_cfg),
-    .init_done_i    (init_done),
-    .accept_o       (lookup_accept),
-    .ctx_o          (level_ctx[0])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .valid_i    (lookup_valid_i),
+      .table_i    (lookup_table_i),
+      .key_i      (lookup_key_i),
+      .hash_i     (lookup_hash_i),
+      .tag_i      (lookup_tag_i),
+      .table_cfg_i(table_cfg),
+      .init_done_i(init_done),
+      .accept_o   (lookup_accept),
+      .ctx_o      (level_ctx[0])
   );
 
   for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
     hf_level_stage #(
-      .LEVEL(l)
+        .LEVEL(l)
     ) u_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .ctx_i      (level_ctx[l]),
-      .ctx_o      (level_ctx[l+1]),
-      .root_hdr_i (root_hdr),
-      .ent_acc_o  (lk_acc[l]),
-      .ent_rdata_i(ent_lk_rdata[l]),
-      .hdr_acc_o  (hdr_lk_acc[l]),
-      .hdr_rdata_i(hdr_lk_rdata[l]),
-      .err_ent_o  (err_rpt[ERR_LK_ENT+l]),
-      .err_hdr_o  (err_lk_hdr[l])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .ctx_i      (level_ctx[l]),
+        .ctx_o      (level_ctx[l+1]),
+        .root_hdr_i (root_hdr),
+        .ent_acc_o  (lk_acc[l]),
+        .ent_rdata_i(ent_lk_rdata[l]),
+        .hdr_acc_o  (hdr_lk_acc[l]),
+        .hdr_rdata_i(hdr_lk_rdata[l]),
+        .err_ent_o  (err_rpt[ERR_LK_ENT+l]),
+        .err_hdr_o  (err_lk_hdr[l])
     );
   end
 
   // Level 16 takes its header from the root registers
   assign hdr_lk_rdata[0] = '0;
   for (genvar l = 1; l < NUM_LEVELS; l++) begin : g_hdr_map
-    assign lk_acc[NUM_LEVELS+l-1]       = hdr_lk_acc[l];
-    assign err_rpt[ERR_LK_HDR+l-1]      = err_lk_hdr[l];
+    assign lk_acc[NUM_LEVELS+l-1]  = hdr_lk_acc[l];
+    assign err_rpt[ERR_LK_HDR+l-1] = err_lk_hdr[l];
   end
 
   hf_resolver u_resolver (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .ctx_i      (level_ctx[NUM_LEVELS]),
-    .nh_acc_o   (lk_acc[SCHED_NH]),
-    .nh_rdata_i (nh_lk_rdata),
-    .ecmp_req_o (ecmp_req),
-    .ecmp_rsp_i (ecmp_rsp),
-    .result_o   (result),
-    .err_o      (err_rpt[ERR_LK_NH])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .ctx_i     (level_ctx[NUM_LEVELS]),
+      .nh_acc_o  (lk_acc[SCHED_NH]),
+      .nh_rdata_i(nh_lk_rdata),
+      .ecmp_req_o(ecmp_req),
+      .ecmp_rsp_i(ecmp_rsp),
+      .result_o  (result),
+      .err_o     (err_rpt[ERR_LK_NH])
   );
 
   hf_ecmp u_ecmp (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .ctx_i          (ecmp_req),
-    .ctx_o          (ecmp_rsp),
-    .group_acc_o    (lk_acc[SCHED_GROUP]),
-    .group_rdata_i  (group_lk_rdata),
-    .bucket_acc_o   (lk_acc[SCHED_BUCKET]),
-    .bucket_rdata_i (bucket_lk_rdata),
-    .err_group_o    (err_rpt[ERR_LK_GROUP]),
-    .err_bucket_o   (err_rpt[ERR_LK_BUCKET])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .ctx_i         (ecmp_req),
+      .ctx_o         (ecmp_rsp),
+      .group_acc_o   (lk_acc[SCHED_GROUP]),
+      .group_rdata_i (group_lk_rdata),
+      .bucket_acc_o  (lk_acc[SCHED_BUCKET]),
+      .bucket_rdata_i(bucket_lk_rdata),
+      .err_group_o   (err_rpt[ERR_LK_GROUP]),
+      .err_bucket_o  (err_rpt[ERR_LK_BUCKET])
   );
 
   assign result_valid_o  = result.valid;
@@ -572,41 +571,41 @@ module hf_top
   // Entry arrays, one per level
   for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_ent
     hf_array #(
-      .ARRAY     (entry_array(l)),
-      .DATA_W    (WORD_DATA_W),
-      .CODE_W    (WORD_W),
-      .ROWS      (entry_rows(l)),
-      .LANES     (LANES),
-      .LK_OUT_REG(1'b1)
+        .ARRAY     (entry_array(l)),
+        .DATA_W    (WORD_DATA_W),
+        .CODE_W    (WORD_W),
+        .ROWS      (entry_rows(l)),
+        .LANES     (LANES),
+        .LK_OUT_REG(1'b1)
     ) u_array (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .lk_acc_i     (lk_acc[l]),
-      .lk_rdata_o   (ent_lk_rdata[l]),
-      .op_valid_i   (wq_head_valid[l]),
-      .op_i         (wq_head[l]),
-      .op_eligible_i(wq_eligible[l]),
-      .op_done_o    (sched_done[l]),
-      .rd_valid_i   (rd_valid),
-      .rd_req_i     (rd_req),
-      .rd_next_valid_i(rd_next_valid),
-      .rd_next_req_i  (rd_next_req),
-      .rd_gnt_o     (rd_gnt[l]),
-      .rd_rsp_valid_o(rd_rsp_valid[l]),
-      .rd_rsp_o     (rd_rsp[l]),
-      .sw_start_i   (sweep_start),
-      .sw_tbl_i     (sweep_tbl),
-      .sw_busy_o    (sweep_busy[l]),
-      .sw_valid_o   (sweep_valid[l]),
-      .sw_rsp_o     (sweep_rsp[l]),
-      .sw_index_o   (sweep_index[l]),
-      .sw_pop_i     (sweep_pop),
-      .clean_i      (clean_acc[l]),
-      .clean_gnt_o  (clean_gnt[l]),
-      .scrub_i      (scrub_acc[l]),
-      .scrub_gnt_o  (scrub_gnt[l]),
-      .init_done_o  (sched_init_done[l]),
-      .err_o        (err_rpt[ERR_SCHED+l])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .lk_acc_i       (lk_acc[l]),
+        .lk_rdata_o     (ent_lk_rdata[l]),
+        .op_valid_i     (wq_head_valid[l]),
+        .op_i           (wq_head[l]),
+        .op_eligible_i  (wq_eligible[l]),
+        .op_done_o      (sched_done[l]),
+        .rd_valid_i     (rd_valid),
+        .rd_req_i       (rd_req),
+        .rd_next_valid_i(rd_next_valid),
+        .rd_next_req_i  (rd_next_req),
+        .rd_gnt_o       (rd_gnt[l]),
+        .rd_rsp_valid_o (rd_rsp_valid[l]),
+        .rd_rsp_o       (rd_rsp[l]),
+        .sw_start_i     (sweep_start),
+        .sw_tbl_i       (sweep_tbl),
+        .sw_busy_o      (sweep_busy[l]),
+        .sw_valid_o     (sweep_valid[l]),
+        .sw_rsp_o       (sweep_rsp[l]),
+        .sw_index_o     (sweep_index[l]),
+        .sw_pop_i       (sweep_pop),
+        .clean_i        (clean_acc[l]),
+        .clean_gnt_o    (clean_gnt[l]),
+        .scrub_i        (scrub_acc[l]),
+        .scrub_gnt_o    (scrub_gnt[l]),
+        .init_done_o    (sched_init_done[l]),
+        .err_o          (err_rpt[ERR_SCHED+l])
     );
   end
 
@@ -615,159 +614,159 @@ module hf_top
     localparam int unsigned S = NUM_LEVELS + l - 1;
 
     hf_array #(
-      .ARRAY     (header_array(l)),
-      .DATA_W    (HDR_DATA_W),
-      .CODE_W    (HDR_W),
-      .ROWS      (header_rows(l)),
-      .LANES     (1),
-      .LK_OUT_REG(1'b1)
+        .ARRAY     (header_array(l)),
+        .DATA_W    (HDR_DATA_W),
+        .CODE_W    (HDR_W),
+        .ROWS      (header_rows(l)),
+        .LANES     (1),
+        .LK_OUT_REG(1'b1)
     ) u_array (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .lk_acc_i     (lk_acc[S]),
-      .lk_rdata_o   (hdr_lk_rdata[l]),
-      .op_valid_i   (wq_head_valid[l]),
-      .op_i         (wq_head[l]),
-      .op_eligible_i(wq_eligible[l]),
-      .op_done_o    (sched_done[S]),
-      .rd_valid_i   (rd_valid),
-      .rd_req_i     (rd_req),
-      .rd_next_valid_i(rd_next_valid),
-      .rd_next_req_i  (rd_next_req),
-      .rd_gnt_o     (rd_gnt[S]),
-      .rd_rsp_valid_o(rd_rsp_valid[S]),
-      .rd_rsp_o     (rd_rsp[S]),
-      .sw_start_i   (sweep_start),
-      .sw_tbl_i     (sweep_tbl),
-      .sw_busy_o    (sweep_busy[S]),
-      .sw_valid_o   (sweep_valid[S]),
-      .sw_rsp_o     (sweep_rsp[S]),
-      .sw_index_o   (sweep_index[S]),
-      .sw_pop_i     (sweep_pop),
-      .clean_i      (clean_acc[S]),
-      .clean_gnt_o  (clean_gnt[S]),
-      .scrub_i      (scrub_acc[S]),
-      .scrub_gnt_o  (scrub_gnt[S]),
-      .init_done_o  (sched_init_done[S]),
-      .err_o        (err_rpt[ERR_SCHED+S])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .lk_acc_i       (lk_acc[S]),
+        .lk_rdata_o     (hdr_lk_rdata[l]),
+        .op_valid_i     (wq_head_valid[l]),
+        .op_i           (wq_head[l]),
+        .op_eligible_i  (wq_eligible[l]),
+        .op_done_o      (sched_done[S]),
+        .rd_valid_i     (rd_valid),
+        .rd_req_i       (rd_req),
+        .rd_next_valid_i(rd_next_valid),
+        .rd_next_req_i  (rd_next_req),
+        .rd_gnt_o       (rd_gnt[S]),
+        .rd_rsp_valid_o (rd_rsp_valid[S]),
+        .rd_rsp_o       (rd_rsp[S]),
+        .sw_start_i     (sweep_start),
+        .sw_tbl_i       (sweep_tbl),
+        .sw_busy_o      (sweep_busy[S]),
+        .sw_valid_o     (sweep_valid[S]),
+        .sw_rsp_o       (sweep_rsp[S]),
+        .sw_index_o     (sweep_index[S]),
+        .sw_pop_i       (sweep_pop),
+        .clean_i        (clean_acc[S]),
+        .clean_gnt_o    (clean_gnt[S]),
+        .scrub_i        (scrub_acc[S]),
+        .scrub_gnt_o    (scrub_gnt[S]),
+        .init_done_o    (sched_init_done[S]),
+        .err_o          (err_rpt[ERR_SCHED+S])
     );
   end
 
   // Next-hop table; the resolver corrects in the cycle after the access
   hf_array #(
-    .ARRAY     (ARR_NH),
-    .DATA_W    (NH_DATA_W),
-    .CODE_W    (NH_W),
-    .ROWS      (NH_ROWS),
-    .LANES     (1),
-    .LK_OUT_REG(1'b0)
+      .ARRAY     (ARR_NH),
+      .DATA_W    (NH_DATA_W),
+      .CODE_W    (NH_W),
+      .ROWS      (NH_ROWS),
+      .LANES     (1),
+      .LK_OUT_REG(1'b0)
   ) u_nh_array (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .lk_acc_i     (lk_acc[SCHED_NH]),
-    .lk_rdata_o   (nh_lk_rdata),
-    .op_valid_i   (wq_head_valid[WQ_SHARED]),
-    .op_i         (wq_head[WQ_SHARED]),
-    .op_eligible_i(wq_eligible[WQ_SHARED]),
-    .op_done_o    (sched_done[SCHED_NH]),
-    .rd_valid_i   (rd_valid),
-    .rd_req_i     (rd_req),
-    .rd_next_valid_i(rd_next_valid),
-    .rd_next_req_i  (rd_next_req),
-    .rd_gnt_o     (rd_gnt[SCHED_NH]),
-    .rd_rsp_valid_o(rd_rsp_valid[SCHED_NH]),
-    .rd_rsp_o     (rd_rsp[SCHED_NH]),
-    .sw_start_i   (sweep_start),
-    .sw_tbl_i     (sweep_tbl),
-    .sw_busy_o    (sweep_busy[SCHED_NH]),
-    .sw_valid_o   (sweep_valid[SCHED_NH]),
-    .sw_rsp_o     (sweep_rsp[SCHED_NH]),
-    .sw_index_o   (sweep_index[SCHED_NH]),
-    .sw_pop_i     (sweep_pop),
-    .clean_i      (clean_acc[SCHED_NH]),
-    .clean_gnt_o  (clean_gnt[SCHED_NH]),
-    .scrub_i      (scrub_acc[SCHED_NH]),
-    .scrub_gnt_o  (scrub_gnt[SCHED_NH]),
-    .init_done_o  (sched_init_done[SCHED_NH]),
-    .err_o        (err_rpt[ERR_SCHED+SCHED_NH])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lk_acc_i       (lk_acc[SCHED_NH]),
+      .lk_rdata_o     (nh_lk_rdata),
+      .op_valid_i     (wq_head_valid[WQ_SHARED]),
+      .op_i           (wq_head[WQ_SHARED]),
+      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_done_o      (sched_done[SCHED_NH]),
+      .rd_valid_i     (rd_valid),
+      .rd_req_i       (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
+      .rd_gnt_o       (rd_gnt[SCHED_NH]),
+      .rd_rsp_valid_o (rd_rsp_valid[SCHED_NH]),
+      .rd_rsp_o       (rd_rsp[SCHED_NH]),
+      .sw_start_i     (sweep_start),
+      .sw_tbl_i       (sweep_tbl),
+      .sw_busy_o      (sweep_busy[SCHED_NH]),
+      .sw_valid_o     (sweep_valid[SCHED_NH]),
+      .sw_rsp_o       (sweep_rsp[SCHED_NH]),
+      .sw_index_o     (sweep_index[SCHED_NH]),
+      .sw_pop_i       (sweep_pop),
+      .clean_i        (clean_acc[SCHED_NH]),
+      .clean_gnt_o    (clean_gnt[SCHED_NH]),
+      .scrub_i        (scrub_acc[SCHED_NH]),
+      .scrub_gnt_o    (scrub_gnt[SCHED_NH]),
+      .init_done_o    (sched_init_done[SCHED_NH]),
+      .err_o          (err_rpt[ERR_SCHED+SCHED_NH])
   );
 
   // ECMP group table
   hf_array #(
-    .ARRAY     (ARR_GROUP),
-    .DATA_W    (GROUPE_DATA_W),
-    .CODE_W    (GROUPE_W),
-    .ROWS      (GROUP_ROWS),
-    .LANES     (1),
-    .LK_OUT_REG(1'b0)
+      .ARRAY     (ARR_GROUP),
+      .DATA_W    (GROUPE_DATA_W),
+      .CODE_W    (GROUPE_W),
+      .ROWS      (GROUP_ROWS),
+      .LANES     (1),
+      .LK_OUT_REG(1'b0)
   ) u_group_array (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .lk_acc_i     (lk_acc[SCHED_GROUP]),
-    .lk_rdata_o   (group_lk_rdata),
-    .op_valid_i   (wq_head_valid[WQ_SHARED]),
-    .op_i         (wq_head[WQ_SHARED]),
-    .op_eligible_i(wq_eligible[WQ_SHARED]),
-    .op_done_o    (sched_done[SCHED_GROUP]),
-    .rd_valid_i   (rd_valid),
-    .rd_req_i     (rd_req),
-    .rd_next_valid_i(rd_next_valid),
-    .rd_next_req_i  (rd_next_req),
-    .rd_gnt_o     (rd_gnt[SCHED_GROUP]),
-    .rd_rsp_valid_o(rd_rsp_valid[SCHED_GROUP]),
-    .rd_rsp_o     (rd_rsp[SCHED_GROUP]),
-    .sw_start_i   (sweep_start),
-    .sw_tbl_i     (sweep_tbl),
-    .sw_busy_o    (sweep_busy[SCHED_GROUP]),
-    .sw_valid_o   (sweep_valid[SCHED_GROUP]),
-    .sw_rsp_o     (sweep_rsp[SCHED_GROUP]),
-    .sw_index_o   (sweep_index[SCHED_GROUP]),
-    .sw_pop_i     (sweep_pop),
-    .clean_i      (clean_acc[SCHED_GROUP]),
-    .clean_gnt_o  (clean_gnt[SCHED_GROUP]),
-    .scrub_i      (scrub_acc[SCHED_GROUP]),
-    .scrub_gnt_o  (scrub_gnt[SCHED_GROUP]),
-    .init_done_o  (sched_init_done[SCHED_GROUP]),
-    .err_o        (err_rpt[ERR_SCHED+SCHED_GROUP])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lk_acc_i       (lk_acc[SCHED_GROUP]),
+      .lk_rdata_o     (group_lk_rdata),
+      .op_valid_i     (wq_head_valid[WQ_SHARED]),
+      .op_i           (wq_head[WQ_SHARED]),
+      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_done_o      (sched_done[SCHED_GROUP]),
+      .rd_valid_i     (rd_valid),
+      .rd_req_i       (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
+      .rd_gnt_o       (rd_gnt[SCHED_GROUP]),
+      .rd_rsp_valid_o (rd_rsp_valid[SCHED_GROUP]),
+      .rd_rsp_o       (rd_rsp[SCHED_GROUP]),
+      .sw_start_i     (sweep_start),
+      .sw_tbl_i       (sweep_tbl),
+      .sw_busy_o      (sweep_busy[SCHED_GROUP]),
+      .sw_valid_o     (sweep_valid[SCHED_GROUP]),
+      .sw_rsp_o       (sweep_rsp[SCHED_GROUP]),
+      .sw_index_o     (sweep_index[SCHED_GROUP]),
+      .sw_pop_i       (sweep_pop),
+      .clean_i        (clean_acc[SCHED_GROUP]),
+      .clean_gnt_o    (clean_gnt[SCHED_GROUP]),
+      .scrub_i        (scrub_acc[SCHED_GROUP]),
+      .scrub_gnt_o    (scrub_gnt[SCHED_GROUP]),
+      .init_done_o    (sched_init_done[SCHED_GROUP]),
+      .err_o          (err_rpt[ERR_SCHED+SCHED_GROUP])
   );
 
   // ECMP bucket pool
   hf_array #(
-    .ARRAY     (ARR_BUCKET),
-    .DATA_W    (BUCKETE_DATA_W),
-    .CODE_W    (BUCKETE_W),
-    .ROWS      (BUCKET_ROWS),
-    .LANES     (1),
-    .LK_OUT_REG(1'b1)
+      .ARRAY     (ARR_BUCKET),
+      .DATA_W    (BUCKETE_DATA_W),
+      .CODE_W    (BUCKETE_W),
+      .ROWS      (BUCKET_ROWS),
+      .LANES     (1),
+      .LK_OUT_REG(1'b1)
   ) u_bucket_array (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .lk_acc_i     (lk_acc[SCHED_BUCKET]),
-    .lk_rdata_o   (bucket_lk_rdata),
-    .op_valid_i   (wq_head_valid[WQ_SHARED]),
-    .op_i         (wq_head[WQ_SHARED]),
-    .op_eligible_i(wq_eligible[WQ_SHARED]),
-    .op_done_o    (sched_done[SCHED_BUCKET]),
-    .rd_valid_i   (rd_valid),
-    .rd_req_i     (rd_req),
-    .rd_next_valid_i(rd_next_valid),
-    .rd_next_req_i  (rd_next_req),
-    .rd_gnt_o     (rd_gnt[SCHED_BUCKET]),
-    .rd_rsp_valid_o(rd_rsp_valid[SCHED_BUCKET]),
-    .rd_rsp_o     (rd_rsp[SCHED_BUCKET]),
-    .sw_start_i   (sweep_start),
-    .sw_tbl_i     (sweep_tbl),
-    .sw_busy_o    (sweep_busy[SCHED_BUCKET]),
-    .sw_valid_o   (sweep_valid[SCHED_BUCKET]),
-    .sw_rsp_o     (sweep_rsp[SCHED_BUCKET]),
-    .sw_index_o   (sweep_index[SCHED_BUCKET]),
-    .sw_pop_i     (sweep_pop),
-    .clean_i      (clean_acc[SCHED_BUCKET]),
-    .clean_gnt_o  (clean_gnt[SCHED_BUCKET]),
-    .scrub_i      (scrub_acc[SCHED_BUCKET]),
-    .scrub_gnt_o  (scrub_gnt[SCHED_BUCKET]),
-    .init_done_o  (sched_init_done[SCHED_BUCKET]),
-    .err_o        (err_rpt[ERR_SCHED+SCHED_BUCKET])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lk_acc_i       (lk_acc[SCHED_BUCKET]),
+      .lk_rdata_o     (bucket_lk_rdata),
+      .op_valid_i     (wq_head_valid[WQ_SHARED]),
+      .op_i           (wq_head[WQ_SHARED]),
+      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_done_o      (sched_done[SCHED_BUCKET]),
+      .rd_valid_i     (rd_valid),
+      .rd_req_i       (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
+      .rd_gnt_o       (rd_gnt[SCHED_BUCKET]),
+      .rd_rsp_valid_o (rd_rsp_valid[SCHED_BUCKET]),
+      .rd_rsp_o       (rd_rsp[SCHED_BUCKET]),
+      .sw_start_i     (sweep_start),
+      .sw_tbl_i       (sweep_tbl),
+      .sw_busy_o      (sweep_busy[SCHED_BUCKET]),
+      .sw_valid_o     (sweep_valid[SCHED_BUCKET]),
+      .sw_rsp_o       (sweep_rsp[SCHED_BUCKET]),
+      .sw_index_o     (sweep_index[SCHED_BUCKET]),
+      .sw_pop_i       (sweep_pop),
+      .clean_i        (clean_acc[SCHED_BUCKET]),
+      .clean_gnt_o    (clean_gnt[SCHED_BUCKET]),
+      .scrub_i        (scrub_acc[SCHED_BUCKET]),
+      .scrub_gnt_o    (scrub_gnt[SCHED_BUCKET]),
+      .init_done_o    (sched_init_done[SCHED_BUCKET]),
+      .err_o          (err_rpt[ERR_SCHED+SCHED_BUCKET])
   );
 
   assign init_done = (&sched_init_done) & (&alloc_init_done);
@@ -777,18 +776,18 @@ module hf_top
   // ===========================================================================
 
   hf_scrubber u_scrubber (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .init_done_i  (init_done),
-    .scrub_rate_i (scrub_rate),
-    .err_i        (err_rpt),
-    .scrub_o      (scrub_acc),
-    .scrub_gnt_i  (scrub_gnt),
-    .log_push_o   (log_push),
-    .log_o        (log_rec),
-    .single_inc_o (err_single_inc),
-    .double_inc_o (err_double_inc),
-    .lost_count_o (err_lost)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .init_done_i (init_done),
+      .scrub_rate_i(scrub_rate),
+      .err_i       (err_rpt),
+      .scrub_o     (scrub_acc),
+      .scrub_gnt_i (scrub_gnt),
+      .log_push_o  (log_push),
+      .log_o       (log_rec),
+      .single_inc_o(err_single_inc),
+      .double_inc_o(err_double_inc),
+      .lost_count_o(err_lost)
   );
 
   // ===========================================================================
@@ -799,7 +798,7 @@ module hf_top
   `HF_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
   // Counted from the front-end register, because lookups at the two edges
   // of the reset release are not taken
-  `HF_ASSERT(a_latency, level_ctx[0].valid |-> ##(LOOKUP_LATENCY - 1) result_valid_o, clk_i, rst_n)
+  `HF_ASSERT(a_latency, level_ctx[0].valid |-> ##(LOOKUP_LATENCY-1) result_valid_o, clk_i, rst_n)
 
 `ifndef SYNTHESIS
   // Lookups in flight, one bit per stage after the front end
