@@ -272,17 +272,45 @@ root header, and its scan skips and logs any uncorrectable word.
 Every planner read first checks the write queues and waits while a queued or
 in-flight write to the same word exists, so it always sees earlier commands.
 
-The planner plans one command at a time and takes the next one as soon as the
-previous one has queued its last write, so planning overlaps with the
-performing of earlier writes but two walks never overlap. Its reads are
-pipelined: a three-slot read queue holds each read until its hazard check
-clears, the head read is offered to its array, and the read behind it is
-offered as the next read, so one array can grant reads on consecutive
-cycles. This meets the IPv4 modify rate without the read records and
-restarts that overlapped walks would need, which is a change from the plan of
-four commands in flight. An IPv6 modify walks five levels with dependent
-reads and does not meet the rate, which overlapped commands would be needed
-for.
+The planner has a walk front and a plan back, so that up to four commands
+are in flight, as many as the sequencer has slots. The front takes commands
+in order, gives each its sequence number and decodes it. For a single-entry
+add, delete or modify whose range is one word, and for a readback, it issues
+the walk reads and the range read at once, with up to three such commands
+walking side by side and their reads interleaved on the read port. The back
+plans one command at a time, oldest first. It checks, commits and queues the
+writes of a walked command from the words the front read, and it waits for
+that command's completion room, allocation and header rewrites as before.
+Next-hop, group and bucket writes need no read and go straight to the back.
+
+A walk of a younger command can read a word that an older command has not
+yet written. Each walking command therefore keeps a read record of every word
+it has read (array, bank and row), written in the cycle its read passes the
+hazard check. Every operation pushed into a write queue is compared in that
+cycle with the records of all younger commands and with the read passing the
+hazard check in the same cycle. A hit marks the younger command stale. A read
+that passes the hazard check after the push waits for the write as before, so
+between the two checks no write can be missed. The back discards the words of
+a stale command and walks it again from level 16 itself. It does the same for
+every command that the front does not walk ahead: an add that splits, a range
+of more than one word, a change of the /0 route, and a barrier. The back
+starts such a walk only after every older command has queued all of its
+writes, so the hazard check alone protects it, and these commands in effect
+run alone. Restarts are counted in a status register for tests.
+
+The back decides from the front's words only after every older command has
+queued its last write, including the header writes of its push. A word read
+by the front is then either newer than every older write to it, or its
+record has been hit. Chunk metadata is read by the back only, for the oldest
+command, so metadata counts need no record. Completions stay in sequence
+order and are posted once, a failed command still queues nothing, and a
+barrier waits in the back for every older command to complete.
+
+The read port keeps a three-slot queue that holds each read until its hazard
+check clears. The head read is offered to its array and the read behind it is
+offered as the next read, so one array can grant reads on consecutive cycles.
+Responses return in order with a tag naming the push engine, the back or one
+of the front's walks.
 
 The planner is split into the following modules.
 
@@ -303,11 +331,16 @@ Module                      Function
 =========================== ==================================================
 
 Pushes through deeper chunks are made by the push engine. A chunk whose
-header changes is queued as a seed, the engine reads only the words named by
-its inheriting-pivot mask, rewrites the headers of the children those pivots
-point to, and continues with them, deepest level first, with up to two reads
-in flight per level. The engine has priority on the read port and tags its
-responses. A push reached through an uncorrectable metadata record reads all
+header changes is queued as a seed, the engine reads its metadata record,
+reads only the words named by its inheriting-pivot mask, rewrites the headers
+of the children those pivots point to, and continues with them. Each level's
+metadata unit issues one record read per cycle with the responses in order,
+so a chunk with no inheriting pivots costs one cycle. Header writes leave the
+engine at one per cycle, and the frontier FIFO of each level holds enough
+chunks to cover the read latency. The engine has priority on the read port
+and tags its responses.
+
+A push reached through an uncorrectable metadata record reads all
 64 words of the chunk, rebuilds its counts and mask, marks every word dirty,
 rewrites the record, reports the error and continues, because the command
 can no longer fail.
@@ -415,17 +448,14 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 banks, each waiting up to 128 cycles
 /0 change, 20,000 cycles        root header from its register, a      about
                                 sweep of 2,048 rows in each of the    2,400 plus
-                                eight level-16 banks, header writes   3 cycles per
+                                eight level-16 banks, header writes   1 cycle per
                                 and pushes through inheriting         inheriting
-                                children                              chunk
-Single-entry modify, 16 cycles  walk reads, one read-modify-write,    about 13
-                                next command taken in the cycle the   for an IPv4
-                                previous one ends                     /24
+                                children, one chunk per cycle         chunk
+Single-entry modify, 16 cycles  walks of up to three younger          about 8 to
+                                commands overlap the plan of the      10
+                                oldest, one range read and one
+                                read-modify-write each
 =============================== ===================================== ==========
-
-The push engine's metadata unit takes about three cycles per chunk, so a
-/0 change over a full level-24 pool of inheriting chunks exceeds the limit.
-A two-deep pipeline in that unit would remove most of it.
 
 Ordering model
 ==============
@@ -445,11 +475,14 @@ earlier array first
 A chunk is reclaimed only after the drain that  allocator waits for its
 follows its unlink write                        command's completion plus 32
                                                 cycles, which is later
-A command that runs alone must not start        holds, because one command is
-reading until every older command has queued    planned at a time
-its writes
-A planner read waits only on writes of older    holds for the same reason
-commands and on a read-modify-write in flight
+A command that runs alone must not start        holds, because the back walks
+reading until every older command has queued    it only after every older
+its writes                                      command has queued its writes
+A planner read waits only on writes of older    holds, because only the back
+commands and on a read-modify-write in flight   queues writes, in command
+                                                order
+A walk of a younger command must restart when   read records compared with
+an older command writes a word it has read      every queued operation
 The same-word hold covers full-word command     scheduler holds every write
 and cleaning writes as well as partial ones     to a word with a
                                                 read-modify-write in flight
