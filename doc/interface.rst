@@ -507,6 +507,10 @@ Offset       Name           Access     Fields
 0x044        CMD_FAILED     RO         completions with a status other than
                                        OK, wrapping
 0x048        LOOKUPS        RO         lookups accepted, wrapping
+0x04C        PLAN_RESTARTS  RO         walks of younger commands restarted
+                                       because an older command queued a
+                                       write to a word they had read,
+                                       wrapping
 0x050        POOL_FREE_L24  RO         [15:0] free level-24 chunks
 0x054        POOL_FREE_L32  RO         [15:0] free level-32 chunks
 0x058        POOL_FREE_L40  RO         [15:0] free level-40 chunks
@@ -515,8 +519,8 @@ Offset       Name           Access     Fields
 0x064        POOL_FREE_L64  RO         [15:0] free level-64 chunks
 ============ ============== ========== =======================================
 
-``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, ERR_SINGLE,
-ERR_DOUBLE and ERR_OVFL, and an event in the same cycle is counted after the
+``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS,
+ERR_SINGLE, ERR_DOUBLE and ERR_OVFL, and an event in the same cycle is counted after the
 clear. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
 same cycle is kept. A record that arrives while the log is full is lost and
 counted in ERR_OVFL, even when a pop happens in the same cycle. ERR_OVFL also

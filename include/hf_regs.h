@@ -25,6 +25,7 @@
 #define HF_REG_CMD_DONE       0x040u
 #define HF_REG_CMD_FAILED     0x044u
 #define HF_REG_LOOKUPS        0x048u
+#define HF_REG_PLAN_RESTARTS  0x04Cu
 #define HF_REG_POOL_FREE(lvl) (0x050u + 4u * ((lvl) - 1u)) /* lvl 1..6 = /24../64 */
 
 #define HF_ID_VALUE           0x48460100u

@@ -40,7 +40,7 @@ class hf_regs;
   static int unsigned ID, CONFIG, CTRL, STATUS, TABLE_CFG, INT_STATUS, INT_ENABLE;
   static int unsigned FIFO_LEVEL, CPL_LO, CPL_HI, ERRLOG_LO, ERRLOG_HI;
   static int unsigned ERR_SINGLE, ERR_DOUBLE, ERR_OVFL, SCRUB_RATE;
-  static int unsigned CMD_DONE, CMD_FAILED, LOOKUPS;
+  static int unsigned CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS;
   static int unsigned POOL_FREE[7];
 
   // Values and fields
@@ -89,6 +89,7 @@ class hf_regs;
     CMD_DONE = get("REG_CMD_DONE");
     CMD_FAILED = get("REG_CMD_FAILED");
     LOOKUPS = get("REG_LOOKUPS");
+    PLAN_RESTARTS = get("REG_PLAN_RESTARTS");
     for (int level = 1; level <= 6; level++) POOL_FREE[level] = hf_dpi_pool_free(level);
     ID_VALUE = get("ID_VALUE");
     CTRL_COUNTER_CLEAR = get("CTRL_COUNTER_CLEAR");
