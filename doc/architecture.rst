@@ -317,8 +317,9 @@ The planner is split into the following modules.
 =========================== ==================================================
 Module                      Function
 =========================== ==================================================
-``hf_planner``              command intake, sequence numbers, phases,
-                            commit, abort and end
+``hf_planner``              command intake, sequence numbers, read port
+                            and push engine connections
+``hf_planner_back``         phases, commit, abort and end
 ``hf_planner_decode``       decode, argument checks, readback addresses,
                             resolver-table writes
 ``hf_planner_walk``         walk and range passes

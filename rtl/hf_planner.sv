@@ -95,59 +95,21 @@ module hf_planner
   // Declarations
   // ===========================================================================
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_DECODE,
-    S_WALK,
-    S_RANGE_ONE,
-    S_CHECK,
-    S_WRITE,
-    S_ROOT,
-    S_DRAIN,
-    S_SWEEP,
-    S_SPLIT_HDR,
-    S_POOL,
-    S_POP,
-    S_SPLIT_EMIT,
-    S_READBACK,
-    S_BARRIER,
-    S_META_WB,
-    S_COLLAPSE,
-    S_RECLAIM,
-    S_COL_META,
-    S_REBUILD,
-    S_END
-  } state_e;
-
   // Command and lifecycle
-  state_e                                    state_q;
-  state_e                                    state_d;
   hf_cmd_t                                   cmd_q;
   logic        [     SEQ_W-1:0]              seq_next_q;
   logic        [     SEQ_W-1:0]              seq_q;
   logic                                      take;
-  logic                                      end_fire;
-  logic                                      end_ready;
-  logic                                      cmd_end_q;
-  logic        [     SEQ_W-1:0]              end_seq_q;
-  hf_cpl_t                                   end_cpl_q;
   logic        [           3:0]              reserved;
+  logic                                      quiet;
+  logic                                      back_ready;
+  logic                                      back_idle;
+  logic                                      back_ending;
+  logic                                      back_decode;
+  logic                                      back_linking;
   logic                                      is_add;
   logic                                      is_delete;
   logic                                      is_modify;
-  hf_status_e                                status_q;
-  hf_status_e                                status_d;
-  logic        [          31:0]              data_q;
-  logic        [          31:0]              data_d;
-  logic                                      commit_d;
-  logic                                      abort_d;
-  logic                                      seq_commit_q;
-  logic                                      seq_abort_q;
-  logic                                      err_d;
-  hf_err_rpt_t                               err_q;
-  logic        [           1:0]              barrier_wait_q;
-  logic                                      fail_req;
-  hf_status_e                                fail_status;
 
   // Decode
   logic                                      bad_opcode;
@@ -195,11 +157,9 @@ module hf_planner
   logic                                      walk_capture;
   logic                                      range_start;
   logic        [   CHUNK_W-1:0]              range_chunk;
-  logic                                      range_single;
   logic                                      scan_start;
   logic                                      write_start;
   logic                                      range_active;
-  logic                                      range_emit;
   logic                                      sweeping;
   logic                                      throttle;
   logic                                      eval_pop;
@@ -319,11 +279,11 @@ module hf_planner
   // completion FIFO; the one that ended in this cycle may be among them. The
   // next command is also taken in the cycle the current one ends, and then
   // the ending command counts as well.
-  assign end_ready = (state_q == S_END) && emit_free && !seed_push && read_idle && !one_valid &&
-      engine_idle && !rebuild_pend && !meta_write_busy;
-  assign reserved = 4'(inflight_i) + 4'(cmd_end_q) + 4'(state_q == S_END);
-  assign take = ((state_q == S_IDLE) || end_ready) && init_done_i && cmd_valid_i &&
-      (reserved < 4'(SEQ_SLOTS)) && (cpl_free_i > 9'(reserved));
+  assign quiet = emit_free && !seed_push && read_idle && !one_valid && engine_idle &&
+      !rebuild_pend && !meta_write_busy;
+  assign reserved = 4'(inflight_i) + 4'(cmd_end_o) + 4'(back_ending);
+  assign take = back_ready && init_done_i && cmd_valid_i && (reserved < 4'(SEQ_SLOTS)) &&
+      (cpl_free_i > 9'(reserved));
   assign cmd_ready_o = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,7 +308,7 @@ module hf_planner
       .table_cfg_i   (table_cfg_i),
       .cmd_i         (cmd_q),
       .seq_i         (seq_q),
-      .load_i        (state_q == S_DECODE),
+      .load_i        (back_decode),
       .bad_opcode_o  (bad_opcode),
       .bad_arg_o     (bad_arg),
       .root_route_o  (root_route),
@@ -412,12 +372,7 @@ module hf_planner
   // Walk and range passes
   // ===========================================================================
 
-  assign range_active = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
-  assign sweeping     = (state_q == S_SWEEP);
-  assign range_emit   = range_active || sweeping;
-  assign sw_tbl_o     = cmd_q.tbl;
-  assign throttle     = (state_q inside {S_RANGE_ONE, S_WRITE});
-  assign walk_capture = (state_q == S_WALK) && rsp_valid;
+  assign sw_tbl_o = cmd_q.tbl;
 
   hf_planner_walk u_walk (
       .clk_i              (clk_i),
@@ -693,561 +648,139 @@ module hf_planner
       .err_ready_i     (engine_err_ready),
       .idle_o          (engine_idle)
   );
-
   // ===========================================================================
-  // Phase sequencing
-  // ===========================================================================
-
-  state_e meta_after;
-  assign meta_after = rec_want ? S_META_WB : S_END;
-
-  always_comb begin
-    state_d           = state_q;
-    status_d          = status_q;
-    data_d            = data_q;
-    commit_d          = 1'b0;
-    abort_d           = 1'b0;
-    err_d             = 1'b0;
-    rsp_pop           = 1'b0;
-    end_fire          = 1'b0;
-    fail_req          = 1'b0;
-    fail_status       = ST_OK;
-    one_now           = 1'b0;
-    one_req           = '0;
-    walk_reset        = 1'b0;
-    walk_step         = 1'b0;
-    range_start       = 1'b0;
-    range_chunk       = '0;
-    range_single      = 1'b0;
-    scan_start        = 1'b0;
-    write_start       = 1'b0;
-    eval_pop          = 1'b0;
-    check             = 1'b0;
-    emit_load         = 1'b0;
-    emit_load_op      = 1'b0;
-    emit_load_op_data = '0;
-    emit_load_queue   = '0;
-    emit_load_hdr     = '0;
-    emit_load_chunk   = '0;
-    emit_load_level   = '0;
-    emit_load_index   = '0;
-    leaf_capture      = 1'b0;
-    header_load       = 1'b0;
-    pop_start         = 1'b0;
-    pop_return        = 1'b0;
-    chunk_write       = 1'b0;
-    emit_start        = 1'b0;
-    emit_advance      = 1'b0;
-    rec_read          = 1'b0;
-    rec_read_level    = '0;
-    rec_read_id       = '0;
-    rec_want_set      = 1'b0;
-    range_update      = 1'b0;
-    range_close       = 1'b0;
-    leaf_close        = 1'b0;
-    parent_close      = 1'b0;
-    rebuilt_close     = 1'b0;
-    reclaim_fire      = 1'b0;
-    rebuild_fire      = 1'b0;
-    sw_start_o        = 1'b0;
-    sw_pop_o          = 1'b0;
-
-    unique case (state_q)
-      S_IDLE: begin
-        if (take) begin
-          state_d  = S_DECODE;
-          status_d = ST_OK;
-          data_d   = '0;
-        end
-      end
-
-      S_DECODE: begin
-        walk_reset = 1'b1;
-        if (bad_opcode) begin
-          fail_req    = 1'b1;
-          fail_status = ST_BAD_OPCODE;
-        end else if (bad_arg) begin
-          fail_req    = 1'b1;
-          fail_status = ST_BAD_ARG;
-        end else if (cmd_q.opcode inside {8'(OP_NH_WRITE), 8'(OP_GROUP_WRITE),
-                                          8'(OP_BUCKET_WRITE)}) begin
-          commit_d          = 1'b1;
-          emit_load         = 1'b1;
-          emit_load_op      = 1'b1;
-          emit_load_op_data = shared_op;
-          emit_load_queue   = WQ_IDX_W'(WQ_SHARED);
-          state_d           = S_END;
-        end else if (cmd_q.opcode == 8'(OP_READBACK)) begin
-          one_now = 1'b1;
-          one_req = rb_req;
-          state_d = S_READBACK;
-        end else if (cmd_q.opcode == 8'(OP_BARRIER)) begin
-          state_d = S_BARRIER;
-        end else if (root_route) begin
-          one_now       = 1'b1;
-          one_req       = '0;
-          one_req.array = ARR_HDR_ROOT;
-          one_req.row   = ROW_W'(cmd_q.tbl);
-          state_d       = S_ROOT;
-        end else if (root_level) begin
-          range_start  = 1'b1;
-          range_chunk  = '0;
-          range_single = single_word;
-        end else begin
-          one_now = 1'b1;
-          one_req = walk_req;
-          state_d = S_WALK;
-        end
-      end
-
-      // Follow pivots down to the target level
-      S_WALK: begin
-        if (rsp_valid) begin
-          rsp_pop = 1'b1;
-          if (rsp.double) begin
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else if (walk_entry.child) begin
-            if (walk_level + 1'b1 == target_q) begin
-              range_start  = 1'b1;
-              range_chunk  = walk_entry.payload;
-              range_single = (range_words_q == WORDS_W'(1));
-              if (is_add || is_delete) begin
-                rec_read       = 1'b1;
-                rec_read_level = target_q;
-                rec_read_id    = walk_entry.payload;
-                rec_want_set   = 1'b1;
-              end
-            end else begin
-              walk_step = 1'b1;
-              one_now = 1'b1;
-              one_req = entry_addr(
-                walk_level + 1'b1,
-                cmd_q.tbl,
-                walk_entry.payload,
-                key_index(
-                  prefix_q, walk_level + 1'b1)
-              );
-            end
-          end else if (is_add) begin
-            leaf_capture = 1'b1;
-            if (walk_level != '0) begin
-              rec_read       = 1'b1;
-              rec_read_level = walk_level;
-              rec_read_id    = chunk;
-            end
-            if (walk_entry.inherited) begin
-              one_now = 1'b1;
-              if (walk_level == '0) begin
-                one_req       = '0;
-                one_req.array = ARR_HDR_ROOT;
-                one_req.row   = ROW_W'(cmd_q.tbl);
-              end else begin
-                one_req = header_addr(walk_level, chunk);
-              end
-              state_d = S_SPLIT_HDR;
-            end else begin
-              state_d = S_POOL;
-            end
-          end else begin
-            fail_req    = 1'b1;
-            fail_status = ST_NOT_FOUND;
-          end
-        end
-      end
-
-      // Single-word range: decide and emit from the same read
-      S_RANGE_ONE: begin
-        if (rsp_valid) begin
-          rsp_pop  = 1'b1;
-          eval_pop = 1'b1;
-          if (rsp.double) begin
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else if (is_add && eval_held) begin
-            fail_req    = 1'b1;
-            fail_status = ST_EXISTS;
-          end else if (!is_add && !eval_held && eval_shorter) begin
-            fail_req    = 1'b1;
-            fail_status = ST_NOT_FOUND;
-          end else begin
-            commit_d     = 1'b1;
-            emit_load    = 1'b1;
-            range_update = (eval_write_lanes != '0);
-            state_d      = meta_after;
-          end
-        end
-      end
-
-      // Check pass over a multi-word range
-      S_CHECK: begin
-        if (rsp_valid) begin
-          rsp_pop  = 1'b1;
-          eval_pop = 1'b1;
-          check    = 1'b1;
-        end else if (check_done) begin
-          if (ecc) begin
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else if (is_add && held) begin
-            fail_req    = 1'b1;
-            fail_status = ST_EXISTS;
-          end else if (!is_add && !held && shorter) begin
-            fail_req    = 1'b1;
-            fail_status = ST_NOT_FOUND;
-          end else begin
-            commit_d = 1'b1;
-            if (change) begin
-              write_start = 1'b1;
-              state_d     = S_WRITE;
-            end else begin
-              state_d = S_END;
-            end
-          end
-        end
-      end
-
-      // Write pass, also the default-route scan; runs after commit
-      S_WRITE: begin
-        if (rsp_valid && emit_free) begin
-          rsp_pop  = 1'b1;
-          eval_pop = 1'b1;
-          if (rsp.double) begin
-            err_d = 1'b1;
-          end else begin
-            emit_load    = 1'b1;
-            range_update = (eval_write_lanes != '0);
-          end
-          if (eval_last) begin
-            state_d = meta_after;
-          end
-        end
-      end
-
-      // Default route: the root header alone decides the status
-      S_ROOT: begin
-        if (rsp_valid && emit_free) begin
-          rsp_pop = 1'b1;
-          if (is_add && rsp_header.valid) begin
-            fail_req    = 1'b1;
-            fail_status = ST_EXISTS;
-          end else if (!is_add && !rsp_header.valid) begin
-            fail_req    = 1'b1;
-            fail_status = ST_NOT_FOUND;
-          end else begin
-            commit_d = 1'b1;
-            emit_load = 1'b1;
-            emit_load_op = 1'b1;
-            emit_load_op_data = make_op(
-              seq_q,
-              WQ_LIVE,
-              '{array: ARR_HDR_ROOT, bank: '0, row: ROW_W'(cmd_q.tbl)},
-              '1,
-              WORD_DATA_W'(new_header_q)
-            );
-            emit_load_queue = '0;
-            scan_start = 1'b1;
-            state_d = S_DRAIN;
-          end
-        end
-      end
-
-      // The sweep reads without hazard checks, so every queued write must
-      // have been performed first
-      S_DRAIN: begin
-        if (drained_i) begin
-          sw_start_o = 1'b1;
-          state_d    = S_SWEEP;
-        end
-      end
-
-      // Words with inheriting pivots from the sweep, in any order
-      S_SWEEP: begin
-        if (sw_valid_i && emit_free) begin
-          sw_pop_o = 1'b1;
-          if (sw_rsp_i.double) begin
-            err_d = 1'b1;
-          end else begin
-            emit_load = 1'b1;
-          end
-        end else if (!sw_busy_i && !sw_valid_i) begin
-          state_d = meta_after;
-        end
-      end
-
-      // Split: the inherited route of the leaf becomes the new headers
-      S_SPLIT_HDR: begin
-        if (rsp_valid) begin
-          rsp_pop = 1'b1;
-          if (rsp.double) begin
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else begin
-            header_load = 1'b1;
-            state_d     = S_POOL;
-          end
-        end
-      end
-
-      // Hold while reclaiming chunks can still cover the split
-      S_POOL: begin
-        if (pool_dead) begin
-          fail_req    = 1'b1;
-          fail_status = ST_NO_SPACE;
-        end else if (!pool_short) begin
-          pop_start = 1'b1;
-          state_d   = S_POP;
-        end
-      end
-
-      S_POP: begin
-        if (!pop_busy) begin
-          if (pop_failed) begin
-            pop_return  = 1'b1;
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else begin
-            commit_d    = 1'b1;
-            chunk_write = 1'b1;
-            leaf_close  = (leaf_level != '0);
-            emit_start  = 1'b1;
-            state_d     = S_SPLIT_EMIT;
-          end
-        end
-      end
-
-      // Fresh chunks top down, then the link
-      S_SPLIT_EMIT: begin
-        if (emit_free) begin
-          emit_load    = 1'b1;
-          emit_load_op = 1'b1;
-          if (emit_done) begin
-            emit_load_op_data = link_op;
-            emit_load_queue   = WQ_IDX_W'(leaf_level);
-            state_d           = S_END;
-          end else begin
-            emit_load_op_data = split_op;
-            emit_load_queue   = split_queue;
-            emit_advance      = 1'b1;
-          end
-        end
-      end
-
-      S_READBACK: begin
-        if (rsp_valid) begin
-          rsp_pop = 1'b1;
-          if (rsp.double) begin
-            fail_req    = 1'b1;
-            fail_status = ST_ECC_ERROR;
-          end else begin
-            commit_d = 1'b1;
-            state_d  = S_END;
-            if (cmd_q.array < 6'(NUM_LEVELS)) begin
-              data_d = 32'(rsp_word[rb_lane]);
-            end else if (cmd_q.array < 6'(ARR_NH)) begin
-              data_d = 32'(rsp.data[HDR_DATA_W-1:0]);
-            end else if (cmd_q.array == 6'(ARR_NH)) begin
-              data_d = 32'(rsp.data[NH_DATA_W-1:0]);
-            end else if (cmd_q.array == 6'(ARR_GROUP)) begin
-              data_d = 32'(rsp.data[GROUPE_DATA_W-1:0]);
-            end else begin
-              data_d = 32'(rsp.data[BUCKETE_DATA_W-1:0]);
-            end
-          end
-        end
-      end
-
-      // Every earlier command completed, lookups drained, no reclaim pending
-      S_BARRIER: begin
-        if ((barrier_wait_q == '1) && (inflight_i == '0) && drained_i &&
-            (pool_reclaiming_i == '0)) begin
-          commit_d = 1'b1;
-          state_d  = S_END;
-        end
-      end
-
-      // Range chunk record; a delete that empties the chunk collapses it
-      S_META_WB: begin
-        if (rec_ready) begin
-          range_close = 1'b1;
-          if (rec_bad && is_delete) begin
-            state_d = S_REBUILD;
-          end else begin
-            state_d = range_collapse ? S_COLLAPSE : S_END;
-          end
-        end
-      end
-
-      // Unlink once the allocator has a wait slot for the chunk
-      S_COLLAPSE: begin
-        if (emit_free && reclaim_room) begin
-          emit_load         = 1'b1;
-          emit_load_op      = 1'b1;
-          emit_load_op_data = unlink_op;
-          emit_load_queue   = WQ_IDX_W'(parent_level);
-          state_d           = S_RECLAIM;
-        end
-      end
-
-      // The chunk goes to the allocator only after its unlink is queued
-      S_RECLAIM: begin
-        if (emit_idle) begin
-          reclaim_fire = 1'b1;
-          state_d      = S_END;
-          if (parent_level != '0) begin
-            rec_read       = 1'b1;
-            rec_read_level = parent_level;
-            rec_read_id    = walk_chunk[parent_level];
-            state_d        = S_COL_META;
-          end
-        end
-      end
-
-      // Parent record, and the parent in turn when it is left empty
-      S_COL_META: begin
-        if (rec_ready && !reclaim_busy) begin
-          parent_close = 1'b1;
-          if (rec_bad) begin
-            state_d = S_REBUILD;
-          end else begin
-            state_d = parent_collapse ? S_COLLAPSE : S_END;
-          end
-        end
-      end
-
-      // A collapse on an uncorrectable record waits for the rebuilt one. The
-      // rebuild reads wait for this command's queued writes, so the counts
-      // already include the deletion or the unlink.
-      S_REBUILD: begin
-        if (rebuild_pend && emit_idle) begin
-          rebuild_fire = 1'b1;
-        end
-        if (!rebuild_pend && !rebuild_busy && rec_ready) begin
-          rebuilt_close = 1'b1;
-          state_d       = rebuilt_collapse ? S_COLLAPSE : S_END;
-        end
-      end
-
-      // Wait for the last push and the last response of the command
-      S_END: begin
-        if (rsp_valid) begin
-          rsp_pop = 1'b1;
-        end
-        if (rebuild_pend && emit_idle) begin
-          rebuild_fire = 1'b1;
-        end
-        if (end_ready) begin
-          end_fire = 1'b1;
-          state_d  = S_IDLE;
-          if (take) begin
-            state_d  = S_DECODE;
-            status_d = ST_OK;
-            data_d   = '0;
-          end
-        end
-      end
-
-      default: state_d = S_IDLE;
-    endcase
-
-    // Range words feed the emitter: the entry op, then child header rewrites
-    if (emit_load && range_emit) begin
-      emit_load_op = (eval_write_lanes != '0);
-      emit_load_op_data =
-          make_op(seq_q, WQ_LIVE, eval_addr, eval_write_lanes, WORD_DATA_W'(eval_word));
-      emit_load_queue = WQ_IDX_W'(target_q);
-      emit_load_hdr = eval_header_lanes;
-      for (int lane = 0; lane < LANES; lane++) begin
-        emit_load_chunk[lane] = eval_word[lane].payload;
-      end
-      emit_load_level = target_q + 1'b1;
-      emit_load_index = eval_index;
-    end
-
-    // Fail the command: nothing of it was pushed, or the queues drop it
-    if (fail_req) begin
-      status_d = fail_status;
-      abort_d  = 1'b1;
-      state_d  = S_END;
-    end
-
-    // Start the range at the target level
-    if (range_start) begin
-      state_d = range_single ? S_RANGE_ONE : S_CHECK;
-    end
-  end
-
-  // ===========================================================================
-  // Registers
+  // Plan back
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= S_IDLE;
-      status_q       <= ST_OK;
-      data_q         <= '0;
-      seq_commit_q   <= 1'b0;
-      seq_abort_q    <= 1'b0;
-      cmd_end_q      <= 1'b0;
-      barrier_wait_q <= '0;
-    end else begin
-      state_q      <= state_d;
-      status_q     <= status_d;
-      data_q       <= data_d;
-      seq_commit_q <= commit_d;
-      seq_abort_q  <= abort_d;
-      cmd_end_q    <= end_fire;
-      if (state_q != S_BARRIER) begin
-        barrier_wait_q <= '0;
-      end else if (barrier_wait_q != '1) begin
-        barrier_wait_q <= barrier_wait_q + 1'b1;
-      end
-    end
-  end
+  hf_planner_back #(
+      .WQ_IDX_W(WQ_IDX_W)
+  ) u_back (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .take_i             (take),
+      .ready_o            (back_ready),
+      .idle_o             (back_idle),
+      .decode_o           (back_decode),
+      .ending_o           (back_ending),
+      .linking_o          (back_linking),
+      .quiet_i            (quiet),
+      .cmd_i              (cmd_q),
+      .seq_i              (seq_q),
+      .bad_opcode_i       (bad_opcode),
+      .bad_arg_i          (bad_arg),
+      .root_route_i       (root_route),
+      .root_level_i       (root_level),
+      .single_word_i      (single_word),
+      .walk_req_i         (walk_req),
+      .rb_req_i           (rb_req),
+      .rb_lane_i          (rb_lane),
+      .shared_op_i        (shared_op),
+      .target_i           (target_q),
+      .range_words_i      (range_words_q),
+      .prefix_i           (prefix_q),
+      .new_header_i       (new_header_q),
+      .rsp_valid_i        (rsp_valid),
+      .rsp_i              (rsp),
+      .rsp_pop_o          (rsp_pop),
+      .one_now_o          (one_now),
+      .one_req_o          (one_req),
+      .walk_reset_o       (walk_reset),
+      .walk_step_o        (walk_step),
+      .walk_capture_o     (walk_capture),
+      .range_start_o      (range_start),
+      .range_chunk_o      (range_chunk),
+      .scan_start_o       (scan_start),
+      .write_start_o      (write_start),
+      .range_active_o     (range_active),
+      .sweeping_o         (sweeping),
+      .throttle_o         (throttle),
+      .eval_pop_o         (eval_pop),
+      .check_o            (check),
+      .walk_level_i       (walk_level),
+      .chunk_i            (chunk),
+      .walk_entry_i       (walk_entry),
+      .walk_chunk_i       (walk_chunk),
+      .eval_word_i        (eval_word),
+      .eval_write_lanes_i (eval_write_lanes),
+      .eval_header_lanes_i(eval_header_lanes),
+      .eval_held_i        (eval_held),
+      .eval_shorter_i     (eval_shorter),
+      .eval_addr_i        (eval_addr),
+      .eval_index_i       (eval_index),
+      .eval_last_i        (eval_last),
+      .check_done_i       (check_done),
+      .held_i             (held),
+      .shorter_i          (shorter),
+      .change_i           (change),
+      .ecc_i              (ecc),
+      .emit_load_o        (emit_load),
+      .emit_load_op_o     (emit_load_op),
+      .emit_load_op_data_o(emit_load_op_data),
+      .emit_load_queue_o  (emit_load_queue),
+      .emit_load_hdr_o    (emit_load_hdr),
+      .emit_load_chunk_o  (emit_load_chunk),
+      .emit_load_level_o  (emit_load_level),
+      .emit_load_index_o  (emit_load_index),
+      .emit_free_i        (emit_free),
+      .emit_idle_i        (emit_idle),
+      .sw_start_o         (sw_start_o),
+      .sw_busy_i          (sw_busy_i),
+      .sw_valid_i         (sw_valid_i),
+      .sw_double_i        (sw_rsp_i.double),
+      .sw_pop_o           (sw_pop_o),
+      .leaf_capture_o     (leaf_capture),
+      .header_load_o      (header_load),
+      .pop_start_o        (pop_start),
+      .pop_return_o       (pop_return),
+      .chunk_write_o      (chunk_write),
+      .emit_start_o       (emit_start),
+      .emit_advance_o     (emit_advance),
+      .pool_short_i       (pool_short),
+      .pool_dead_i        (pool_dead),
+      .pop_busy_i         (pop_busy),
+      .pop_failed_i       (pop_failed),
+      .emit_done_i        (emit_done),
+      .split_op_i         (split_op),
+      .split_queue_i      (split_queue),
+      .link_op_i          (link_op),
+      .leaf_level_i       (leaf_level),
+      .rec_read_o         (rec_read),
+      .rec_read_level_o   (rec_read_level),
+      .rec_read_id_o      (rec_read_id),
+      .rec_want_set_o     (rec_want_set),
+      .rec_want_i         (rec_want),
+      .rec_ready_i        (rec_ready),
+      .rec_bad_i          (rec_bad),
+      .range_update_o     (range_update),
+      .range_close_o      (range_close),
+      .leaf_close_o       (leaf_close),
+      .parent_close_o     (parent_close),
+      .rebuilt_close_o    (rebuilt_close),
+      .range_collapse_i   (range_collapse),
+      .parent_collapse_i  (parent_collapse),
+      .rebuilt_collapse_i (rebuilt_collapse),
+      .reclaim_fire_o     (reclaim_fire),
+      .parent_level_i     (parent_level),
+      .unlink_op_i        (unlink_op),
+      .reclaim_busy_i     (reclaim_busy),
+      .reclaim_room_i     (reclaim_room),
+      .reclaiming_i       (pool_reclaiming_i != '0),
+      .rebuild_fire_o     (rebuild_fire),
+      .rebuild_pend_i     (rebuild_pend),
+      .rebuild_busy_i     (rebuild_busy),
+      .seq_commit_o       (seq_commit_o),
+      .seq_abort_o        (seq_abort_o),
+      .cmd_end_o          (cmd_end_o),
+      .cmd_end_seq_o      (cmd_end_seq_o),
+      .cmd_end_cpl_o      (cmd_end_cpl_o),
+      .inflight_i         (inflight_i),
+      .drained_i          (drained_i),
+      .engine_err_i       (engine_err),
+      .engine_err_ready_o (engine_err_ready),
+      .err_o              (err_o)
+  );
 
-  // ===========================================================================
-  // Lifecycle and error report
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q       <= '0;
-      err_q.valid <= err_d;
-      if (err_d) begin
-        err_q.source <= SRC_PLANNER;
-        err_q.double <= 1'b1;
-        err_q.array  <= eval_addr.array;
-        err_q.bank   <= eval_addr.bank;
-        err_q.row    <= eval_addr.row;
-      end
-    end
-  end
-
-  assign err_o            = err_q.valid ? err_q : engine_err;
-  assign engine_err_ready = !err_q.valid;
-  assign seq_commit_o     = seq_commit_q;
-  assign seq_abort_o      = seq_abort_q;
-  assign seq_id_o         = seq_q;
-  assign cmd_end_o        = cmd_end_q;
-  assign cmd_end_seq_o    = end_seq_q;
-  assign cmd_end_cpl_o    = end_cpl_q;
-
-  // The record is kept because the next command may be taken at the end
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_seq_q <= '0;
-      end_cpl_q <= '0;
-    end else if (end_fire) begin
-      end_seq_q        <= seq_q;
-      end_cpl_q        <= '0;
-      end_cpl_q.tag    <= cmd_q.tag;
-      end_cpl_q.opcode <= cmd_q.opcode;
-      end_cpl_q.status <= status_q;
-      end_cpl_q.data   <= (status_q == ST_OK) ? data_q : '0;
-    end
-  end
+  assign seq_id_o = seq_q;
 
   // ===========================================================================
   // Assertions
@@ -1256,23 +789,14 @@ module hf_planner
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_commit_xor_abort, !(seq_commit_o && seq_abort_o))
-  `HF_ASSERT(a_take_when_idle, cmd_ready_o |-> ((state_q == S_IDLE) || end_fire))
-  `HF_ASSERT(a_end_one, cmd_end_o |=> !cmd_end_o)
-  `HF_ASSERT(a_commit_once, seq_commit_o |-> (state_q != S_IDLE))
+  `HF_ASSERT(a_take_when_ready, cmd_ready_o |-> back_ready)
   `HF_ASSERT(a_seq_in_push, (wq_push_o != '0) |-> (wq_op_o.seq == seq_q))
-  `HF_ASSERT(a_rsp_pop_valid, rsp_pop |-> rsp_valid)
-  `HF_ASSERT(
-      a_fresh_before_link,
-      (state_q == S_SPLIT_EMIT) |-> (wq_op_o.cls == WQ_FRESH || wq_push_o == '0 || emit_done))
-  `HF_ASSERT(a_idle_quiet, (state_q == S_IDLE) |-> (emit_idle && engine_idle && read_idle))
-  `HF_ASSERT_KNOWN(a_known_end, cmd_end_o)
+  `HF_ASSERT(a_fresh_before_link,
+             back_linking |-> (wq_op_o.cls == WQ_FRESH || wq_push_o == '0 || emit_done))
+  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && read_idle))
 
-  // Completions are not needed, and reserved command fields and the unused
-  // bits of addresses are dropped.
+  // Completions are not needed here, and the sweep flag is used by the walk alone
   logic unused;
-  assign unused = ^{done_valid_i, done_seq_i, scan,
-                    cmd_q.rsvd3, cmd_q.rsvd2, cmd_q.rsvd0_hi, cmd_q.rsvd0_mid, cmd_q.rsvd0_lo,
-                    cmd_q.data[31:29], cmd_q.index[23], rsp.single};
+  assign unused = ^{done_valid_i, done_seq_i, scan};
 
 endmodule
