@@ -159,6 +159,7 @@ module hf_planner_back
 );
 
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
+  localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
 
   // ===========================================================================
   // Declarations
@@ -188,32 +189,36 @@ module hf_planner_back
     S_END
   } state_e;
 
-  state_e                  state_q;
-  state_e                  state_d;
-  logic                    end_fire;
-  logic                    end_ready;
-  logic                    cmd_end_q;
-  logic        [SEQ_W-1:0] end_seq_q;
-  hf_cpl_t                 end_cpl_q;
-  logic                    is_add;
-  logic                    is_delete;
-  hf_status_e              status_q;
-  hf_status_e              status_d;
-  logic        [     31:0] data_q;
-  logic        [     31:0] data_d;
-  logic                    commit_d;
-  logic                    abort_d;
-  logic                    seq_commit_q;
-  logic                    seq_abort_q;
-  logic                    err_d;
-  hf_err_rpt_t             err_q;
-  logic        [      1:0] barrier_wait_q;
-  logic                    fail_req;
-  hf_status_e              fail_status;
-  logic                    range_single;
-  logic                    range_emit;
-  hf_word_t                rsp_word;
-  hf_header_t              rsp_header;
+  state_e                                     state_q;
+  state_e                                     state_d;
+  logic                                       end_fire;
+  logic                                       end_ready;
+  logic                                       cmd_end_q;
+  logic        [      SEQ_W-1:0]              end_seq_q;
+  hf_cpl_t                                    end_cpl_q;
+  logic                                       is_add;
+  logic                                       is_delete;
+  hf_status_e                                 status_q;
+  hf_status_e                                 status_d;
+  logic        [           31:0]              data_q;
+  logic        [           31:0]              data_d;
+  logic                                       commit_d;
+  logic                                       abort_d;
+  logic                                       seq_commit_q;
+  logic                                       seq_abort_q;
+  logic                                       err_d;
+  hf_err_rpt_t                                err_q;
+  logic        [            1:0]              barrier_wait_q;
+  logic                                       fail_req;
+  hf_status_e                                 fail_status;
+  logic                                       range_single;
+  logic                                       range_emit;
+  hf_word_t                                   rsp_word;
+  hf_header_t                                 rsp_header;
+
+  // The level index is 3 bits wide, so the chunks are widened to eight levels
+  logic        [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
+  assign walk_chunk     = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
 
   assign is_add         = (cmd_i.opcode == 8'(OP_ADD));
   assign is_delete      = (cmd_i.opcode == 8'(OP_DELETE));
@@ -635,7 +640,7 @@ module hf_planner_back
           if (parent_level_i != '0) begin
             rec_read_o       = 1'b1;
             rec_read_level_o = parent_level_i;
-            rec_read_id_o    = walk_chunk_i[parent_level_i];
+            rec_read_id_o    = walk_chunk[parent_level_i];
             state_d          = S_COL_META;
           end
         end
@@ -796,6 +801,8 @@ module hf_planner_back
 
   `HF_ASSERT(a_commit_xor_abort, !(seq_commit_o && seq_abort_o))
   `HF_ASSERT(a_end_one, cmd_end_o |=> !cmd_end_o)
+  `HF_ASSERT(a_parent_level_range,
+             (state_q == S_RECLAIM) |-> (parent_level_i < LEVEL_W'(NUM_LEVELS)))
   `HF_ASSERT(a_commit_once, seq_commit_o |-> (state_q != S_IDLE))
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
   `HF_ASSERT_KNOWN(a_known_end, cmd_end_o)

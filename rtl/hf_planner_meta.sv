@@ -93,6 +93,41 @@ module hf_planner_meta
 
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
+
+  // ===========================================================================
+  // Level-indexed inputs
+  // ===========================================================================
+
+  // Level indices are 3 bits wide, so every level-indexed array is widened to
+  // eight entries; the entries past the last level read as zero.
+  hf_word_t [LEVEL_SLOTS-1:0]              walk_word;
+  logic     [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
+  logic     [LEVEL_SLOTS-1:0][       15:0] reclaiming;
+  logic     [LEVEL_SLOTS-1:0]              engine_wr;
+  logic     [    CHUNK_W-1:0]              engine_wr_id   [LEVEL_SLOTS];
+  hf_meta_t                                engine_wr_data [LEVEL_SLOTS];
+  hf_meta_t                                meta_rd_data   [LEVEL_SLOTS];
+  logic     [LEVEL_SLOTS-1:0]              meta_rd_double;
+
+  assign walk_word      = (LEVEL_SLOTS * $bits(hf_word_t))'(walk_word_i);
+  assign walk_chunk     = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
+  assign reclaiming     = (LEVEL_SLOTS * 16)'(pool_reclaiming_i);
+  assign engine_wr      = LEVEL_SLOTS'(engine_wr_i);
+  assign meta_rd_double = LEVEL_SLOTS'(meta_rd_double_i);
+
+  always_comb begin
+    for (int level = 0; level < LEVEL_SLOTS; level++) begin
+      engine_wr_id[level]   = '0;
+      engine_wr_data[level] = '0;
+      meta_rd_data[level]   = '0;
+    end
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      engine_wr_id[level]   = engine_wr_id_i[level];
+      engine_wr_data[level] = engine_wr_data_i[level];
+      meta_rd_data[level]   = meta_rd_data_i[level];
+    end
+  end
 
   // ===========================================================================
   // Record read
@@ -116,8 +151,8 @@ module hf_planner_meta
   logic                   rebuilt;
 
   // The rebuilt record comes back on the engine's own record write
-  assign rebuilt = rebuild_busy_q && engine_wr_i[rebuild_level_q] &&
-      (engine_wr_id_i[rebuild_level_q] == rebuild_chunk_q);
+  assign rebuilt = rebuild_busy_q && engine_wr[rebuild_level_q] &&
+      (engine_wr_id[rebuild_level_q] == rebuild_chunk_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,13 +176,13 @@ module hf_planner_meta
         read_level_q <= read_level_i;
         rec_ready_q  <= 1'b0;
       end else if (read_stage_q[1]) begin
-        rec_q       <= meta_rd_data_i[read_level_q];
-        rec_bad_q   <= meta_rd_double_i[read_level_q];
+        rec_q       <= meta_rd_data[read_level_q];
+        rec_bad_q   <= meta_rd_double[read_level_q];
         rec_ready_q <= 1'b1;
       end else if (close && rec_bad_q) begin
         rec_ready_q <= 1'b0;
       end else if (rebuilt) begin
-        rec_q       <= engine_wr_data_i[rebuild_level_q];
+        rec_q       <= engine_wr_data[rebuild_level_q];
         rec_bad_q   <= 1'b0;
         rec_ready_q <= 1'b1;
       end
@@ -180,7 +215,7 @@ module hf_planner_meta
     hf_word_t                  linked;
     index                       = key_index(prefix_i, leaf_level_i);
     word                        = index[LANE_W+:WORD_IDX_W];
-    linked                      = walk_word_i[leaf_level_i];
+    linked                      = walk_word[leaf_level_i];
     linked[leaf_lane_i].child   = 1'b1;
     leaf_rec                    = rec_q;
     leaf_rec.pivots             = rec_q.pivots + 1'b1;
@@ -194,11 +229,11 @@ module hf_planner_meta
   // Collapse
   // ===========================================================================
 
-  logic       [   LEVEL_W-1:0] col_level_q;
-  logic       [   CHUNK_W-1:0] col_chunk_q;
-  hf_header_t                  col_header_q;
-  logic       [NUM_LEVELS-1:0] reclaim_q;
-  logic       [   LEVEL_W-1:0] parent_level;
+  logic       [    LEVEL_W-1:0] col_level_q;
+  logic       [    CHUNK_W-1:0] col_chunk_q;
+  hf_header_t                   col_header_q;
+  logic       [LEVEL_SLOTS-1:0] reclaim_q;
+  logic       [    LEVEL_W-1:0] parent_level;
 
   // The parent entry takes the chunk's header route: its own when the route
   // lies within the parent's level, else the parent's inherited header.
@@ -223,12 +258,12 @@ module hf_planner_meta
       seq_i,
       WQ_LIVE,
       entry_addr(
-        parent_level, tbl_i, walk_chunk_i[parent_level], index
+        parent_level, tbl_i, walk_chunk[parent_level], index
       ),
       LANES'(1) << index[LANE_W-1:0],
       WORD_DATA_W'(data)
     );
-    after = walk_word_i[parent_level];
+    after = walk_word[parent_level];
     after[index[LANE_W-1:0]] = leaf;
     parent_rec = rec_q;
     parent_rec.pivots = rec_q.pivots - 1'b1;
@@ -242,7 +277,7 @@ module hf_planner_meta
   assign rebuilt_collapse_o = !rec_bad_q && (rec_q.owns == '0) && (rec_q.pivots == '0);
   assign parent_level_o = parent_level;
   assign reclaim_busy_o = reclaim_q[col_level_q];
-  assign reclaim_room_o = (pool_reclaiming_i[col_level_q] < 16'(RECLAIM_SLOTS - 1));
+  assign reclaim_room_o = (reclaiming[col_level_q] < 16'(RECLAIM_SLOTS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,7 +296,7 @@ module hf_planner_meta
         col_header_q <= rec_q.header;
       end else if (parent_close_i && parent_collapse_o) begin
         col_level_q  <= parent_level;
-        col_chunk_q  <= walk_chunk_i[parent_level];
+        col_chunk_q  <= walk_chunk[parent_level];
         col_header_q <= parent_rec.header;
       end else if (rebuilt_close_i && rebuilt_collapse_o) begin
         col_level_q  <= rebuild_level_q;
@@ -271,7 +306,7 @@ module hf_planner_meta
     end
   end
 
-  assign reclaim_o = reclaim_q;
+  assign reclaim_o = reclaim_q[NUM_LEVELS-1:0];
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -301,11 +336,11 @@ module hf_planner_meta
     close_data  = rec_q;
     if (leaf_close_i) begin
       close_level = leaf_level_i;
-      close_id    = walk_chunk_i[leaf_level_i];
+      close_id    = walk_chunk[leaf_level_i];
       close_data  = leaf_rec;
     end else if (parent_close_i) begin
       close_level = parent_level;
-      close_id    = walk_chunk_i[parent_level];
+      close_id    = walk_chunk[parent_level];
       close_data  = parent_rec;
     end
   end
@@ -369,12 +404,12 @@ module hf_planner_meta
       own_wr = mwr_q && (mwr_level_q == LEVEL_W'(level));
       meta_rd_req_o[level] = planner_rd[level] || engine_rd_i[level];
       meta_rd_id_o[level] = planner_rd[level] ? read_id_i : engine_rd_id_i[level];
-      meta_wr_o[level] = split_wr_i[level] || engine_wr_i[level] || own_wr;
+      meta_wr_o[level] = split_wr_i[level] || engine_wr[level] || own_wr;
       meta_wr_id_o[level] = split_id_i[level];
       meta_wr_data_o[level] = split_data_i[level];
-      if (engine_wr_i[level]) begin
-        meta_wr_id_o[level]   = engine_wr_id_i[level];
-        meta_wr_data_o[level] = engine_wr_data_i[level];
+      if (engine_wr[level]) begin
+        meta_wr_id_o[level]   = engine_wr_id[level];
+        meta_wr_data_o[level] = engine_wr_data[level];
       end else if (own_wr) begin
         meta_wr_id_o[level]   = mwr_id_q;
         meta_wr_data_o[level] = mwr_data_q;
@@ -390,6 +425,10 @@ module hf_planner_meta
   /* verilator lint_off SYNCASYNCNET */
 
   `HF_ASSERT(a_read_one, read_i |-> (read_stage_q == '0))
+  `HF_ASSERT(a_read_level_range, read_i |-> (read_level_i < LEVEL_W'(NUM_LEVELS)))
+  `HF_ASSERT(a_leaf_level_range, leaf_close_i |-> (leaf_level_i < LEVEL_W'(NUM_LEVELS)))
+  `HF_ASSERT(a_col_level_range, col_level_q < LEVEL_W'(NUM_LEVELS))
+  `HF_ASSERT(a_rebuild_level_range, rebuild_level_q < LEVEL_W'(NUM_LEVELS))
   `HF_ASSERT(a_read_chunk_level, read_i |-> (read_level_i != '0))
   `HF_ASSERT(a_read_answered, read_stage_q[1] |-> meta_rd_valid_i[read_level_q])
   `HF_ASSERT(a_ports_apart, ((planner_rd | planner_wr) & (engine_rd_i | engine_wr_i)) == '0)

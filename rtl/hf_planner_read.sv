@@ -90,15 +90,15 @@ module hf_planner_read
   always_comb begin
     check_any = 1'b0;
     check_sel = '0;
+    hz_req_o  = slot_q[0].req;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_q[i].valid && !slot_q[i].clear) begin
         check_any = 1'b1;
         check_sel = SLOT_W'(i);
+        hz_req_o  = slot_q[i].req;
       end
     end
   end
-
-  assign hz_req_o = slot_q[check_sel].req;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin

@@ -68,20 +68,22 @@ module hf_planner_split
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
   localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  // Level indices are 3 bits wide, so the new chunk IDs have eight entries
+  localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
 
-  logic       [   LEVEL_W-1:0]              leaf_level_q;
-  logic                                     leaf_inherited_q;
-  logic       [    ELEN_W-1:0]              leaf_length_q;
-  hf_rd_req_t                               leaf_addr_q;
-  logic       [    LANE_W-1:0]              leaf_lane_q;
-  hf_header_t                               split_header_q;
-  logic       [NUM_LEVELS-1:0]              split_need;
-  logic       [NUM_LEVELS-1:0]              pop_pend_q;
-  logic       [NUM_LEVELS-1:0]              pop_err_q;
-  logic       [NUM_LEVELS-1:0][CHUNK_W-1:0] new_id_q;
-  logic       [   LEVEL_W-1:0]              emit_level_q;
-  logic       [   WORDS_W-1:0]              emit_step_q;
-  logic                                     split_last;
+  logic       [    LEVEL_W-1:0]              leaf_level_q;
+  logic                                      leaf_inherited_q;
+  logic       [     ELEN_W-1:0]              leaf_length_q;
+  hf_rd_req_t                                leaf_addr_q;
+  logic       [     LANE_W-1:0]              leaf_lane_q;
+  hf_header_t                                split_header_q;
+  logic       [ NUM_LEVELS-1:0]              split_need;
+  logic       [ NUM_LEVELS-1:0]              pop_pend_q;
+  logic       [ NUM_LEVELS-1:0]              pop_err_q;
+  logic       [LEVEL_SLOTS-1:0][CHUNK_W-1:0] new_id_q;
+  logic       [    LEVEL_W-1:0]              emit_level_q;
+  logic       [    WORDS_W-1:0]              emit_step_q;
+  logic                                      split_last;
 
   // ===========================================================================
   // Pool checks
@@ -191,7 +193,7 @@ module hf_planner_split
   assign leaf_level_o     = leaf_level_q;
   assign leaf_inherited_o = leaf_inherited_q;
   assign leaf_lane_o      = leaf_lane_q;
-  assign new_id_o         = new_id_q;
+  assign new_id_o         = new_id_q[NUM_LEVELS-1:0];
 
   // ===========================================================================
   // Records of the new chunks
@@ -307,6 +309,7 @@ module hf_planner_split
   `HF_ASSERT(a_pop_one_outstanding, !(pop_start_i && pop_busy_o))
   `HF_ASSERT(a_pop_answered, (alloc_pop_valid_i & ~pop_pend_q) == '0)
   `HF_ASSERT(a_pop_after_check, pop_start_i |-> !pool_short_o)
+  `HF_ASSERT(a_emit_level_range, emit_advance_i |-> (emit_level_q < LEVEL_W'(NUM_LEVELS)))
   `HF_ASSERT(a_split_below_leaf, pop_start_i |-> (leaf_level_q < target_i))
   `HF_ASSERT(a_emit_after_pops, (emit_start_i || emit_advance_i) |-> !pop_busy_o)
   `HF_ASSERT(a_emit_in_range, emit_advance_i |-> !emit_done_o)
