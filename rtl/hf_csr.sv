@@ -44,6 +44,7 @@ module hf_csr
     input  logic        [    LOST_W-1:0]       err_lost_i,
     input  logic        [NUM_LEVELS-1:0][15:0] pool_free_i,
     input  logic                               lookup_accept_i,
+    input  logic                               plan_restart_i,
 
     // Configuration
     output hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_o,
@@ -58,6 +59,7 @@ module hf_csr
   localparam int unsigned CPL_COUNT_W = $clog2(CPL_FIFO_DEPTH + 1);
   localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned COUNTER_W = 32;
+  localparam logic [CSR_ADDR_W-1:0] CSR_PLAN_RESTARTS = 12'h04C;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -80,6 +82,7 @@ module hf_csr
   localparam index_t IDX_CMD_DONE = index_t'(CSR_CMD_DONE >> 2);
   localparam index_t IDX_CMD_FAILED = index_t'(CSR_CMD_FAILED >> 2);
   localparam index_t IDX_LOOKUPS = index_t'(CSR_LOOKUPS >> 2);
+  localparam index_t IDX_PLAN_RESTARTS = index_t'(CSR_PLAN_RESTARTS >> 2);
   localparam index_t IDX_POOL_FREE = index_t'(CSR_POOL_FREE0 >> 2);
   localparam index_t IDX_POOL_LAST = index_t'(IDX_POOL_FREE + index_t'(NUM_LEVELS - 2));
 
@@ -88,7 +91,7 @@ module hf_csr
     if (index >= IDX_POOL_FREE && index <= IDX_POOL_LAST) begin
       return 1'b1;
     end
-    return index <= IDX_LOOKUPS;
+    return index <= IDX_PLAN_RESTARTS;
   endfunction
 
   // A clear in the same cycle as an event leaves a count of one, so that no
@@ -302,6 +305,7 @@ module hf_csr
   logic [COUNTER_W-1:0] cmd_done_q;
   logic [COUNTER_W-1:0] cmd_failed_q;
   logic [COUNTER_W-1:0] lookups_q;
+  logic [COUNTER_W-1:0] plan_restarts_q;
   logic                 cpl_failed;
 
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
@@ -324,6 +328,7 @@ module hf_csr
       cmd_done_q   <= '0;
       cmd_failed_q <= '0;
       lookups_q    <= '0;
+      plan_restarts_q <= '0;
     end else begin
       err_single_q <= count_next(err_single_q, counter_clear, err_single_i, 1'b1);
       err_double_q <= count_next(err_double_q, counter_clear, err_double_i, 1'b1);
@@ -331,6 +336,7 @@ module hf_csr
       cmd_done_q   <= count_next(cmd_done_q, counter_clear, cpl_push_i, 1'b0);
       cmd_failed_q <= count_next(cmd_failed_q, counter_clear, cpl_failed, 1'b0);
       lookups_q    <= count_next(lookups_q, counter_clear, lookup_accept_i, 1'b0);
+      plan_restarts_q <= count_next(plan_restarts_q, counter_clear, plan_restart_i, 1'b0);
     end
   end
 
@@ -457,6 +463,7 @@ module hf_csr
       IDX_CMD_DONE:   rd_value = cmd_done_q;
       IDX_CMD_FAILED: rd_value = cmd_failed_q;
       IDX_LOOKUPS:    rd_value = lookups_q;
+      IDX_PLAN_RESTARTS: rd_value = plan_restarts_q;
       default: begin
         for (int unsigned l = 1; l < NUM_LEVELS; l++) begin
           if (rd_index == IDX_POOL_FREE + index_t'(l - 1)) begin

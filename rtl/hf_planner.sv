@@ -77,7 +77,8 @@ module hf_planner
     output logic     [   CHUNK_W-1:0]       reclaim_id_o     [NUM_LEVELS],
     output logic     [     SEQ_W-1:0]       reclaim_seq_o    [NUM_LEVELS],
 
-    output hf_err_rpt_t err_o
+    output hf_err_rpt_t err_o,
+    output logic        restart_o
 );
 
   localparam int unsigned SEQ_SLOTS = 4;
@@ -91,212 +92,304 @@ module hf_planner
   localparam int unsigned PUSH_TAG_W = 1 + LEVEL_W + WORD_IDX_W;
   localparam int unsigned RD_TAG_W = 1 + PUSH_TAG_W;
 
+  // Walks read ahead by the front, and the tag of their reads: a front bit,
+  // the slot and a generation bit that drops answers to a walk left stale
+  localparam int unsigned WALKS = 1;
+  localparam int unsigned SLOT_W = $clog2(SEQ_SLOTS);
+  localparam int unsigned FRONT_TAG_W = SLOT_W + 1;
+
   // ===========================================================================
   // Declarations
   // ===========================================================================
 
   // Command and lifecycle
-  hf_cmd_t                                   cmd_q;
-  logic        [     SEQ_W-1:0]              seq_next_q;
-  logic        [     SEQ_W-1:0]              seq_q;
-  logic                                      take;
-  logic        [           3:0]              reserved;
-  logic                                      quiet;
-  logic                                      back_ready;
-  logic                                      back_idle;
-  logic                                      back_ending;
-  logic                                      back_decode;
-  logic                                      back_linking;
-  logic                                      is_add;
-  logic                                      is_delete;
-  logic                                      is_modify;
+  hf_cmd_t                                    cmd_q;
+  logic        [      SEQ_W-1:0]              seq_q;
+  logic                                       take;
+  logic                                       quiet;
+  logic                                       back_ready;
+  logic                                       back_idle;
+  logic                                       back_ending;
+  logic                                       next_valid;
+  hf_cmd_t                                    next_cmd;
+  logic        [      SEQ_W-1:0]              next_seq;
+  logic                                       next_replay;
+  logic        [      LEVEL_W:0]              next_words;
+  logic                                       next_stale;
+  logic                                       back_stale;
+  logic                                       restart_q;
+  logic        [      LEVEL_W:0]              replay_left_q;
+  logic        [      LEVEL_W:0]              replay_pend_q;
+  logic        [    LEVEL_W-1:0]              replay_index_q;
+  logic                                       replay_issue;
+  logic                                       replay_pop;
+  hf_rd_rsp_t                                 replay_rsp;
+  logic        [            3:0]              back_reads_q;
+  logic                                       back_port_valid;
+  logic                                       back_port_fire;
+  logic                                       back_port_pop;
+  logic                                       front_rd_valid;
+  hf_rd_req_t                                 front_rd_req;
+  logic        [FRONT_TAG_W-1:0]              front_rd_tag;
+  logic                                       front_ready;
+  logic                                       front_rsp_valid;
+  logic                                       rsp_push;
+  logic                                       rsp_front;
+  logic        [   RD_TAG_W-1:0]              read_tag;
+  logic                                       pass;
+  logic        [   RD_TAG_W-1:0]              pass_tag;
+  hf_rd_rsp_t                                 back_rsp;
+  logic        [      SEQ_W-1:0]              start_seq_q;
+  logic                                       back_decode;
+  logic                                       back_linking;
+  logic                                       is_add;
+  logic                                       is_delete;
+  logic                                       is_modify;
 
   // Decode
-  logic                                      bad_opcode;
-  logic                                      bad_arg;
-  logic                                      root_route;
-  logic                                      root_level;
-  logic                                      single_word;
-  hf_rd_req_t                                walk_req;
-  hf_rd_req_t                                rb_req;
-  logic        [    LANE_W-1:0]              rb_lane;
-  hf_wq_op_t                                 shared_op;
-  logic        [   LEVEL_W-1:0]              target_q;
-  logic        [    ELEN_W-1:0]              level_length_q;
-  logic        [          63:0]              prefix_q;
-  hf_header_t                                new_header_q;
-  logic                                      repl_own_q;
-  logic        [    ELEN_W-1:0]              repl_length_q;
-  logic        [     IDX_W-1:0]              range_base_q;
-  logic        [   WORDS_W-1:0]              range_words_q;
-  logic        [     LANES-1:0]              range_lanes_q;
+  logic                                       bad_opcode;
+  logic                                       bad_arg;
+  logic                                       root_route;
+  logic                                       root_level;
+  logic                                       single_word;
+  hf_rd_req_t                                 walk_req;
+  hf_rd_req_t                                 rb_req;
+  logic        [     LANE_W-1:0]              rb_lane;
+  hf_wq_op_t                                  shared_op;
+  logic        [    LEVEL_W-1:0]              target_q;
+  logic        [     ELEN_W-1:0]              level_length_q;
+  logic        [           63:0]              prefix_q;
+  hf_header_t                                 new_header_q;
+  logic                                       repl_own_q;
+  logic        [     ELEN_W-1:0]              repl_length_q;
+  logic        [      IDX_W-1:0]              range_base_q;
+  logic        [    WORDS_W-1:0]              range_words_q;
+  logic        [      LANES-1:0]              range_lanes_q;
 
   // Read port
-  logic                                      read_valid;
-  hf_rd_req_t                                read_req;
-  logic                                      read_ready;
-  logic                                      main_read_valid;
-  hf_rd_req_t                                main_read_req;
-  logic                                      main_ready;
-  logic                                      rsp_any;
-  logic                                      rsp_valid;
-  hf_rd_rsp_t                                rsp;
-  logic        [  RD_TAG_W-1:0]              rsp_tag;
-  logic                                      rsp_pop;
-  logic                                      read_idle;
-  logic                                      push_rd_valid;
-  hf_rd_req_t                                push_rd_req;
-  logic        [PUSH_TAG_W-1:0]              push_rd_tag;
-  logic                                      push_rsp_pop;
-  hf_word_t                                  rsp_word;
-  hf_header_t                                rsp_header;
+  logic                                       read_valid;
+  hf_rd_req_t                                 read_req;
+  logic                                       read_ready;
+  logic                                       main_read_valid;
+  hf_rd_req_t                                 main_read_req;
+  logic                                       main_ready;
+  logic                                       rsp_any;
+  logic                                       rsp_valid;
+  hf_rd_rsp_t                                 rsp;
+  logic        [   RD_TAG_W-1:0]              rsp_tag;
+  logic                                       rsp_pop;
+  logic                                       read_idle;
+  logic                                       push_rd_valid;
+  hf_rd_req_t                                 push_rd_req;
+  logic        [ PUSH_TAG_W-1:0]              push_rd_tag;
+  logic                                       push_rsp_pop;
+  hf_word_t                                   rsp_word;
+  hf_header_t                                 rsp_header;
 
   // Walk and range
-  logic                                      walk_reset;
-  logic                                      walk_step;
-  logic                                      walk_capture;
-  logic                                      range_start;
-  logic        [   CHUNK_W-1:0]              range_chunk;
-  logic                                      scan_start;
-  logic                                      write_start;
-  logic                                      range_active;
-  logic                                      sweeping;
-  logic                                      throttle;
-  logic                                      eval_pop;
-  logic                                      check;
-  logic                                      one_now;
-  hf_rd_req_t                                one_req;
-  logic                                      one_valid;
-  logic        [   LEVEL_W-1:0]              walk_level;
-  logic        [   CHUNK_W-1:0]              chunk;
-  hf_entry_t                                 walk_entry;
-  logic        [     IDX_W-1:0]              walk_index;
-  hf_word_t    [NUM_LEVELS-1:0]              walk_word;
-  logic        [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk;
-  logic                                      scan;
-  hf_word_t                                  eval_word;
-  logic        [     LANES-1:0]              eval_write_lanes;
-  logic        [     LANES-1:0]              eval_header_lanes;
-  logic                                      eval_held;
-  logic                                      eval_shorter;
-  hf_rd_req_t                                eval_addr;
-  logic        [     IDX_W-1:0]              eval_index;
-  logic                                      eval_last;
-  logic                                      check_done;
-  logic                                      held;
-  logic                                      shorter;
-  logic                                      change;
-  logic                                      ecc;
+  logic                                       walk_reset;
+  logic                                       walk_step;
+  logic                                       walk_capture;
+  logic                                       range_start;
+  logic        [    CHUNK_W-1:0]              range_chunk;
+  logic                                       scan_start;
+  logic                                       write_start;
+  logic                                       range_active;
+  logic                                       sweeping;
+  logic                                       throttle;
+  logic                                       eval_pop;
+  logic                                       check;
+  logic                                       one_now;
+  hf_rd_req_t                                 one_req;
+  logic                                       one_valid;
+  logic        [    LEVEL_W-1:0]              walk_level;
+  logic        [    CHUNK_W-1:0]              chunk;
+  hf_entry_t                                  walk_entry;
+  logic        [      IDX_W-1:0]              walk_index;
+  hf_word_t    [ NUM_LEVELS-1:0]              walk_word;
+  logic        [ NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk;
+  logic                                       scan;
+  hf_word_t                                   eval_word;
+  logic        [      LANES-1:0]              eval_write_lanes;
+  logic        [      LANES-1:0]              eval_header_lanes;
+  logic                                       eval_held;
+  logic                                       eval_shorter;
+  hf_rd_req_t                                 eval_addr;
+  logic        [      IDX_W-1:0]              eval_index;
+  logic                                       eval_last;
+  logic                                       check_done;
+  logic                                       held;
+  logic                                       shorter;
+  logic                                       change;
+  logic                                       ecc;
 
   // Emitter
-  logic                                      emit_load;
-  logic                                      emit_load_op;
-  hf_wq_op_t                                 emit_load_op_data;
-  logic        [  WQ_IDX_W-1:0]              emit_load_queue;
-  logic        [     LANES-1:0]              emit_load_hdr;
-  logic        [     LANES-1:0][CHUNK_W-1:0] emit_load_chunk;
-  logic        [   LEVEL_W-1:0]              emit_load_level;
-  logic        [     IDX_W-1:0]              emit_load_index;
-  logic                                      emit_free;
-  logic                                      emit_idle;
-  logic                                      seed_push;
-  logic        [   CHUNK_W-1:0]              seed_chunk;
-  logic        [     IDX_W-1:0]              seed_index;
-  logic        [           5:0]              seed_free;
-  logic                                      engine_op_valid;
-  hf_wq_op_t                                 engine_op;
-  logic        [  WQ_IDX_W-1:0]              engine_op_queue;
-  logic                                      engine_op_ready;
+  logic                                       emit_load;
+  logic                                       emit_load_op;
+  hf_wq_op_t                                  emit_load_op_data;
+  logic        [   WQ_IDX_W-1:0]              emit_load_queue;
+  logic        [      LANES-1:0]              emit_load_hdr;
+  logic        [      LANES-1:0][CHUNK_W-1:0] emit_load_chunk;
+  logic        [    LEVEL_W-1:0]              emit_load_level;
+  logic        [      IDX_W-1:0]              emit_load_index;
+  logic                                       emit_free;
+  logic                                       emit_idle;
+  logic                                       seed_push;
+  logic        [    CHUNK_W-1:0]              seed_chunk;
+  logic        [      IDX_W-1:0]              seed_index;
+  logic        [            5:0]              seed_free;
+  logic                                       engine_op_valid;
+  hf_wq_op_t                                  engine_op;
+  logic        [   WQ_IDX_W-1:0]              engine_op_queue;
+  logic                                       engine_op_ready;
 
   // Split
-  logic                                      leaf_capture;
-  logic                                      header_load;
-  logic                                      pop_start;
-  logic                                      pop_return;
-  logic                                      chunk_write;
-  logic                                      emit_start;
-  logic                                      emit_advance;
-  logic                                      pool_short;
-  logic                                      pool_dead;
-  logic                                      pop_busy;
-  logic                                      pop_failed;
-  logic                                      emit_done;
-  hf_wq_op_t                                 split_op;
-  logic        [  WQ_IDX_W-1:0]              split_queue;
-  hf_wq_op_t                                 link_op;
-  logic        [   LEVEL_W-1:0]              leaf_level;
-  logic                                      leaf_inherited;
-  logic        [    LANE_W-1:0]              leaf_lane;
-  logic        [NUM_LEVELS-1:0][CHUNK_W-1:0] new_id;
-  logic        [NUM_LEVELS-1:0]              split_wr;
-  hf_meta_t                                  split_data        [NUM_LEVELS];
+  logic                                       leaf_capture;
+  logic                                       header_load;
+  logic                                       pop_start;
+  logic                                       pop_return;
+  logic                                       chunk_write;
+  logic                                       emit_start;
+  logic                                       emit_advance;
+  logic                                       pool_short;
+  logic                                       pool_dead;
+  logic                                       pop_busy;
+  logic                                       pop_failed;
+  logic                                       emit_done;
+  hf_wq_op_t                                  split_op;
+  logic        [   WQ_IDX_W-1:0]              split_queue;
+  hf_wq_op_t                                  link_op;
+  logic        [    LEVEL_W-1:0]              leaf_level;
+  logic                                       leaf_inherited;
+  logic        [     LANE_W-1:0]              leaf_lane;
+  logic        [ NUM_LEVELS-1:0][CHUNK_W-1:0] new_id;
+  logic        [ NUM_LEVELS-1:0]              split_wr;
+  hf_meta_t                                   split_data        [NUM_LEVELS];
 
   // Records
-  logic                                      rec_read;
-  logic        [   LEVEL_W-1:0]              rec_read_level;
-  logic        [   CHUNK_W-1:0]              rec_read_id;
-  logic                                      rec_want_set;
-  logic                                      rec_want;
-  logic                                      rec_ready;
-  logic                                      rec_bad;
-  logic                                      range_update;
-  logic                                      range_close;
-  logic                                      leaf_close;
-  logic                                      parent_close;
-  logic                                      range_collapse;
-  logic                                      parent_collapse;
-  logic                                      meta_write_busy;
-  logic                                      reclaim_fire;
-  logic        [   LEVEL_W-1:0]              parent_level;
-  hf_wq_op_t                                 unlink_op;
-  logic                                      reclaim_busy;
-  logic                                      reclaim_room;
-  logic                                      rebuild_fire;
-  logic                                      rebuild_pend;
-  logic                                      rebuild_busy;
-  logic                                      rebuilt_close;
-  logic                                      rebuilt_collapse;
-  logic                                      rebuild_valid;
-  logic        [   LEVEL_W-1:0]              rebuild_level;
-  logic        [   CHUNK_W-1:0]              rebuild_chunk;
+  logic                                       rec_read;
+  logic        [    LEVEL_W-1:0]              rec_read_level;
+  logic        [    CHUNK_W-1:0]              rec_read_id;
+  logic                                       rec_want_set;
+  logic                                       rec_want;
+  logic                                       rec_ready;
+  logic                                       rec_bad;
+  logic                                       range_update;
+  logic                                       range_close;
+  logic                                       leaf_close;
+  logic                                       parent_close;
+  logic                                       range_collapse;
+  logic                                       parent_collapse;
+  logic                                       meta_write_busy;
+  logic                                       reclaim_fire;
+  logic        [    LEVEL_W-1:0]              parent_level;
+  hf_wq_op_t                                  unlink_op;
+  logic                                       reclaim_busy;
+  logic                                       reclaim_room;
+  logic                                       rebuild_fire;
+  logic                                       rebuild_pend;
+  logic                                       rebuild_busy;
+  logic                                       rebuilt_close;
+  logic                                       rebuilt_collapse;
+  logic                                       rebuild_valid;
+  logic        [    LEVEL_W-1:0]              rebuild_level;
+  logic        [    CHUNK_W-1:0]              rebuild_chunk;
 
   // Push engine
-  logic        [NUM_LEVELS-1:0]              engine_mrd;
-  logic        [   CHUNK_W-1:0]              engine_mrd_id     [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0]              engine_mwr;
-  logic        [   CHUNK_W-1:0]              engine_mwr_id     [NUM_LEVELS];
-  hf_meta_t                                  engine_mwr_data   [NUM_LEVELS];
-  hf_err_rpt_t                               engine_err;
-  logic                                      engine_err_ready;
-  logic                                      engine_idle;
-  logic                                      engine_rsp_valid;
+  logic        [ NUM_LEVELS-1:0]              engine_mrd;
+  logic        [    CHUNK_W-1:0]              engine_mrd_id     [NUM_LEVELS];
+  logic        [ NUM_LEVELS-1:0]              engine_mwr;
+  logic        [    CHUNK_W-1:0]              engine_mwr_id     [NUM_LEVELS];
+  hf_meta_t                                   engine_mwr_data   [NUM_LEVELS];
+  hf_err_rpt_t                                engine_err;
+  logic                                       engine_err_ready;
+  logic                                       engine_idle;
+  logic                                       engine_rsp_valid;
 
   // ===========================================================================
-  // Command intake
+  // Walk front
   // ===========================================================================
 
-  // Commands still unseen by the sequencer count against its slots and the
-  // completion FIFO; the one that ended in this cycle may be among them. The
-  // next command is also taken in the cycle the current one ends, and then
-  // the ending command counts as well.
-  assign quiet = emit_free && !seed_push && read_idle && !one_valid && engine_idle &&
+  hf_planner_front #(
+      .WALKS (WALKS),
+      .SLOTS (SEQ_SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_front (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_i   (init_done_i),
+      .table_cfg_i   (table_cfg_i),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_i         (cmd_i),
+      .cmd_ready_o   (cmd_ready_o),
+      .cpl_free_i    (cpl_free_i),
+      .inflight_i    (inflight_i),
+      .next_valid_o  (next_valid),
+      .next_cmd_o    (next_cmd),
+      .next_seq_o    (next_seq),
+      .next_replay_o (next_replay),
+      .next_words_o  (next_words),
+      .next_stale_o  (next_stale),
+      .back_take_i   (take),
+      .back_stale_o  (back_stale),
+      .replay_index_i(replay_index_q),
+      .replay_rsp_o  (replay_rsp),
+      .seq_start_i   (seq_commit_o || seq_abort_o),
+      .seq_id_i      (seq_id_o),
+      .cmd_end_i     (cmd_end_o),
+      .cmd_end_seq_i (cmd_end_seq_o),
+      .rd_valid_o    (front_rd_valid),
+      .rd_req_o      (front_rd_req),
+      .rd_tag_o      (front_rd_tag),
+      .rd_ready_i    (front_ready),
+      .rsp_valid_i   (front_rsp_valid),
+      .rsp_i         (rsp),
+      .rsp_tag_i     (rsp_tag[FRONT_TAG_W-1:0]),
+      .pass_i        (pass && !pass_tag[RD_TAG_W-1] && pass_tag[FRONT_TAG_W]),
+      .pass_req_i    (hz_req_o),
+      .pass_tag_i    (pass_tag[FRONT_TAG_W-1:0]),
+      .wq_push_i     (wq_push_o),
+      .wq_op_i       (wq_op_o)
+  );
+
+  // ===========================================================================
+  // Command in the back
+  // ===========================================================================
+
+  // The back takes the oldest command once every older one has queued all
+  // of its writes. The first reads of a walk that the front read ahead and
+  // no push has hit are answered from the front's words.
+  assign quiet = emit_free && !seed_push && (back_reads_q == '0) && !one_valid && engine_idle &&
       !rebuild_pend && !meta_write_busy;
-  assign reserved = 4'(inflight_i) + 4'(cmd_end_o) + 4'(back_ending);
-  assign take = back_ready && init_done_i && cmd_valid_i && (reserved < 4'(SEQ_SLOTS)) &&
-      (cpl_free_i > 9'(reserved));
-  assign cmd_ready_o = take;
+  assign take = back_ready && next_valid;
+  assign replay_issue = main_read_valid && (replay_left_q != '0);
+  assign replay_pop = rsp_pop && (replay_pend_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q      <= '0;
-      seq_q      <= '0;
-      seq_next_q <= '0;
-    end else if (take) begin
-      cmd_q      <= cmd_i;
-      seq_q      <= seq_next_q;
-      seq_next_q <= seq_next_q + 1'b1;
+      cmd_q          <= '0;
+      seq_q          <= '0;
+      restart_q      <= 1'b0;
+      replay_left_q  <= '0;
+      replay_pend_q  <= '0;
+      replay_index_q <= '0;
+    end else begin
+      restart_q <= take && next_stale;
+      if (take) begin
+        cmd_q          <= next_cmd;
+        seq_q          <= next_seq;
+        replay_left_q  <= next_replay ? next_words : '0;
+        replay_pend_q  <= '0;
+        replay_index_q <= '0;
+      end else begin
+        replay_left_q  <= replay_left_q - (LEVEL_W + 1)'(replay_issue);
+        replay_pend_q  <= replay_pend_q + (LEVEL_W + 1)'(replay_issue) - (LEVEL_W + 1)'(replay_pop);
+        replay_index_q <= replay_index_q + LEVEL_W'(replay_pop);
+      end
     end
   end
+
+  assign restart_o = restart_q;
 
   assign is_add    = (cmd_q.opcode == 8'(OP_ADD));
   assign is_delete = (cmd_q.opcode == 8'(OP_DELETE));
@@ -333,13 +426,44 @@ module hf_planner
   // Read port
   // ===========================================================================
 
-  assign read_valid       = push_rd_valid || main_read_valid;
-  assign read_req         = push_rd_valid ? push_rd_req : main_read_req;
-  assign main_ready       = read_ready && !push_rd_valid;
-  assign rsp_valid        = rsp_any && !rsp_tag[RD_TAG_W-1];
-  assign engine_rsp_valid = rsp_any && rsp_tag[RD_TAG_W-1];
-  assign rsp_word         = hf_word_t'(rsp.data);
-  assign rsp_header       = hf_header_t'(rsp.data[HDR_DATA_W-1:0]);
+  // Priority on the port: push engine, back, front
+  assign back_port_valid = main_read_valid && (replay_left_q == '0);
+  assign read_valid = push_rd_valid || back_port_valid || front_rd_valid;
+  assign main_ready = (replay_left_q != '0) || (read_ready && !push_rd_valid);
+  assign front_ready = read_ready && !push_rd_valid && !back_port_valid;
+  assign back_port_fire = back_port_valid && read_ready && !push_rd_valid;
+
+  always_comb begin
+    read_req = front_rd_req;
+    read_tag = {1'b0, PUSH_TAG_W'({1'b1, front_rd_tag})};
+    if (push_rd_valid) begin
+      read_req = push_rd_req;
+      read_tag = {1'b1, push_rd_tag};
+    end else if (back_port_valid) begin
+      read_req = main_read_req;
+      read_tag = '0;
+    end
+  end
+
+  // Responses in order, routed by tag; the front takes its own at once
+  assign rsp_push         = rsp_tag[RD_TAG_W-1];
+  assign rsp_front        = !rsp_push && rsp_tag[FRONT_TAG_W];
+  assign engine_rsp_valid = rsp_any && rsp_push;
+  assign front_rsp_valid  = rsp_any && rsp_front;
+  assign rsp_valid        = (replay_pend_q != '0) || (rsp_any && !rsp_push && !rsp_front);
+  assign back_rsp         = (replay_pend_q != '0) ? replay_rsp : rsp;
+  assign back_port_pop    = rsp_pop && (replay_pend_q == '0);
+  assign rsp_word         = hf_word_t'(back_rsp.data);
+  assign rsp_header       = hf_header_t'(back_rsp.data[HDR_DATA_W-1:0]);
+
+  // Back reads at the port not yet answered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_reads_q <= '0;
+    end else begin
+      back_reads_q <= back_reads_q + 4'(back_port_fire) - 4'(back_port_pop);
+    end
+  end
 
   hf_planner_read #(
       .DEPTH   (8),
@@ -349,12 +473,12 @@ module hf_planner
       .rst_ni         (rst_ni),
       .req_valid_i    (read_valid),
       .req_i          (read_req),
-      .req_tag_i      ({push_rd_valid, push_rd_valid ? push_rd_tag : PUSH_TAG_W'(0)}),
+      .req_tag_i      (read_tag),
       .req_ready_o    (read_ready),
       .rsp_valid_o    (rsp_any),
       .rsp_o          (rsp),
       .rsp_tag_o      (rsp_tag),
-      .rsp_pop_i      (rsp_pop || push_rsp_pop),
+      .rsp_pop_i      (back_port_pop || push_rsp_pop || front_rsp_valid),
       .idle_o         (read_idle),
       .rd_valid_o     (rd_valid_o),
       .rd_req_o       (rd_req_o),
@@ -365,7 +489,9 @@ module hf_planner
       .rd_rsp_i       (rd_rsp_i),
       .root_hdr_i     (root_hdr_i),
       .hz_req_o       (hz_req_o),
-      .hz_hit_i       (hz_hit_i)
+      .hz_hit_i       (hz_hit_i),
+      .pass_o         (pass),
+      .pass_tag_o     (pass_tag)
   );
 
   // ===========================================================================
@@ -408,7 +534,7 @@ module hf_planner
       .read_valid_o       (main_read_valid),
       .read_req_o         (main_read_req),
       .read_ready_i       (main_ready),
-      .rsp_i              (sweeping ? sw_rsp_i : rsp),
+      .rsp_i              (sweeping ? sw_rsp_i : back_rsp),
       .sweep_i            (sweeping),
       .sweep_index_i      (sw_index_i),
       .one_valid_o        (one_valid),
@@ -680,7 +806,7 @@ module hf_planner
       .prefix_i           (prefix_q),
       .new_header_i       (new_header_q),
       .rsp_valid_i        (rsp_valid),
-      .rsp_i              (rsp),
+      .rsp_i              (back_rsp),
       .rsp_pop_o          (rsp_pop),
       .one_now_o          (one_now),
       .one_req_o          (one_req),
@@ -789,14 +915,29 @@ module hf_planner
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_take_when_ready, cmd_ready_o |-> back_ready)
+  // Commands start at the sequencer in order, one each
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_seq_q <= '0;
+    end else if (seq_commit_o || seq_abort_o) begin
+      start_seq_q <= start_seq_q + 1'b1;
+    end
+  end
+
+  `HF_ASSERT(a_take_when_ready, take |-> back_ready)
+  `HF_ASSERT(a_commit_in_order, (seq_commit_o || seq_abort_o) |-> (seq_id_o == start_seq_q))
+  `HF_ASSERT(a_replay_not_stale, ((replay_left_q != '0) || (replay_pend_q != '0)) |-> !back_stale)
+  `HF_ASSERT(a_replay_index_range,
+             (replay_pend_q != '0) |-> (replay_index_q < LEVEL_W'(NUM_LEVELS)))
+  `HF_ASSERT(a_replay_first, replay_issue |-> (back_reads_q == '0))
+  `HF_ASSERT(a_back_reads_bound, back_reads_q <= 4'(8))
   `HF_ASSERT(a_seq_in_push, (wq_push_o != '0) |-> (wq_op_o.seq == seq_q))
   `HF_ASSERT(a_fresh_before_link,
              back_linking |-> (wq_op_o.cls == WQ_FRESH || wq_push_o == '0 || emit_done))
-  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && read_idle))
+  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && (back_reads_q == '0)))
 
   // Completions are not needed here, and the sweep flag is used by the walk alone
   logic unused;
-  assign unused = ^{done_valid_i, done_seq_i, scan};
+  assign unused = ^{done_valid_i, done_seq_i, scan, read_idle, back_ending};
 
 endmodule

@@ -400,9 +400,10 @@ module hf_planner_back
         end
       end
 
-      // Single-word range: decide and emit from the same read
+      // Single-word range: decide and emit from the same read. A word read
+      // ahead can come before the chunk record it updates
       S_RANGE_ONE: begin
-        if (rsp_valid_i) begin
+        if (rsp_valid_i && (!rec_want_i || rec_ready_i)) begin
           rsp_pop_o  = 1'b1;
           eval_pop_o = 1'b1;
           if (rsp_i.double) begin

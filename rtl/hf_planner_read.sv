@@ -34,7 +34,11 @@ module hf_planner_read
     input  hf_rd_rsp_t                  rd_rsp_i       [NUM_SCHED],
     input  hf_header_t [NUM_TABLES-1:0] root_hdr_i,
     output hf_rd_req_t                  hz_req_o,
-    input  logic                        hz_hit_i
+    input  logic                        hz_hit_i,
+
+    // Read passing the hazard check in this cycle
+    output logic                pass_o,
+    output logic [RD_TAG_W-1:0] pass_tag_o
 );
 
   localparam int unsigned SCHED_W = $clog2(NUM_SCHED);
@@ -88,17 +92,21 @@ module hf_planner_read
   logic               req_fire;
 
   always_comb begin
-    check_any = 1'b0;
-    check_sel = '0;
-    hz_req_o  = slot_q[0].req;
+    check_any  = 1'b0;
+    check_sel  = '0;
+    hz_req_o   = slot_q[0].req;
+    pass_tag_o = slot_q[0].tag;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_q[i].valid && !slot_q[i].clear) begin
-        check_any = 1'b1;
-        check_sel = SLOT_W'(i);
-        hz_req_o  = slot_q[i].req;
+        check_any  = 1'b1;
+        check_sel  = SLOT_W'(i);
+        hz_req_o   = slot_q[i].req;
+        pass_tag_o = slot_q[i].tag;
       end
     end
   end
+
+  assign pass_o = check_any && !hz_hit_i;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin

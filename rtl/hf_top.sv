@@ -102,6 +102,7 @@ module hf_top
   logic          [NUM_LEVELS-1:0][15:0] pool_free;
   logic          [NUM_LEVELS-1:0][15:0] pool_reclaiming;
   logic                                 lookup_accept;
+  logic                                 plan_restart;
 
   // Lookup chain: ctx[l] enters level l, ctx[NUM_LEVELS] enters the resolver
   hf_lk_ctx_t                           level_ctx       [NUM_LEVELS+1];
@@ -285,6 +286,7 @@ module hf_top
       .err_lost_i     (err_lost),
       .pool_free_i    (pool_free),
       .lookup_accept_i(lookup_accept),
+      .plan_restart_i (plan_restart),
       .table_cfg_o    (table_cfg),
       .scrub_rate_o   (scrub_rate),
       .err_o          (err_rpt[ERR_CPL_FIFO])
@@ -352,7 +354,8 @@ module hf_top
       .reclaim_o        (reclaim),
       .reclaim_id_o     (reclaim_id),
       .reclaim_seq_o    (reclaim_seq),
-      .err_o            (err_rpt[ERR_PLANNER])
+      .err_o            (err_rpt[ERR_PLANNER]),
+      .restart_o        (plan_restart)
   );
 
   // Only the level-16 entry array sweeps

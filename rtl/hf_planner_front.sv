@@ -1,0 +1,478 @@
+// =============================================================================
+// hf_planner_front.sv : planner command intake and walks read ahead
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_planner_front
+  import hf_pkg::*;
+#(
+    parameter int unsigned WALKS  = 3,
+    parameter int unsigned SLOTS  = 4,
+    parameter int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_done_i,
+    input hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_i,
+
+    // Commands
+    input  logic          cmd_valid_i,
+    input  hf_cmd_t       cmd_i,
+    output logic          cmd_ready_o,
+    input  logic    [8:0] cpl_free_i,
+    input  logic    [2:0] inflight_i,
+
+    // Plan back
+    output logic                     next_valid_o,
+    output hf_cmd_t                  next_cmd_o,
+    output logic       [  SEQ_W-1:0] next_seq_o,
+    output logic                     next_replay_o,
+    output logic       [  LEVEL_W:0] next_words_o,
+    output logic                     next_stale_o,
+    input  logic                     back_take_i,
+    output logic                     back_stale_o,
+    input  logic       [LEVEL_W-1:0] replay_index_i,
+    output hf_rd_rsp_t               replay_rsp_o,
+    input  logic                     seq_start_i,
+    input  logic       [  SEQ_W-1:0] seq_id_i,
+    input  logic                     cmd_end_i,
+    input  logic       [  SEQ_W-1:0] cmd_end_seq_i,
+
+    // Read port
+    output logic                  rd_valid_o,
+    output hf_rd_req_t            rd_req_o,
+    output logic       [SLOT_W:0] rd_tag_o,
+    input  logic                  rd_ready_i,
+    input  logic                  rsp_valid_i,
+    input  hf_rd_rsp_t            rsp_i,
+    input  logic       [SLOT_W:0] rsp_tag_i,
+    input  logic                  pass_i,
+    input  hf_rd_req_t            pass_req_i,
+    input  logic       [SLOT_W:0] pass_tag_i,
+
+    // Write-queue pushes
+    input logic      [NUM_WQ-1:0] wq_push_i,
+    // Only the sequence number and address of a push are compared
+    // verilator lint_off UNUSEDSIGNAL
+    input hf_wq_op_t              wq_op_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned OCC_W = $clog2(SLOTS + 1);
+
+  // Words and records are indexed by 3-bit levels, so each slot has eight
+  localparam int unsigned WORDS = 1 << LEVEL_W;
+
+  typedef enum logic [2:0] {
+    W_NONE,
+    W_PEND,
+    W_ISSUE,
+    W_WAIT,
+    W_DONE
+  } walk_e;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  logic       [         SLOTS-1:0]                valid_q;
+  logic       [         SLOTS-1:0]                seen_q;
+  logic       [         SLOTS-1:0]                gen_q;
+  logic       [         SLOTS-1:0]                stale_q;
+  logic       [         SLOTS-1:0]                stale_set;
+  logic       [         SLOTS-1:0]                younger;
+  walk_e                                          walk_q           [SLOTS];
+  hf_cmd_t                                        cmd_q            [SLOTS];
+  logic       [         SEQ_W-1:0]                seq_q            [SLOTS];
+  logic       [         SLOTS-1:0]                readback_q;
+  logic       [         SLOTS-1:0][  LEVEL_W-1:0] target_q;
+  logic       [         SLOTS-1:0][         63:0] prefix_q;
+  logic       [         SLOTS-1:0][ROOT_BITS-1:0] range_base_q;
+  logic       [         SLOTS-1:0][  LEVEL_W-1:0] level_q;
+  logic       [         SLOTS-1:0][    LEVEL_W:0] words_q;
+  hf_rd_req_t                                     req_q            [SLOTS];
+  hf_rd_rsp_t                                     word_q           [SLOTS] [WORDS];
+  hf_rd_req_t                                     rec_q            [SLOTS] [WORDS];
+  logic       [         SLOTS-1:0][    WORDS-1:0] rec_valid_q;
+
+  logic       [         SEQ_W-1:0]                tail_q;
+  logic       [         SEQ_W-1:0]                head_q;
+  logic       [        SLOT_W-1:0]                tail_slot;
+  logic       [        SLOT_W-1:0]                head_slot;
+  logic                                           take;
+  logic                                           take_q;
+  logic       [        SLOT_W-1:0]                take_slot_q;
+  logic       [         OCC_W-1:0]                unseen;
+  logic       [               3:0]                reserved;
+  logic                                           walkable;
+  hf_rd_req_t                                     first_req;
+
+  logic                                           bad_opcode;
+  logic                                           bad_arg;
+  logic                                           root_route;
+  logic                                           single_word;
+  hf_rd_req_t                                     walk_req;
+  hf_rd_req_t                                     rb_req;
+  logic       [       LEVEL_W-1:0]                dec_target;
+  logic       [              63:0]                dec_prefix;
+  logic       [     ROOT_BITS-1:0]                dec_range_base;
+
+  // Fields the back decodes again for itself
+  logic                                           dec_root_level;
+  logic       [        LANE_W-1:0]                dec_rb_lane;
+  hf_wq_op_t                                      dec_shared_op;
+  logic       [        ELEN_W-1:0]                dec_level_length;
+  hf_header_t                                     dec_new_header;
+  logic                                           dec_repl_own;
+  logic       [        ELEN_W-1:0]                dec_repl_length;
+  logic       [ROOT_BITS-LANE_W:0]                dec_range_words;
+  logic       [         LANES-1:0]                dec_range_lanes;
+
+  logic       [         OCC_W-1:0]                walking;
+  logic                                           start_any;
+  logic       [        SLOT_W-1:0]                start_slot;
+  logic                                           issue_any;
+  logic       [        SLOT_W-1:0]                issue_slot;
+  logic                                           issue_fire;
+  logic                                           rsp_take;
+  logic       [        SLOT_W-1:0]                rsp_slot;
+  logic                                           pass_take;
+  logic       [       LEVEL_W-1:0]                rsp_level;
+  logic                                           rsp_next;
+  hf_rd_req_t                                     rsp_req;
+  logic       [        SLOT_W-1:0]                pass_slot;
+  logic                                           push_any;
+  hf_rd_req_t                                     push_addr;
+
+  // ===========================================================================
+  // Intake and sequence numbers
+  // ===========================================================================
+
+  // A command counts against the sequencer's slots and the completion FIFO
+  // until its first commit or abort makes the sequencer see it
+  always_comb begin
+    unseen = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      unseen = unseen + OCC_W'(valid_q[s] && !seen_q[s]);
+    end
+  end
+
+  assign tail_slot = tail_q[SLOT_W-1:0];
+  assign head_slot = head_q[SLOT_W-1:0];
+  assign reserved = 4'(inflight_i) + 4'(unseen);
+  assign take        = init_done_i && cmd_valid_i && !valid_q[tail_slot] &&
+      (reserved < 4'(SLOTS)) && (cpl_free_i > 9'(reserved));
+  assign cmd_ready_o = take;
+
+  hf_planner_decode u_decode (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .table_cfg_i   (table_cfg_i),
+      .cmd_i         (cmd_i),
+      .seq_i         (tail_q),
+      .load_i        (take),
+      .bad_opcode_o  (bad_opcode),
+      .bad_arg_o     (bad_arg),
+      .root_route_o  (root_route),
+      .root_level_o  (dec_root_level),
+      .single_word_o (single_word),
+      .walk_req_o    (walk_req),
+      .rb_req_o      (rb_req),
+      .rb_lane_o     (dec_rb_lane),
+      .shared_op_o   (dec_shared_op),
+      .target_o      (dec_target),
+      .level_length_o(dec_level_length),
+      .prefix_o      (dec_prefix),
+      .new_header_o  (dec_new_header),
+      .repl_own_o    (dec_repl_own),
+      .repl_length_o (dec_repl_length),
+      .range_base_o  (dec_range_base),
+      .range_words_o (dec_range_words),
+      .range_lanes_o (dec_range_lanes)
+  );
+
+  // Single-entry route commands with a one-word range and readbacks of
+  // array words are walked ahead. The root header is a register that no
+  // hazard check or record covers, so its readback is left to the back.
+  always_comb begin
+    walkable  = 1'b0;
+    first_req = walk_req;
+    if (!bad_opcode && !bad_arg) begin
+      if (cmd_i.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)}) begin
+        walkable = !root_route && single_word;
+      end else if (cmd_i.opcode == 8'(OP_READBACK)) begin
+        walkable  = (cmd_i.array != 6'(ARR_HDR_ROOT));
+        first_req = rb_req;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Walk selection
+  // ===========================================================================
+
+  // Walks start and issue oldest first
+  always_comb begin
+    walking    = '0;
+    start_any  = 1'b0;
+    start_slot = '0;
+    issue_any  = 1'b0;
+    issue_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
+    end
+    for (int age = SLOTS - 1; age >= 0; age--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_slot + SLOT_W'(age);
+      if (valid_q[s] && (walk_q[s] == W_PEND) && !(take_q && (take_slot_q == s)) &&
+          !(back_take_i && (s == head_slot))) begin
+        start_any  = 1'b1;
+        start_slot = s;
+      end
+      if (valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s]) begin
+        issue_any  = 1'b1;
+        issue_slot = s;
+      end
+    end
+  end
+
+  assign rd_valid_o = issue_any;
+  assign rd_tag_o   = {issue_slot, gen_q[issue_slot]};
+  assign issue_fire = issue_any && rd_ready_i;
+
+  always_comb begin
+    rd_req_o = req_q[0];
+    for (int s = 1; s < SLOTS; s++) begin
+      if (issue_slot == SLOT_W'(s)) begin
+        rd_req_o = req_q[s];
+      end
+    end
+  end
+
+  // Responses and hazard passes of a walk that was left are dropped
+  assign rsp_slot = rsp_tag_i[SLOT_W:1];
+  assign rsp_take  = rsp_valid_i && valid_q[rsp_slot] && (walk_q[rsp_slot] == W_WAIT) &&
+      (gen_q[rsp_slot] == rsp_tag_i[0]);
+  assign pass_slot = pass_tag_i[SLOT_W:1];
+  assign pass_take = pass_i && valid_q[pass_slot] && (walk_q[pass_slot] == W_WAIT) &&
+      (gen_q[pass_slot] == pass_tag_i[0]);
+
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    logic      [ROOT_BITS-1:0] index;
+    logic      [  LEVEL_W-1:0] target;
+    hf_entry_t                 entry;
+    hf_word_t                  word;
+    rsp_level = level_q[rsp_slot];
+    target = target_q[rsp_slot];
+    word = hf_word_t'(rsp_i.data);
+    index = key_index(prefix_q[rsp_slot], rsp_level);
+    entry = word[index[LANE_W-1:0]];
+    rsp_next  = !(stale_q[rsp_slot] || stale_set[rsp_slot]) && !rsp_i.double &&
+        !readback_q[rsp_slot] && (rsp_level != target) && entry.child;
+    if (rsp_level + 1'b1 == target) begin
+      rsp_req = entry_addr(target, cmd_q[rsp_slot].tbl, entry.payload, range_base_q[rsp_slot]);
+    end else begin
+      rsp_req = entry_addr(
+        rsp_level + 1'b1,
+        cmd_q[rsp_slot].tbl,
+        entry.payload,
+        key_index(
+          prefix_q[rsp_slot], rsp_level + 1'b1)
+      );
+    end
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  // ===========================================================================
+  // Read records
+  // ===========================================================================
+
+  // A push hits a younger command that has read its word, or whose read of
+  // that word passes the hazard check in the same cycle
+  assign push_any        = (wq_push_i != '0);
+  assign push_addr.array = wq_op_i.array;
+  assign push_addr.bank  = wq_op_i.bank;
+  assign push_addr.row   = wq_op_i.row;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SEQ_W-1:0] distance;
+      logic             hit;
+      distance   = seq_q[s] - wq_op_i.seq;
+      younger[s] = valid_q[s] && (distance != '0) && (distance < SEQ_W'(SLOTS));
+      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req_i == push_addr);
+      for (int w = 0; w < WORDS; w++) begin
+        hit = hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr));
+      end
+      stale_set[s] = push_any && younger[s] && hit;
+    end
+  end
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      seen_q       <= '0;
+      gen_q        <= '0;
+      stale_q      <= '0;
+      readback_q   <= '0;
+      target_q     <= '0;
+      prefix_q     <= '0;
+      range_base_q <= '0;
+      level_q      <= '0;
+      words_q      <= '0;
+      rec_valid_q  <= '0;
+      tail_q       <= '0;
+      head_q       <= '0;
+      take_q       <= 1'b0;
+      take_slot_q  <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        walk_q[s] <= W_NONE;
+        cmd_q[s]  <= '0;
+        seq_q[s]  <= '0;
+        req_q[s]  <= '0;
+      end
+    end else begin
+      take_q      <= take;
+      take_slot_q <= tail_slot;
+      stale_q     <= stale_q | stale_set;
+
+      // Intake
+      if (take) begin
+        valid_q[tail_slot]     <= 1'b1;
+        seen_q[tail_slot]      <= 1'b0;
+        gen_q[tail_slot]       <= !gen_q[tail_slot];
+        stale_q[tail_slot]     <= 1'b0;
+        cmd_q[tail_slot]       <= cmd_i;
+        seq_q[tail_slot]       <= tail_q;
+        req_q[tail_slot]       <= first_req;
+        readback_q[tail_slot]  <= (cmd_i.opcode == 8'(OP_READBACK));
+        level_q[tail_slot]     <= '0;
+        words_q[tail_slot]     <= '0;
+        rec_valid_q[tail_slot] <= '0;
+        walk_q[tail_slot]      <= walkable ? W_PEND : W_NONE;
+        tail_q                 <= tail_q + 1'b1;
+      end
+
+      // Fields held by the decoder from the cycle after intake
+      if (take_q) begin
+        target_q[take_slot_q]     <= dec_target;
+        prefix_q[take_slot_q]     <= dec_prefix;
+        range_base_q[take_slot_q] <= dec_range_base;
+      end
+
+      if (start_any && (walking < OCC_W'(WALKS))) begin
+        walk_q[start_slot] <= W_ISSUE;
+      end
+
+      if (issue_fire) begin
+        walk_q[issue_slot] <= W_WAIT;
+      end
+
+      // A stale walk that has no read in flight stops at once
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((stale_q[s] || stale_set[s]) && (walk_q[s] == W_ISSUE) &&
+            !(issue_fire && (issue_slot == SLOT_W'(s)))) begin
+          walk_q[s] <= W_DONE;
+        end
+      end
+
+      // Record of each read, written when it passes the hazard check
+      if (pass_take) begin
+        rec_q[pass_slot][level_q[pass_slot]]       <= pass_req_i;
+        rec_valid_q[pass_slot][level_q[pass_slot]] <= 1'b1;
+      end
+
+      // Next read of the walk from the word just read
+      if (rsp_take) begin
+        word_q[rsp_slot][rsp_level] <= rsp_i;
+        words_q[rsp_slot]           <= words_q[rsp_slot] + 1'b1;
+        walk_q[rsp_slot]            <= W_DONE;
+        if (rsp_next) begin
+          walk_q[rsp_slot]  <= W_ISSUE;
+          level_q[rsp_slot] <= rsp_level + 1'b1;
+          req_q[rsp_slot]   <= rsp_req;
+        end
+      end
+
+      // The back takes the oldest command and frees its slot at the end
+      if (back_take_i) begin
+        head_q <= head_q + 1'b1;
+        if (walk_q[head_slot] == W_PEND) begin
+          walk_q[head_slot] <= W_NONE;
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (seq_start_i && (seq_id_i == seq_q[s]) && valid_q[s]) begin
+          seen_q[s] <= 1'b1;
+        end
+      end
+      if (cmd_end_i) begin
+        valid_q[cmd_end_seq_i[SLOT_W-1:0]] <= 1'b0;
+        walk_q[cmd_end_seq_i[SLOT_W-1:0]]  <= W_NONE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Plan back
+  // ===========================================================================
+
+  // The back takes a command once no read of its walk is in flight
+  assign next_valid_o  = valid_q[head_slot] && (head_q != tail_q) &&
+      !(walk_q[head_slot] inside {W_ISSUE, W_WAIT});
+  assign next_cmd_o = cmd_q[head_slot];
+  assign next_seq_o = head_q;
+  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || stale_set[head_slot]);
+  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !(stale_q[head_slot] || stale_set[head_slot]);
+  assign next_words_o = words_q[head_slot];
+
+  // Words of the command in the back, which holds the slot after the head
+  logic [SLOT_W-1:0] back_slot;
+  assign back_slot    = head_slot - 1'b1;
+  assign replay_rsp_o = word_q[back_slot][replay_index_i];
+  assign back_stale_o = stale_q[back_slot];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
+  `HF_ASSERT(a_walks_bound, walking <= OCC_W'(WALKS))
+  `HF_ASSERT(a_in_flight_bound, ({1'b0, tail_q - head_q}) <= (SEQ_W + 1)'(SLOTS))
+  logic               pass_take_q;
+  logic [ SLOT_W-1:0] pass_slot_q;
+  logic [LEVEL_W-1:0] pass_level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_take_q  <= 1'b0;
+      pass_slot_q  <= '0;
+      pass_level_q <= '0;
+    end else begin
+      pass_take_q  <= pass_take;
+      pass_slot_q  <= pass_slot;
+      pass_level_q <= level_q[pass_slot];
+    end
+  end
+
+  `HF_ASSERT(a_record_written, pass_take_q |-> rec_valid_q[pass_slot_q][pass_level_q])
+  `HF_ASSERT(
+      a_rsp_for_walk,
+      (rsp_valid_i && valid_q[rsp_slot] && (gen_q[rsp_slot] == rsp_tag_i[0])) |-> (walk_q[rsp_slot] == W_WAIT))
+  `HF_ASSERT(a_take_free, take |-> !valid_q[tail_slot])
+  `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))
+  logic unused;
+  assign unused = ^{cmd_end_seq_i[SEQ_W-1:SLOT_W], dec_root_level, dec_rb_lane, dec_shared_op, dec_level_length, dec_new_header,
+                    dec_repl_own, dec_repl_length, dec_range_words, dec_range_lanes};
+
+
+endmodule
