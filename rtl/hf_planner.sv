@@ -94,7 +94,7 @@ module hf_planner
 
   // Walks read ahead by the front, and the tag of their reads: a front bit,
   // the slot and a generation bit that drops answers to a walk left stale
-  localparam int unsigned WALKS = 1;
+  localparam int unsigned WALKS = 3;
   localparam int unsigned SLOT_W = $clog2(SEQ_SLOTS);
   localparam int unsigned FRONT_TAG_W = SLOT_W + 1;
 
