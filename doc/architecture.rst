@@ -274,51 +274,74 @@ in-flight write to the same word exists, so it always sees earlier commands.
 
 The planner has a walk front and a plan back, so that up to four commands
 are in flight, as many as the sequencer has slots. The front takes commands
-in order, gives each its sequence number and decodes it. For a single-entry
-add, delete or modify whose range is one word, and for a readback, it issues
-the walk reads and the range read at once, with up to three such commands
-walking side by side and their reads interleaved on the read port. The back
-plans one command at a time, oldest first. It checks, commits and queues the
-writes of a walked command from the words the front read, and it waits for
-that command's completion room, allocation and header rewrites as before.
-Next-hop, group and bucket writes need no read and go straight to the back.
+in order, gives each its sequence number and decodes it. A command counts
+against the sequencer's slots and the completion FIFO from the cycle it is
+taken until its first commit or abort. For a single-entry add, delete or
+modify whose range is one word, and for a readback of any array word, the
+front issues the walk reads and the range read at once, with up to three such
+commands walking side by side and their reads interleaved on the read port.
+Each walk has at most one read in flight, and its words are kept in the
+command's slot. A readback of a root header is not walked ahead, because the
+root headers are registers that neither the hazard check nor the records
+cover. The back plans one command at a time, oldest first. It checks,
+commits and queues the writes of a walked command from the words the front
+read, and it waits for that command's completion room, allocation and header
+rewrites as before. Next-hop, group and bucket writes need no read and go
+straight to the back.
+
+The back takes a command only once no read of its walk is in flight. Its
+walk logic is the one used for a serial walk, and the first reads it issues
+for a walked command are answered from the front's words in order, one per
+cycle, without using the read port. The words the front read are exactly
+the words that walk asks for, because both follow the same pivots from the
+same words. Any later read of the command, such as the header read of a
+split, goes to the read port. A walk that the front has not started when the
+back reaches its command is walked by the back.
 
 A walk of a younger command can read a word that an older command has not
 yet written. Each walking command therefore keeps a read record of every word
 it has read (array, bank and row), written in the cycle its read passes the
 hazard check. Every operation pushed into a write queue is compared in that
 cycle with the records of all younger commands and with the read passing the
-hazard check in the same cycle. A hit marks the younger command stale. A read
-that passes the hazard check after the push waits for the write as before, so
-between the two checks no write can be missed. The back discards the words of
-a stale command and walks it again from level 16 itself. It does the same for
-every command that the front does not walk ahead: an add that splits, a range
-of more than one word, a change of the /0 route, and a barrier. The back
+hazard check in the same cycle. A hit marks the younger command stale, and a
+stale walk issues no further read. A read that passes the hazard check after
+the push waits for the write as before, so between the two checks no write
+can be missed. The back discards the words of a stale command and walks it
+again from level 16 itself. It does the same for every command that the
+front does not walk ahead: an add that splits, a range of more than one word,
+a change of the /0 route, a readback of a root header and a barrier. The back
 starts such a walk only after every older command has queued all of its
 writes, so the hazard check alone protects it, and these commands in effect
-run alone. Restarts are counted in a status register for tests.
+run alone. Restarts are counted in ``PLAN_RESTARTS``.
 
 The back decides from the front's words only after every older command has
-queued its last write, including the header writes of its push. A word read
-by the front is then either newer than every older write to it, or its
-record has been hit. Chunk metadata is read by the back only, for the oldest
-command, so metadata counts need no record. Completions stay in sequence
-order and are posted once, a failed command still queues nothing, and a
-barrier waits in the back for every older command to complete.
+queued its last write, including the header writes of its push. A push in
+the cycle the back takes the command is compared as well. A word read by the
+front is then either newer than every older write to it, or its record has
+been hit. Chunk metadata is read by the back only, for the oldest command,
+so metadata counts need no record. A word read ahead can arrive before the
+record of its chunk, so the back applies a range word only once that record
+has been read. Completions stay in sequence order and are posted once, a
+failed command still queues nothing, and a barrier waits in the back for
+every older command to complete.
 
 The read port keeps a three-slot queue that holds each read until its hazard
 check clears. The head read is offered to its array and the read behind it is
 offered as the next read, so one array can grant reads on consecutive cycles.
 Responses return in order with a tag naming the push engine, the back or one
-of the front's walks.
+of the front's walk slots. A walk tag also carries a generation bit that
+changes each time the slot takes a command, and a response whose slot has
+moved on is dropped.
 
 The planner is split into the following modules.
 
 =========================== ==================================================
 Module                      Function
 =========================== ==================================================
-``hf_planner``              command intake, sequence numbers, read port
-                            and push engine connections
+``hf_planner``              read port sharing, tags and replay of walked
+                            words to the back
+``hf_planner_front``        command intake, sequence numbers, walks read
+                            ahead, read records and restarts
 ``hf_planner_back``         phases, commit, abort and end
 ``hf_planner_decode``       decode, argument checks, readback addresses,
                             resolver-table writes
@@ -352,7 +375,8 @@ single word that gives its result. The headers of the chunks it walks
 through are read but not used.
 
 A delete that leaves a chunk with no own entries and no pivots collapses it.
-The parent entry becomes a leaf holding the chunk's header route, the parent
+The parent entry becomes a leaf holding the chunk's header route, which the
+back reads from the header array through the read port, the parent
 is checked in turn, and each collapsed chunk is handed to its allocator
 after the unlink has been queued.
 

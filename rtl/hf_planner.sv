@@ -282,6 +282,9 @@ module hf_planner
   logic                                       parent_collapse;
   logic                                       meta_write_busy;
   logic                                       reclaim_fire;
+  hf_rd_req_t                                 col_addr;
+  logic                                       col_header_load;
+  hf_header_t                                 col_header;
   logic        [    LEVEL_W-1:0]              parent_level;
   hf_wq_op_t                                  unlink_op;
   logic                                       reclaim_busy;
@@ -691,6 +694,9 @@ module hf_planner
       .parent_collapse_o (parent_collapse),
       .rebuilt_collapse_o(rebuilt_collapse),
       .write_busy_o      (meta_write_busy),
+      .col_addr_o        (col_addr),
+      .col_header_load_i (col_header_load),
+      .col_header_i      (col_header),
       .reclaim_fire_i    (reclaim_fire),
       .parent_level_o    (parent_level),
       .unlink_op_o       (unlink_op),
@@ -888,6 +894,9 @@ module hf_planner
       .reclaim_fire_o     (reclaim_fire),
       .parent_level_i     (parent_level),
       .unlink_op_i        (unlink_op),
+      .col_addr_i         (col_addr),
+      .col_header_load_o  (col_header_load),
+      .col_header_o       (col_header),
       .reclaim_busy_i     (reclaim_busy),
       .reclaim_room_i     (reclaim_room),
       .reclaiming_i       (pool_reclaiming_i != '0),

@@ -118,30 +118,33 @@ module hf_planner_back
     input  logic      [ LEVEL_W-1:0] leaf_level_i,
 
     // Chunk records and collapse
-    output logic                    rec_read_o,
-    output logic      [LEVEL_W-1:0] rec_read_level_o,
-    output logic      [CHUNK_W-1:0] rec_read_id_o,
-    output logic                    rec_want_set_o,
-    input  logic                    rec_want_i,
-    input  logic                    rec_ready_i,
-    input  logic                    rec_bad_i,
-    output logic                    range_update_o,
-    output logic                    range_close_o,
-    output logic                    leaf_close_o,
-    output logic                    parent_close_o,
-    output logic                    rebuilt_close_o,
-    input  logic                    range_collapse_i,
-    input  logic                    parent_collapse_i,
-    input  logic                    rebuilt_collapse_i,
-    output logic                    reclaim_fire_o,
-    input  logic      [LEVEL_W-1:0] parent_level_i,
-    input  hf_wq_op_t               unlink_op_i,
-    input  logic                    reclaim_busy_i,
-    input  logic                    reclaim_room_i,
-    input  logic                    reclaiming_i,
-    output logic                    rebuild_fire_o,
-    input  logic                    rebuild_pend_i,
-    input  logic                    rebuild_busy_i,
+    output logic                     rec_read_o,
+    output logic       [LEVEL_W-1:0] rec_read_level_o,
+    output logic       [CHUNK_W-1:0] rec_read_id_o,
+    output logic                     rec_want_set_o,
+    input  logic                     rec_want_i,
+    input  logic                     rec_ready_i,
+    input  logic                     rec_bad_i,
+    output logic                     range_update_o,
+    output logic                     range_close_o,
+    output logic                     leaf_close_o,
+    output logic                     parent_close_o,
+    output logic                     rebuilt_close_o,
+    input  logic                     range_collapse_i,
+    input  logic                     parent_collapse_i,
+    input  logic                     rebuilt_collapse_i,
+    output logic                     reclaim_fire_o,
+    input  logic       [LEVEL_W-1:0] parent_level_i,
+    input  hf_wq_op_t                unlink_op_i,
+    input  hf_rd_req_t               col_addr_i,
+    output logic                     col_header_load_o,
+    output hf_header_t               col_header_o,
+    input  logic                     reclaim_busy_i,
+    input  logic                     reclaim_room_i,
+    input  logic                     reclaiming_i,
+    output logic                     rebuild_fire_o,
+    input  logic                     rebuild_pend_i,
+    input  logic                     rebuild_busy_i,
 
     // Sequencer
     output logic                seq_commit_o,
@@ -182,6 +185,8 @@ module hf_planner_back
     S_READBACK,
     S_BARRIER,
     S_META_WB,
+    S_COL_HDR,
+    S_COL_WAIT,
     S_COLLAPSE,
     S_RECLAIM,
     S_COL_META,
@@ -207,6 +212,7 @@ module hf_planner_back
   logic                                       seq_commit_q;
   logic                                       seq_abort_q;
   logic                                       err_d;
+  logic                                       col_err_d;
   hf_err_rpt_t                                err_q;
   logic        [            1:0]              barrier_wait_q;
   logic                                       fail_req;
@@ -293,6 +299,9 @@ module hf_planner_back
     rebuilt_close_o     = 1'b0;
     reclaim_fire_o      = 1'b0;
     rebuild_fire_o      = 1'b0;
+    col_header_load_o   = 1'b0;
+    col_header_o        = '0;
+    col_err_d           = 1'b0;
     sw_start_o          = 1'b0;
     sw_pop_o            = 1'b0;
 
@@ -617,8 +626,26 @@ module hf_planner_back
           if (rec_bad_i && is_delete) begin
             state_d = S_REBUILD;
           end else begin
-            state_d = range_collapse_i ? S_COLLAPSE : S_END;
+            state_d = range_collapse_i ? S_COL_HDR : S_END;
           end
+        end
+      end
+
+      // Header route of the collapsing chunk, read behind every queued write
+      S_COL_HDR: begin
+        one_now_o = 1'b1;
+        one_req_o = col_addr_i;
+        state_d   = S_COL_WAIT;
+      end
+
+      // An uncorrectable header is reported and leaves an inheriting leaf
+      S_COL_WAIT: begin
+        if (rsp_valid_i) begin
+          rsp_pop_o         = 1'b1;
+          col_header_load_o = 1'b1;
+          col_header_o      = rsp_i.double ? '0 : rsp_header;
+          col_err_d         = rsp_i.double;
+          state_d           = S_COLLAPSE;
         end
       end
 
@@ -654,7 +681,7 @@ module hf_planner_back
           if (rec_bad_i) begin
             state_d = S_REBUILD;
           end else begin
-            state_d = parent_collapse_i ? S_COLLAPSE : S_END;
+            state_d = parent_collapse_i ? S_COL_HDR : S_END;
           end
         end
       end
@@ -668,7 +695,7 @@ module hf_planner_back
         end
         if (!rebuild_pend_i && !rebuild_busy_i && rec_ready_i) begin
           rebuilt_close_o = 1'b1;
-          state_d         = rebuilt_collapse_i ? S_COLLAPSE : S_END;
+          state_d         = rebuilt_collapse_i ? S_COL_HDR : S_END;
         end
       end
 
@@ -758,8 +785,14 @@ module hf_planner_back
       err_q <= '0;
     end else begin
       err_q       <= '0;
-      err_q.valid <= err_d;
-      if (err_d) begin
+      err_q.valid <= err_d || col_err_d;
+      if (col_err_d) begin
+        err_q.source <= SRC_PLANNER;
+        err_q.double <= 1'b1;
+        err_q.array  <= col_addr_i.array;
+        err_q.bank   <= col_addr_i.bank;
+        err_q.row    <= col_addr_i.row;
+      end else if (err_d) begin
         err_q.source <= SRC_PLANNER;
         err_q.double <= 1'b1;
         err_q.array  <= eval_addr_i.array;

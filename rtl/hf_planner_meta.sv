@@ -51,13 +51,16 @@ module hf_planner_meta
     output logic rebuilt_collapse_o,
     output logic write_busy_o,
 
-    // Collapse
-    input  logic                             reclaim_fire_i,
-    output logic      [   LEVEL_W-1:0]       parent_level_o,
-    output hf_wq_op_t                        unlink_op_o,
-    output logic                             reclaim_busy_o,
-    output logic                             reclaim_room_o,
-    input  logic      [NUM_LEVELS-1:0][15:0] pool_reclaiming_i,
+    // Collapse; the chunk's header route comes from the header array
+    output hf_rd_req_t                        col_addr_o,
+    input  logic                              col_header_load_i,
+    input  hf_header_t                        col_header_i,
+    input  logic                              reclaim_fire_i,
+    output logic       [   LEVEL_W-1:0]       parent_level_o,
+    output hf_wq_op_t                         unlink_op_o,
+    output logic                              reclaim_busy_o,
+    output logic                              reclaim_room_o,
+    input  logic       [NUM_LEVELS-1:0][15:0] pool_reclaiming_i,
 
     // Rebuild requests to the push engine
     input  logic               rebuild_fire_i,
@@ -276,6 +279,7 @@ module hf_planner_meta
   assign parent_collapse_o = !rec_bad_q && (parent_rec.owns == '0) && (parent_rec.pivots == '0);
   assign rebuilt_collapse_o = !rec_bad_q && (rec_q.owns == '0) && (rec_q.pivots == '0);
   assign parent_level_o = parent_level;
+  assign col_addr_o = header_addr(col_level_q, col_chunk_q);
   assign reclaim_busy_o = reclaim_q[col_level_q];
   assign reclaim_room_o = (reclaiming[col_level_q] < 16'(RECLAIM_SLOTS - 1));
 
@@ -290,18 +294,18 @@ module hf_planner_meta
       if (reclaim_fire_i) begin
         reclaim_q[col_level_q] <= 1'b1;
       end
+      if (col_header_load_i) begin
+        col_header_q <= col_header_i;
+      end
       if (range_close_i && range_collapse_o) begin
-        col_level_q  <= target_i;
-        col_chunk_q  <= chunk_i;
-        col_header_q <= rec_q.header;
+        col_level_q <= target_i;
+        col_chunk_q <= chunk_i;
       end else if (parent_close_i && parent_collapse_o) begin
-        col_level_q  <= parent_level;
-        col_chunk_q  <= walk_chunk[parent_level];
-        col_header_q <= parent_rec.header;
+        col_level_q <= parent_level;
+        col_chunk_q <= walk_chunk[parent_level];
       end else if (rebuilt_close_i && rebuilt_collapse_o) begin
-        col_level_q  <= rebuild_level_q;
-        col_chunk_q  <= rebuild_chunk_q;
-        col_header_q <= rec_q.header;
+        col_level_q <= rebuild_level_q;
+        col_chunk_q <= rebuild_chunk_q;
       end
     end
   end

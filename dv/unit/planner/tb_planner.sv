@@ -70,6 +70,7 @@ module tb_planner;
   logic          [   CHUNK_W-1:0]       reclaim_id      [NUM_LEVELS];
   logic          [     SEQ_W-1:0]       reclaim_seq     [NUM_LEVELS];
   hf_err_rpt_t                          err;
+  logic                                 restart;
 
   hf_planner dut (
       .clk_i            (clk),
@@ -129,7 +130,8 @@ module tb_planner;
       .reclaim_o        (reclaim),
       .reclaim_id_o     (reclaim_id),
       .reclaim_seq_o    (reclaim_seq),
-      .err_o            (err)
+      .err_o            (err),
+      .restart_o        (restart)
   );
 
   int errors = 0;
@@ -400,7 +402,13 @@ module tb_planner;
           foreach (wq[q][i]) begin
             if (wq[q][i].array == rd_req.array && wq[q][i].bank == rd_req.bank &&
                 wq[q][i].row == rd_req.row) begin
-              fail_check("planner read granted over a queued write to its word");
+              // A walk read ahead may be overtaken after its hazard check,
+              // but only when the write has marked its command stale
+              if (front_read_stale()) begin
+                overtaken_reads++;
+              end else begin
+                fail_check("planner read granted over a queued write to its word");
+              end
             end
           end
         end
@@ -1012,11 +1020,13 @@ module tb_planner;
           end
           if (word != CLEAN_WORD) want.dirty_mask[w] = 1'b1;
         end
+        // The planner takes header routes from the header array, so the
+        // record's header copy is not compared
         want.header = hdr_read(l, id);
         got = meta_mem[l].exists(id) ? meta_mem[l][id] : '0;
         meta_checked++;
         if (got.pivots != want.pivots || got.owns != want.owns ||
-            got.inherit_mask != want.inherit_mask || got.header != want.header ||
+            got.inherit_mask != want.inherit_mask ||
             (want.dirty_mask & ~got.dirty_mask) != '0 || !got.allocated) begin
           fail_check($sformatf(
                      "record %0d/%0d: got piv %0d own %0d inh %h hdr %h dirty %h, want piv %0d own %0d inh %h hdr %h dirty %h",
@@ -1049,6 +1059,71 @@ module tb_planner;
     if (guard >= 2_000_000) fail_check("time-out waiting for completions");
     check_completions();
     check_structure();
+  endtask
+
+  // ===========================================================================
+  // Walk front
+  // ===========================================================================
+
+  int overtaken_reads = 0;
+  int restarts = 0;
+  int replays = 0;
+  int front_reads = 0;
+  int front_stale_pushes = 0;
+
+  // Head read of the planner's read port as the front's walk slot, if any
+  function automatic bit front_read_stale();
+    int tag;
+    int slot;
+    tag = int'(dut.u_read.slot_q[0].tag);
+    if (((tag >> dut.PUSH_TAG_W) & 1) != 0) return 0;
+    if (((tag >> dut.FRONT_TAG_W) & 1) == 0) return 0;
+    slot = (tag >> 1) & (dut.SEQ_SLOTS - 1);
+    return dut.u_front.stale_q[slot] || dut.u_front.stale_set[slot];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (restart) restarts++;
+      if (dut.take && dut.next_replay) replays++;
+      if (dut.u_front.issue_fire) front_reads++;
+      if (dut.u_front.stale_set != '0) front_stale_pushes++;
+      // A restart follows a walk left stale, and a replayed walk was never hit
+      if (dut.take && dut.next_replay && (dut.u_front.stale_q[dut.next_seq[1:0]] ||
+                                           dut.u_front.stale_set[dut.next_seq[1:0]])) begin
+        fail_check("words of a stale walk replayed");
+      end
+    end
+  end
+
+  // Back-to-back commands on one word: the younger walks read the word
+  // before the older writes it, so they must be restarted and still end
+  // with the right routes
+  task automatic test_walk_restarts(int count);
+    logic [63:0] prefixes[$];
+    int restarts_before;
+    int replays_before;
+    $display("[tb] dependent commands read ahead: %0d", count);
+    for (int i = 0; i < 4; i++) begin
+      logic [63:0] p;
+      p = {8'd120, 8'd7, 8'(i), 40'd0};
+      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
+    end
+    wait_quiet();
+    restarts_before = restarts;
+    replays_before  = replays;
+    for (int i = 0; i < count; i++) begin
+      // Lanes of one level-24 word, and one route modified over and over
+      void'(prefix_cmd(OP_MODIFY, 0, prefixes[i % 4], 24, $urandom_range(1, NUM_NH - 1)));
+      if (i % 16 == 15) begin
+        void'(prefix_cmd(OP_DELETE, 0, prefixes[0], 24, 0));
+        void'(prefix_cmd(OP_ADD, 0, prefixes[0], 24, $urandom_range(1, NUM_NH - 1)));
+      end
+    end
+    wait_quiet();
+    $display("[tb] restarts %0d, replayed walks %0d", restarts - restarts_before,
+             replays - replays_before);
+    if (restarts == restarts_before) fail_check("no walk restarted behind a write to its word");
   endtask
 
   // ===========================================================================
@@ -1617,12 +1692,17 @@ module tb_planner;
       test_errors();
       test_default_route();
       test_modify_rate(quick ? 200 : 2000);
+      test_walk_restarts(quick ? 64 : 400);
       check_lookups(500);
     end
 
     $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
     $display("[tb] reads granted on consecutive cycles: %0d", back_to_back_grants);
     $display("[tb] level-16 words swept: %0d", sweep_words);
+    $display("[tb] front walk reads %0d, pushes hitting records %0d, reads overtaken %0d",
+             front_reads, front_stale_pushes, overtaken_reads);
+    $display("[tb] walks replayed %0d, restarted %0d", replays, restarts);
+    if (replays == 0) fail_check("no walk read ahead was used");
     if (default_route_cmds != 0 && sweep_words == 0) fail_check("default route without a sweep");
     if (wide_range_cmds != 0 && back_to_back_grants == 0) begin
       fail_check("no planner reads on consecutive cycles");
