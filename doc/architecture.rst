@@ -338,8 +338,9 @@ The planner is split into the following modules.
 =========================== ==================================================
 Module                      Function
 =========================== ==================================================
-``hf_planner``              read port sharing, tags and replay of walked
-                            words to the back
+``hf_planner``              command handed to the back, connections
+``hf_planner_port``         read port sharing, tags, replay of walked words
+                            to the back
 ``hf_planner_front``        command intake, sequence numbers, walks read
                             ahead, read records and restarts
 ``hf_planner_back``         phases, commit, abort and end

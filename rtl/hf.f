@@ -15,6 +15,7 @@ hf_reclaim_wait.sv
 hf_chunk_alloc.sv
 hf_planner_read.sv
 hf_planner_eval.sv
+hf_planner_port.sv
 hf_planner_front.sv
 hf_planner_back.sv
 hf_planner.sv

@@ -90,7 +90,6 @@ module hf_planner
   // The push engine has priority on the shared read port. Responses return
   // in order, and the owner bit of the tag routes each to its consumer.
   localparam int unsigned PUSH_TAG_W = 1 + LEVEL_W + WORD_IDX_W;
-  localparam int unsigned RD_TAG_W = 1 + PUSH_TAG_W;
 
   // Walks read ahead by the front, and the tag of their reads: a front bit,
   // the slot and a generation bit that drops answers to a walk left stale
@@ -117,27 +116,20 @@ module hf_planner
   logic        [      LEVEL_W:0]              next_words;
   logic                                       next_stale;
   logic                                       back_stale;
+  logic                                       back_reads_idle;
+  logic                                       replaying;
+  logic        [    LEVEL_W-1:0]              replay_index;
+  logic        [FRONT_TAG_W-1:0]              front_rsp_tag;
+  logic                                       front_pass;
+  logic        [FRONT_TAG_W-1:0]              front_pass_tag;
+  logic        [ PUSH_TAG_W-1:0]              push_rsp_tag;
   logic                                       restart_q;
-  logic        [      LEVEL_W:0]              replay_left_q;
-  logic        [      LEVEL_W:0]              replay_pend_q;
-  logic        [    LEVEL_W-1:0]              replay_index_q;
-  logic                                       replay_issue;
-  logic                                       replay_pop;
   hf_rd_rsp_t                                 replay_rsp;
-  logic        [            3:0]              back_reads_q;
-  logic                                       back_port_valid;
-  logic                                       back_port_fire;
-  logic                                       back_port_pop;
   logic                                       front_rd_valid;
   hf_rd_req_t                                 front_rd_req;
   logic        [FRONT_TAG_W-1:0]              front_rd_tag;
   logic                                       front_ready;
   logic                                       front_rsp_valid;
-  logic                                       rsp_push;
-  logic                                       rsp_front;
-  logic        [   RD_TAG_W-1:0]              read_tag;
-  logic                                       pass;
-  logic        [   RD_TAG_W-1:0]              pass_tag;
   hf_rd_rsp_t                                 back_rsp;
   logic        [      SEQ_W-1:0]              start_seq_q;
   logic                                       back_decode;
@@ -167,18 +159,13 @@ module hf_planner
   logic        [      LANES-1:0]              range_lanes_q;
 
   // Read port
-  logic                                       read_valid;
-  hf_rd_req_t                                 read_req;
   logic                                       read_ready;
   logic                                       main_read_valid;
   hf_rd_req_t                                 main_read_req;
   logic                                       main_ready;
-  logic                                       rsp_any;
   logic                                       rsp_valid;
   hf_rd_rsp_t                                 rsp;
-  logic        [   RD_TAG_W-1:0]              rsp_tag;
   logic                                       rsp_pop;
-  logic                                       read_idle;
   logic                                       push_rd_valid;
   hf_rd_req_t                                 push_rd_req;
   logic        [ PUSH_TAG_W-1:0]              push_rd_tag;
@@ -335,7 +322,7 @@ module hf_planner
       .next_stale_o  (next_stale),
       .back_take_i   (take),
       .back_stale_o  (back_stale),
-      .replay_index_i(replay_index_q),
+      .replay_index_i(replay_index),
       .replay_rsp_o  (replay_rsp),
       .seq_start_i   (seq_commit_o || seq_abort_o),
       .seq_id_i      (seq_id_o),
@@ -347,10 +334,10 @@ module hf_planner
       .rd_ready_i    (front_ready),
       .rsp_valid_i   (front_rsp_valid),
       .rsp_i         (rsp),
-      .rsp_tag_i     (rsp_tag[FRONT_TAG_W-1:0]),
-      .pass_i        (pass && !pass_tag[RD_TAG_W-1] && pass_tag[FRONT_TAG_W]),
+      .rsp_tag_i     (front_rsp_tag),
+      .pass_i        (front_pass),
       .pass_req_i    (hz_req_o),
-      .pass_tag_i    (pass_tag[FRONT_TAG_W-1:0]),
+      .pass_tag_i    (front_pass_tag),
       .wq_push_i     (wq_push_o),
       .wq_op_i       (wq_op_o)
   );
@@ -362,32 +349,20 @@ module hf_planner
   // The back takes the oldest command once every older one has queued all
   // of its writes. The first reads of a walk that the front read ahead and
   // no push has hit are answered from the front's words.
-  assign quiet = emit_free && !seed_push && (back_reads_q == '0) && !one_valid && engine_idle &&
+  assign quiet = emit_free && !seed_push && back_reads_idle && !one_valid && engine_idle &&
       !rebuild_pend && !meta_write_busy;
   assign take = back_ready && next_valid;
-  assign replay_issue = main_read_valid && (replay_left_q != '0);
-  assign replay_pop = rsp_pop && (replay_pend_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q          <= '0;
-      seq_q          <= '0;
-      restart_q      <= 1'b0;
-      replay_left_q  <= '0;
-      replay_pend_q  <= '0;
-      replay_index_q <= '0;
+      cmd_q     <= '0;
+      seq_q     <= '0;
+      restart_q <= 1'b0;
     end else begin
       restart_q <= take && next_stale;
       if (take) begin
-        cmd_q          <= next_cmd;
-        seq_q          <= next_seq;
-        replay_left_q  <= next_replay ? next_words : '0;
-        replay_pend_q  <= '0;
-        replay_index_q <= '0;
-      end else begin
-        replay_left_q  <= replay_left_q - (LEVEL_W + 1)'(replay_issue);
-        replay_pend_q  <= replay_pend_q + (LEVEL_W + 1)'(replay_issue) - (LEVEL_W + 1)'(replay_pop);
-        replay_index_q <= replay_index_q + LEVEL_W'(replay_pop);
+        cmd_q <= next_cmd;
+        seq_q <= next_seq;
       end
     end
   end
@@ -429,79 +404,61 @@ module hf_planner
   // Read port
   // ===========================================================================
 
-  // Priority on the port: push engine, back, front
-  assign back_port_valid = main_read_valid && (replay_left_q == '0);
-  assign read_valid = push_rd_valid || back_port_valid || front_rd_valid;
-  assign main_ready = (replay_left_q != '0) || (read_ready && !push_rd_valid);
-  assign front_ready = read_ready && !push_rd_valid && !back_port_valid;
-  assign back_port_fire = back_port_valid && read_ready && !push_rd_valid;
-
-  always_comb begin
-    read_req = front_rd_req;
-    read_tag = {1'b0, PUSH_TAG_W'({1'b1, front_rd_tag})};
-    if (push_rd_valid) begin
-      read_req = push_rd_req;
-      read_tag = {1'b1, push_rd_tag};
-    end else if (back_port_valid) begin
-      read_req = main_read_req;
-      read_tag = '0;
-    end
-  end
-
-  // Responses in order, routed by tag; the front takes its own at once
-  assign rsp_push         = rsp_tag[RD_TAG_W-1];
-  assign rsp_front        = !rsp_push && rsp_tag[FRONT_TAG_W];
-  assign engine_rsp_valid = rsp_any && rsp_push;
-  assign front_rsp_valid  = rsp_any && rsp_front;
-  assign rsp_valid        = (replay_pend_q != '0) || (rsp_any && !rsp_push && !rsp_front);
-  assign back_rsp         = (replay_pend_q != '0) ? replay_rsp : rsp;
-  assign back_port_pop    = rsp_pop && (replay_pend_q == '0);
-  assign rsp_word         = hf_word_t'(back_rsp.data);
-  assign rsp_header       = hf_header_t'(back_rsp.data[HDR_DATA_W-1:0]);
-
-  // Back reads at the port not yet answered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      back_reads_q <= '0;
-    end else begin
-      back_reads_q <= back_reads_q + 4'(back_port_fire) - 4'(back_port_pop);
-    end
-  end
-
-  hf_planner_read #(
-      .DEPTH   (8),
-      .RD_TAG_W(RD_TAG_W)
-  ) u_read (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (read_valid),
-      .req_i          (read_req),
-      .req_tag_i      (read_tag),
-      .req_ready_o    (read_ready),
-      .rsp_valid_o    (rsp_any),
-      .rsp_o          (rsp),
-      .rsp_tag_o      (rsp_tag),
-      .rsp_pop_i      (back_port_pop || push_rsp_pop || front_rsp_valid),
-      .idle_o         (read_idle),
-      .rd_valid_o     (rd_valid_o),
-      .rd_req_o       (rd_req_o),
-      .rd_next_valid_o(rd_next_valid_o),
-      .rd_next_req_o  (rd_next_req_o),
-      .rd_gnt_i       (rd_gnt_i),
-      .rd_rsp_valid_i (rd_rsp_valid_i),
-      .rd_rsp_i       (rd_rsp_i),
-      .root_hdr_i     (root_hdr_i),
-      .hz_req_o       (hz_req_o),
-      .hz_hit_i       (hz_hit_i),
-      .pass_o         (pass),
-      .pass_tag_o     (pass_tag)
+  hf_planner_port #(
+      .PUSH_TAG_W (PUSH_TAG_W),
+      .FRONT_TAG_W(FRONT_TAG_W)
+  ) u_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_valid_i     (push_rd_valid),
+      .push_req_i       (push_rd_req),
+      .push_tag_i       (push_rd_tag),
+      .push_ready_o     (read_ready),
+      .push_rsp_valid_o (engine_rsp_valid),
+      .push_rsp_tag_o   (push_rsp_tag),
+      .push_pop_i       (push_rsp_pop),
+      .back_valid_i     (main_read_valid),
+      .back_req_i       (main_read_req),
+      .back_ready_o     (main_ready),
+      .back_rsp_valid_o (rsp_valid),
+      .back_rsp_o       (back_rsp),
+      .back_pop_i       (rsp_pop),
+      .back_idle_o      (back_reads_idle),
+      .take_i           (take),
+      .replay_i         (next_replay),
+      .replay_words_i   (next_words),
+      .replay_index_o   (replay_index),
+      .replay_rsp_i     (replay_rsp),
+      .replaying_o      (replaying),
+      .front_valid_i    (front_rd_valid),
+      .front_req_i      (front_rd_req),
+      .front_tag_i      (front_rd_tag),
+      .front_ready_o    (front_ready),
+      .front_rsp_valid_o(front_rsp_valid),
+      .front_rsp_tag_o  (front_rsp_tag),
+      .front_pass_o     (front_pass),
+      .front_pass_tag_o (front_pass_tag),
+      .rsp_o            (rsp),
+      .rd_valid_o       (rd_valid_o),
+      .rd_req_o         (rd_req_o),
+      .rd_next_valid_o  (rd_next_valid_o),
+      .rd_next_req_o    (rd_next_req_o),
+      .rd_gnt_i         (rd_gnt_i),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_i         (rd_rsp_i),
+      .root_hdr_i       (root_hdr_i),
+      .hz_req_o         (hz_req_o),
+      .hz_hit_i         (hz_hit_i)
   );
+
+  assign rsp_word   = hf_word_t'(back_rsp.data);
+  assign rsp_header = hf_header_t'(back_rsp.data[HDR_DATA_W-1:0]);
 
   // ===========================================================================
   // Walk and range passes
   // ===========================================================================
 
-  assign sw_tbl_o = cmd_q.tbl;
+  assign sw_tbl_o   = cmd_q.tbl;
 
   hf_planner_walk u_walk (
       .clk_i              (clk_i),
@@ -762,7 +719,7 @@ module hf_planner
       .rd_ready_i      (read_ready),
       .rsp_valid_i     (engine_rsp_valid),
       .rsp_i           (rsp),
-      .rsp_tag_i       (rsp_tag[PUSH_TAG_W-1:0]),
+      .rsp_tag_i       (push_rsp_tag),
       .rsp_pop_o       (push_rsp_pop),
       .op_valid_o      (engine_op_valid),
       .op_o            (engine_op),
@@ -935,18 +892,14 @@ module hf_planner
 
   `HF_ASSERT(a_take_when_ready, take |-> back_ready)
   `HF_ASSERT(a_commit_in_order, (seq_commit_o || seq_abort_o) |-> (seq_id_o == start_seq_q))
-  `HF_ASSERT(a_replay_not_stale, ((replay_left_q != '0) || (replay_pend_q != '0)) |-> !back_stale)
-  `HF_ASSERT(a_replay_index_range,
-             (replay_pend_q != '0) |-> (replay_index_q < LEVEL_W'(NUM_LEVELS)))
-  `HF_ASSERT(a_replay_first, replay_issue |-> (back_reads_q == '0))
-  `HF_ASSERT(a_back_reads_bound, back_reads_q <= 4'(8))
+  `HF_ASSERT(a_replay_not_stale, replaying |-> !back_stale)
   `HF_ASSERT(a_seq_in_push, (wq_push_o != '0) |-> (wq_op_o.seq == seq_q))
   `HF_ASSERT(a_fresh_before_link,
              back_linking |-> (wq_op_o.cls == WQ_FRESH || wq_push_o == '0 || emit_done))
-  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && (back_reads_q == '0)))
+  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && back_reads_idle))
 
   // Completions are not needed here, and the sweep flag is used by the walk alone
   logic unused;
-  assign unused = ^{done_valid_i, done_seq_i, scan, read_idle, back_ending};
+  assign unused = ^{done_valid_i, done_seq_i, scan, back_ending};
 
 endmodule

@@ -32,6 +32,7 @@ UNIT_MAP = {
     "hf_planner_meta.sv": ("planner",   "planner"),
     "hf_planner_back.sv": ("planner",   "planner"),
     "hf_planner_front.sv": ("planner",  "planner"),
+    "hf_planner_port.sv": ("planner",   "planner"),
     "hf_push.sv":         ("planner",   "planner"),
     "hf_push_fifo.sv":    ("planner",   "planner"),
     "hf_chunk_alloc.sv":  ("alloc",     "alloc"),

@@ -1075,7 +1075,7 @@ module tb_planner;
   function automatic bit front_read_stale();
     int tag;
     int slot;
-    tag = int'(dut.u_read.slot_q[0].tag);
+    tag = int'(dut.u_port.u_read.slot_q[0].tag);
     if (((tag >> dut.PUSH_TAG_W) & 1) != 0) return 0;
     if (((tag >> dut.FRONT_TAG_W) & 1) == 0) return 0;
     slot = (tag >> 1) & (dut.SEQ_SLOTS - 1);
