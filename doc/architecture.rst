@@ -280,8 +280,9 @@ taken until its first commit or abort. For a single-entry add, delete or
 modify whose range is one word, and for a readback of any array word, the
 front issues the walk reads and the range read at once, with up to three such
 commands walking side by side and their reads interleaved on the read port.
-Each walk has at most one read in flight, and its words are kept in the
-command's slot. A readback of a root header is not walked ahead, because the
+Each walk has at most one read in flight, its next read is offered to the
+read port in the cycle the word it follows arrives, and its words are kept
+in the command's slot. A readback of a root header is not walked ahead, because the
 root headers are registers that neither the hazard check nor the records
 cover. The back plans one command at a time, oldest first. It checks,
 commits and queues the writes of a walked command from the words the front
@@ -304,7 +305,11 @@ it has read (array, bank and row), written in the cycle its read passes the
 hazard check. Every operation pushed into a write queue is compared in that
 cycle with the records of all younger commands and with the read passing the
 hazard check in the same cycle. A hit marks the younger command stale, and a
-stale walk issues no further read. A read that passes the hazard check after
+stale walk issues no further read. A modify decides only from the pivot lane
+of each walk word and from the lanes of its range, and its write is merged
+into the word by lane, so its records keep those lanes and a write to other
+lanes of the word does not hit them. Adds and deletes update chunk records
+from whole words, so their records cover every lane. A read that passes the hazard check after
 the push waits for the write as before, so between the two checks no write
 can be missed. The back discards the words of a stale command and walks it
 again from level 16 itself. It does the same for every command that the

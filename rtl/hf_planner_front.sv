@@ -76,74 +76,80 @@ module hf_planner_front
   // Declarations
   // ===========================================================================
 
-  logic       [         SLOTS-1:0]                valid_q;
-  logic       [         SLOTS-1:0]                seen_q;
-  logic       [         SLOTS-1:0]                gen_q;
-  logic       [         SLOTS-1:0]                stale_q;
-  logic       [         SLOTS-1:0]                stale_set;
-  logic       [         SLOTS-1:0]                younger;
-  walk_e                                          walk_q           [SLOTS];
-  hf_cmd_t                                        cmd_q            [SLOTS];
-  logic       [         SEQ_W-1:0]                seq_q            [SLOTS];
-  logic       [         SLOTS-1:0]                readback_q;
-  logic       [         SLOTS-1:0][  LEVEL_W-1:0] target_q;
-  logic       [         SLOTS-1:0][         63:0] prefix_q;
-  logic       [         SLOTS-1:0][ROOT_BITS-1:0] range_base_q;
-  logic       [         SLOTS-1:0][  LEVEL_W-1:0] level_q;
-  logic       [         SLOTS-1:0][    LEVEL_W:0] words_q;
-  hf_rd_req_t                                     req_q            [SLOTS];
-  hf_rd_rsp_t                                     word_q           [SLOTS] [WORDS];
-  hf_rd_req_t                                     rec_q            [SLOTS] [WORDS];
-  logic       [         SLOTS-1:0][    WORDS-1:0] rec_valid_q;
+  logic       [         SLOTS-1:0]                           valid_q;
+  logic       [         SLOTS-1:0]                           seen_q;
+  logic       [         SLOTS-1:0]                           gen_q;
+  logic       [         SLOTS-1:0]                           stale_q;
+  logic       [         SLOTS-1:0]                           stale_set;
+  logic       [         SLOTS-1:0]                           younger;
+  walk_e                                                     walk_q           [SLOTS];
+  hf_cmd_t                                                   cmd_q            [SLOTS];
+  logic       [         SEQ_W-1:0]                           seq_q            [SLOTS];
+  logic       [         SLOTS-1:0]                           readback_q;
+  logic       [         SLOTS-1:0][  LEVEL_W-1:0]            target_q;
+  logic       [         SLOTS-1:0][         63:0]            prefix_q;
+  logic       [         SLOTS-1:0][ROOT_BITS-1:0]            range_base_q;
+  logic       [         SLOTS-1:0][  LEVEL_W-1:0]            level_q;
+  logic       [         SLOTS-1:0][    LEVEL_W:0]            words_q;
+  hf_rd_req_t                                                req_q            [SLOTS];
+  hf_rd_rsp_t                                                word_q           [SLOTS] [WORDS];
+  hf_rd_req_t                                                rec_q            [SLOTS] [WORDS];
+  logic       [         SLOTS-1:0][    WORDS-1:0]            rec_valid_q;
+  logic       [         SLOTS-1:0][    WORDS-1:0][LANES-1:0] rec_lanes_q;
+  logic       [         SLOTS-1:0]                           lanes_only_q;
+  logic       [         SLOTS-1:0][    LANES-1:0]            range_lanes_q;
+  logic       [         SLOTS-1:0][    LANES-1:0]            read_lanes;
+  logic       [         LANES-1:0]                           push_lanes;
 
-  logic       [         SEQ_W-1:0]                tail_q;
-  logic       [         SEQ_W-1:0]                head_q;
-  logic       [        SLOT_W-1:0]                tail_slot;
-  logic       [        SLOT_W-1:0]                head_slot;
-  logic                                           take;
-  logic                                           take_q;
-  logic       [        SLOT_W-1:0]                take_slot_q;
-  logic       [         OCC_W-1:0]                unseen;
-  logic       [               3:0]                reserved;
-  logic                                           walkable;
-  hf_rd_req_t                                     first_req;
+  logic       [         SEQ_W-1:0]                           tail_q;
+  logic       [         SEQ_W-1:0]                           head_q;
+  logic       [        SLOT_W-1:0]                           tail_slot;
+  logic       [        SLOT_W-1:0]                           head_slot;
+  logic                                                      take;
+  logic                                                      take_q;
+  logic       [        SLOT_W-1:0]                           take_slot_q;
+  logic       [         OCC_W-1:0]                           unseen;
+  logic       [               3:0]                           reserved;
+  logic                                                      walkable;
+  hf_rd_req_t                                                first_req;
 
-  logic                                           bad_opcode;
-  logic                                           bad_arg;
-  logic                                           root_route;
-  logic                                           single_word;
-  hf_rd_req_t                                     walk_req;
-  hf_rd_req_t                                     rb_req;
-  logic       [       LEVEL_W-1:0]                dec_target;
-  logic       [              63:0]                dec_prefix;
-  logic       [     ROOT_BITS-1:0]                dec_range_base;
+  logic                                                      bad_opcode;
+  logic                                                      bad_arg;
+  logic                                                      root_route;
+  logic                                                      single_word;
+  hf_rd_req_t                                                walk_req;
+  hf_rd_req_t                                                rb_req;
+  logic       [       LEVEL_W-1:0]                           dec_target;
+  logic       [              63:0]                           dec_prefix;
+  logic       [     ROOT_BITS-1:0]                           dec_range_base;
 
   // Fields the back decodes again for itself
-  logic                                           dec_root_level;
-  logic       [        LANE_W-1:0]                dec_rb_lane;
-  hf_wq_op_t                                      dec_shared_op;
-  logic       [        ELEN_W-1:0]                dec_level_length;
-  hf_header_t                                     dec_new_header;
-  logic                                           dec_repl_own;
-  logic       [        ELEN_W-1:0]                dec_repl_length;
-  logic       [ROOT_BITS-LANE_W:0]                dec_range_words;
-  logic       [         LANES-1:0]                dec_range_lanes;
+  logic                                                      dec_root_level;
+  logic       [        LANE_W-1:0]                           dec_rb_lane;
+  hf_wq_op_t                                                 dec_shared_op;
+  logic       [        ELEN_W-1:0]                           dec_level_length;
+  hf_header_t                                                dec_new_header;
+  logic                                                      dec_repl_own;
+  logic       [        ELEN_W-1:0]                           dec_repl_length;
+  logic       [ROOT_BITS-LANE_W:0]                           dec_range_words;
+  logic       [         LANES-1:0]                           dec_range_lanes;
 
-  logic       [         OCC_W-1:0]                walking;
-  logic                                           start_any;
-  logic       [        SLOT_W-1:0]                start_slot;
-  logic                                           issue_any;
-  logic       [        SLOT_W-1:0]                issue_slot;
-  logic                                           issue_fire;
-  logic                                           rsp_take;
-  logic       [        SLOT_W-1:0]                rsp_slot;
-  logic                                           pass_take;
-  logic       [       LEVEL_W-1:0]                rsp_level;
-  logic                                           rsp_next;
-  hf_rd_req_t                                     rsp_req;
-  logic       [        SLOT_W-1:0]                pass_slot;
-  logic                                           push_any;
-  hf_rd_req_t                                     push_addr;
+  logic       [         OCC_W-1:0]                           walking;
+  logic                                                      start_any;
+  logic       [        SLOT_W-1:0]                           start_slot;
+  logic                                                      issue_any;
+  logic       [        SLOT_W-1:0]                           issue_slot;
+  logic                                                      issue_fire;
+  logic                                                      bypass;
+  logic                                                      rsp_take;
+  logic       [        SLOT_W-1:0]                           rsp_slot;
+  logic                                                      pass_take;
+  logic       [       LEVEL_W-1:0]                           rsp_level;
+  logic                                                      rsp_next;
+  hf_rd_req_t                                                rsp_req;
+  logic       [        SLOT_W-1:0]                           pass_slot;
+  logic                                                      push_any;
+  hf_rd_req_t                                                push_addr;
 
   // ===========================================================================
   // Intake and sequence numbers
@@ -237,9 +243,11 @@ module hf_planner_front
     end
   end
 
-  assign rd_valid_o = issue_any;
-  assign rd_tag_o   = {issue_slot, gen_q[issue_slot]};
-  assign issue_fire = issue_any && rd_ready_i;
+  // The next read of a walk is offered in the cycle its word arrives
+  assign bypass     = rsp_take && rsp_next;
+  assign rd_valid_o = bypass || issue_any;
+  assign rd_tag_o   = bypass ? {rsp_slot, gen_q[rsp_slot]} : {issue_slot, gen_q[issue_slot]};
+  assign issue_fire = issue_any && !bypass && rd_ready_i;
 
   always_comb begin
     rd_req_o = req_q[0];
@@ -247,6 +255,9 @@ module hf_planner_front
       if (issue_slot == SLOT_W'(s)) begin
         rd_req_o = req_q[s];
       end
+    end
+    if (bypass) begin
+      rd_req_o = rsp_req;
     end
   end
 
@@ -296,15 +307,36 @@ module hf_planner_front
   assign push_addr.bank  = wq_op_i.bank;
   assign push_addr.row   = wq_op_i.row;
 
+  // A modify decides from the pivot lane of each walk word and from its range
+  // lanes alone, and its write merges lanes at the bank, so its records keep
+  // those lanes. Adds and deletes update chunk records from whole words.
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [ROOT_BITS-1:0] index;
+      index         = key_index(prefix_q[s], level_q[s]);
+      read_lanes[s] = '1;
+      if (lanes_only_q[s]) begin
+        read_lanes[s] = (level_q[s] == target_q[s]) ? range_lanes_q[s] :
+            LANES'(1) << index[LANE_W-1:0];
+      end
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign push_lanes = (6'(wq_op_i.array) < 6'(NUM_LEVELS)) ? wq_op_i.lanes : '1;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic [SEQ_W-1:0] distance;
       logic             hit;
-      distance   = seq_q[s] - wq_op_i.seq;
+      distance = seq_q[s] - wq_op_i.seq;
       younger[s] = valid_q[s] && (distance != '0) && (distance < SEQ_W'(SLOTS));
-      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req_i == push_addr);
+      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req_i == push_addr) &&
+          ((read_lanes[s] & push_lanes) != '0);
       for (int w = 0; w < WORDS; w++) begin
-        hit = hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr));
+        hit = hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr) &&
+                      ((rec_lanes_q[s][w] & push_lanes) != '0));
       end
       stale_set[s] = push_any && younger[s] && hit;
     end
@@ -316,21 +348,24 @@ module hf_planner_front
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      seen_q       <= '0;
-      gen_q        <= '0;
-      stale_q      <= '0;
-      readback_q   <= '0;
-      target_q     <= '0;
-      prefix_q     <= '0;
-      range_base_q <= '0;
-      level_q      <= '0;
-      words_q      <= '0;
-      rec_valid_q  <= '0;
-      tail_q       <= '0;
-      head_q       <= '0;
-      take_q       <= 1'b0;
-      take_slot_q  <= '0;
+      valid_q       <= '0;
+      seen_q        <= '0;
+      gen_q         <= '0;
+      stale_q       <= '0;
+      readback_q    <= '0;
+      target_q      <= '0;
+      prefix_q      <= '0;
+      range_base_q  <= '0;
+      level_q       <= '0;
+      words_q       <= '0;
+      rec_valid_q   <= '0;
+      rec_lanes_q   <= '0;
+      lanes_only_q  <= '0;
+      range_lanes_q <= '0;
+      tail_q        <= '0;
+      head_q        <= '0;
+      take_q        <= 1'b0;
+      take_slot_q   <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         walk_q[s] <= W_NONE;
         cmd_q[s]  <= '0;
@@ -344,26 +379,28 @@ module hf_planner_front
 
       // Intake
       if (take) begin
-        valid_q[tail_slot]     <= 1'b1;
-        seen_q[tail_slot]      <= 1'b0;
-        gen_q[tail_slot]       <= !gen_q[tail_slot];
-        stale_q[tail_slot]     <= 1'b0;
-        cmd_q[tail_slot]       <= cmd_i;
-        seq_q[tail_slot]       <= tail_q;
-        req_q[tail_slot]       <= first_req;
-        readback_q[tail_slot]  <= (cmd_i.opcode == 8'(OP_READBACK));
-        level_q[tail_slot]     <= '0;
-        words_q[tail_slot]     <= '0;
-        rec_valid_q[tail_slot] <= '0;
-        walk_q[tail_slot]      <= walkable ? W_PEND : W_NONE;
-        tail_q                 <= tail_q + 1'b1;
+        valid_q[tail_slot]      <= 1'b1;
+        seen_q[tail_slot]       <= 1'b0;
+        gen_q[tail_slot]        <= !gen_q[tail_slot];
+        stale_q[tail_slot]      <= 1'b0;
+        cmd_q[tail_slot]        <= cmd_i;
+        seq_q[tail_slot]        <= tail_q;
+        req_q[tail_slot]        <= first_req;
+        readback_q[tail_slot]   <= (cmd_i.opcode == 8'(OP_READBACK));
+        lanes_only_q[tail_slot] <= (cmd_i.opcode == 8'(OP_MODIFY));
+        level_q[tail_slot]      <= '0;
+        words_q[tail_slot]      <= '0;
+        rec_valid_q[tail_slot]  <= '0;
+        walk_q[tail_slot]       <= walkable ? W_PEND : W_NONE;
+        tail_q                  <= tail_q + 1'b1;
       end
 
       // Fields held by the decoder from the cycle after intake
       if (take_q) begin
-        target_q[take_slot_q]     <= dec_target;
-        prefix_q[take_slot_q]     <= dec_prefix;
-        range_base_q[take_slot_q] <= dec_range_base;
+        target_q[take_slot_q]      <= dec_target;
+        prefix_q[take_slot_q]      <= dec_prefix;
+        range_base_q[take_slot_q]  <= dec_range_base;
+        range_lanes_q[take_slot_q] <= dec_range_lanes;
       end
 
       if (start_any && (walking < OCC_W'(WALKS))) begin
@@ -386,6 +423,7 @@ module hf_planner_front
       if (pass_take) begin
         rec_q[pass_slot][level_q[pass_slot]]       <= pass_req_i;
         rec_valid_q[pass_slot][level_q[pass_slot]] <= 1'b1;
+        rec_lanes_q[pass_slot][level_q[pass_slot]] <= read_lanes[pass_slot];
       end
 
       // Next read of the walk from the word just read
@@ -394,7 +432,7 @@ module hf_planner_front
         words_q[rsp_slot]           <= words_q[rsp_slot] + 1'b1;
         walk_q[rsp_slot]            <= W_DONE;
         if (rsp_next) begin
-          walk_q[rsp_slot]  <= W_ISSUE;
+          walk_q[rsp_slot]  <= rd_ready_i ? W_WAIT : W_ISSUE;
           level_q[rsp_slot] <= rsp_level + 1'b1;
           req_q[rsp_slot]   <= rsp_req;
         end
@@ -472,7 +510,7 @@ module hf_planner_front
   `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))
   logic unused;
   assign unused = ^{cmd_end_seq_i[SEQ_W-1:SLOT_W], dec_root_level, dec_rb_lane, dec_shared_op, dec_level_length, dec_new_header,
-                    dec_repl_own, dec_repl_length, dec_range_words, dec_range_lanes};
+                    dec_repl_own, dec_repl_length, dec_range_words};
 
 
 endmodule

@@ -403,8 +403,9 @@ module tb_planner;
             if (wq[q][i].array == rd_req.array && wq[q][i].bank == rd_req.bank &&
                 wq[q][i].row == rd_req.row) begin
               // A walk read ahead may be overtaken after its hazard check,
-              // but only when the write has marked its command stale
-              if (front_read_stale()) begin
+              // but only by a write that marked its command stale or that
+              // leaves the lanes it decides from alone
+              if (front_read_allowed(wq[q][i])) begin
                 overtaken_reads++;
               end else begin
                 fail_check("planner read granted over a queued write to its word");
@@ -1066,27 +1067,36 @@ module tb_planner;
   // ===========================================================================
 
   int overtaken_reads = 0;
+  int lane_overtaken_reads = 0;
   int restarts = 0;
   int replays = 0;
   int front_reads = 0;
   int front_stale_pushes = 0;
 
-  // Head read of the planner's read port as the front's walk slot, if any
-  function automatic bit front_read_stale();
+  // Head read of the planner's read port as a front walk read that the
+  // queued write may overtake
+  function automatic bit front_read_allowed(hf_wq_op_t op);
     int tag;
     int slot;
+    logic [LANES-1:0] lanes;
     tag = int'(dut.u_port.u_read.slot_q[0].tag);
     if (((tag >> dut.PUSH_TAG_W) & 1) != 0) return 0;
     if (((tag >> dut.FRONT_TAG_W) & 1) == 0) return 0;
     slot = (tag >> 1) & (dut.SEQ_SLOTS - 1);
-    return dut.u_front.stale_q[slot] || dut.u_front.stale_set[slot];
+    if (dut.u_front.stale_q[slot] || dut.u_front.stale_set[slot]) return 1;
+    lanes = (int'(op.array) < NUM_LEVELS) ? op.lanes : '1;
+    if ((lanes & dut.u_front.read_lanes[slot]) == '0) begin
+      lane_overtaken_reads++;
+      return 1;
+    end
+    return 0;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (restart) restarts++;
       if (dut.take && dut.next_replay) replays++;
-      if (dut.u_front.issue_fire) front_reads++;
+      if (dut.u_front.rd_valid_o && dut.u_front.rd_ready_i) front_reads++;
       if (dut.u_front.stale_set != '0) front_stale_pushes++;
       // A restart follows a walk left stale, and a replayed walk was never hit
       if (dut.take && dut.next_replay && (dut.u_front.stale_q[dut.next_seq[1:0]] ||
@@ -1701,7 +1711,8 @@ module tb_planner;
     $display("[tb] level-16 words swept: %0d", sweep_words);
     $display("[tb] front walk reads %0d, pushes hitting records %0d, reads overtaken %0d",
              front_reads, front_stale_pushes, overtaken_reads);
-    $display("[tb] walks replayed %0d, restarted %0d", replays, restarts);
+    $display("[tb] walks replayed %0d, restarted %0d, reads overtaken in other lanes %0d",
+             replays, restarts, lane_overtaken_reads);
     if (replays == 0) fail_check("no walk read ahead was used");
     if (default_route_cmds != 0 && sweep_words == 0) fail_check("default route without a sweep");
     if (wide_range_cmds != 0 && back_to_back_grants == 0) begin
