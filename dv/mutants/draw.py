@@ -119,7 +119,13 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines into the mutant table.")
     parser.add_argument("--table", type=Path, default=TABLE, help="table to append to")
     parser.add_argument("--trial", action="store_true", help="allow uncommitted RTL changes")
+    parser.add_argument("--unit", help="draw further rows from this unit's files only")
+    parser.add_argument("--add", type=int, default=0, help="rows to add with --unit, half control")
     args = parser.parse_args()
+    if (args.unit is None) != (args.add == 0):
+        fail("--unit and --add go together")
+    if args.unit is not None and args.unit not in {unit for unit, _ in UNIT_MAP.values()}:
+        fail(f"unknown unit {args.unit}")
 
     # Line numbers must refer to committed RTL
     status = subprocess.run(["git", "status", "--porcelain", "--", "rtl"], cwd=ROOT,
@@ -132,6 +138,8 @@ def main():
     rows = read_table(args.table)
     control = sum(1 for row in rows if row["class"] == "control")
     need = {"control": max(0, CONTROL - control), "data": max(0, TOTAL - CONTROL - (len(rows) - control))}
+    if args.unit is not None:
+        need = {"control": (args.add + 1) // 2, "data": args.add // 2}
     if sum(need.values()) == 0:
         print(f"{args.table.name} already holds {len(rows)} rows ({control} control); nothing drawn")
         return 0
@@ -141,6 +149,8 @@ def main():
     taken = {(row["file"], row["old"]) for row in rows}
     pool = {}
     for name in rtl_files():
+        if args.unit is not None and UNIT_MAP[name][0] != args.unit:
+            continue
         file = f"rtl/{name}"
         for number, text, applicable in candidates(ROOT / file, operators):
             if (file, text) not in taken:
