@@ -9,11 +9,15 @@ Result
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later by a second reading of the plan against
-the requirements. Every fault they could show with a failing case is listed
-below with its severity, the fix taken into the architecture, and the test or
-run that covers it. Tests named here are in the regression (``make test``)
-unless another target is named. A test that still fails is marked so, and is
-listed with its reason in the known-issues list.
+the requirements. The change to overlapped planning and to the push engine
+rate was reviewed the same way before it was relied on. Every fault that
+could be shown with a failing case is listed below with its severity, the fix
+taken into the architecture, and the test or run that covers it. Tests named
+here are in the regression (``make test``) unless another target is named. A
+test that still fails is marked so, and is listed with its reason in the
+known-issues list. The last six rows come from the review of the change.
+Their fixes are proposed and not yet in the architecture, and their new tests
+are not yet written.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -28,9 +32,12 @@ without a route unfilled                   ``valid`` 0 below every length  ``def
 A range read missed a queued      high     planner reads wait on queued    ``dependent_pairs``,
 link, so a modify overwrote a              and in-flight writes to the     ``read_inside_window``
 new pivot                                  same word
-Overlapped walks copied a stale   high     one command is planned at a     ordering pipeline model
-leaf into a new chunk header               time, so walks never overlap    (``make model``);
-                                                                           ``copy_behind_read``
+Overlapped walks copied a stale   high     each walk keeps a read record   ordering pipeline model
+leaf into a new chunk header               of the words it read, a queued  (``make model``);
+                                           write that meets a younger      ``copy_behind_read`` with
+                                           record restarts that command,   overlapped commands
+                                           and the back walks it again
+                                           alone
 Whole-pool sweeps broke the       high     pushes follow inheriting-pivot  ``meas_modify_rate_short``,
 modify rate                                word masks with a frontier      ``default_modify_deep``
                                            FIFO
@@ -72,4 +79,38 @@ IPv6 modify rate                                                           (fail
 An uncorrectable metadata record  high     the push rebuilds the record    ``planner`` unit test (record
 met during a header push left              from the chunk's 64 words and   rebuild cases)
 stale routes                               continues
+A stale walk's read returned      high     responses carry the sequence    ``restart_slot_reuse``
+after its walk slot was given to           number of their command,
+the next command, which took it            responses of a discarded walk
+as its own level-16 word                   are dropped, and a slot is
+                                           reused only after its reads
+                                           have returned
+A header rewrite left the header  high     collapse and split take the     ``collapse_after_cover_modify``,
+copy in the chunk's metadata               route from the chunk header     ``split_after_cover_modify``,
+record stale, so a later collapse          through the read port, and the  ``meas_default_change.full``
+or split under an inheriting leaf          record keeps no header copy, so
+used the old route                         a push needs one record access
+                                           per chunk
+Push word reads returned up to    high     a word read is issued only      ``push_fanout_deep``
+four children each against one             while the next level's frontier
+header write per cycle and                 FIFO has four free places for
+overran a frontier FIFO sized for          it and for every word read in
+the read latency                           flight, and deeper levels go
+                                           first
+A root-route readback walked      medium   a root-route readback is not    ``root_readback_behind_change``
+ahead read the root header                 walked ahead, and the back
+register before an older /0                reads the root header after
+change wrote it                            every older command has queued
+                                           its writes
+Modifies of neighbouring prefixes medium   records and the hazard check    ``meas_modify_rate_v6_sorted``
+in one word restarted two or               keep the lanes that a command
+three commands in four, and IPv6           decides from, so a partial
+/48 modifies in key order took             write to other lanes of the
+about 19 to 24 cycles each                 word neither restarts nor holds
+                                           it
+The modify budget left out the    low      budget given per length: IPv4   ``meas_modify_rate_short``,
+sequencer slot held until the              /24 about 5, /32 about 6.5,     ``meas_modify_rate_v6_short``,
+write is performed, and an IPv6            IPv6 /48 about 9 and /64 about  ``meas_modify_rate_v6_64_short``
+/64 modify needs about 12 cycles,          12 cycles
+not 8 to 10
 ================================= ======== =============================== ===============================
