@@ -277,7 +277,9 @@ are in flight, as many as the sequencer has slots. The front takes commands
 in order, gives each its sequence number and decodes it. For a single-entry
 add, delete or modify whose range is one word, and for a readback, it issues
 the walk reads and the range read at once, with up to three such commands
-walking side by side and their reads interleaved on the read port. The back
+walking side by side and their reads interleaved on the read port. A readback
+of a root header is not walked ahead, because the root headers are registers
+that no record covers. The back
 plans one command at a time, oldest first. It checks, commits and queues the
 writes of a walked command from the words the front read, and it waits for
 that command's completion room, allocation and header rewrites as before.
@@ -290,7 +292,10 @@ hazard check. Every operation pushed into a write queue is compared in that
 cycle with the records of all younger commands and with the read passing the
 hazard check in the same cycle. A hit marks the younger command stale. A read
 that passes the hazard check after the push waits for the write as before, so
-between the two checks no write can be missed. The back discards the words of
+between the two checks no write can be missed. A walk slot is given to the
+next command only after every read of its last walk has returned, and each
+response carries its slot and a generation bit, so a response of a discarded
+walk is dropped and never taken for a word of the next one. The back discards the words of
 a stale command and walks it again from level 16 itself. It does the same for
 every command that the front does not walk ahead: an add that splits, a range
 of more than one word, a change of the /0 route, and a barrier. The back
@@ -302,7 +307,10 @@ The back decides from the front's words only after every older command has
 queued its last write, including the header writes of its push. A word read
 by the front is then either newer than every older write to it, or its
 record has been hit. Chunk metadata is read by the back only, for the oldest
-command, so metadata counts need no record. Completions stay in sequence
+command, so metadata counts need no record. The record holds no copy of the
+chunk header. A collapse reads the header of the collapsing chunk from the
+header array through the read port instead, so a header push never has to
+write a record. Completions stay in sequence
 order and are posted once, a failed command still queues nothing, and a
 barrier waits in the back for every older command to complete.
 
@@ -335,9 +343,13 @@ header changes is queued as a seed, the engine reads its metadata record,
 reads only the words named by its inheriting-pivot mask, rewrites the headers
 of the children those pivots point to, and continues with them. Each level's
 metadata unit issues one record read per cycle with the responses in order,
-so a chunk with no inheriting pivots costs one cycle. Header writes leave the
+and never writes the record, so a chunk with no inheriting pivots costs one
+cycle. Header writes leave the
 engine at one per cycle, and the frontier FIFO of each level holds enough
-chunks to cover the read latency. The engine has priority on the read port
+chunks to cover the read latency. A word read can name four children, so it
+is issued only while the next level's FIFO has room for four children for it
+and for every word read still in flight, which keeps responses from ever
+waiting on the shared read port. The engine has priority on the read port
 and tags its responses.
 
 A push reached through an uncorrectable metadata record reads all
@@ -359,7 +371,7 @@ Chunk allocator
 ---------------
 
 Each level from 24 down has a free list of clean chunk IDs and a metadata
-record per chunk: allocated flag, table, path, header copy, pivot and own
+record per chunk: allocated flag, table, path, pivot and own
 counts, the mask of words holding inheriting pivots and the mask of words
 written since the chunk was clean. Both carry SECDED. Free plus allocated
 chunks always equal the pool, where allocated includes chunks awaiting
@@ -451,10 +463,13 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 eight level-16 banks, header writes   1 cycle per
                                 and pushes through inheriting         inheriting
                                 children, one chunk per cycle         chunk
-Single-entry modify, 16 cycles  walks of up to three younger          about 8 to
-                                commands overlap the plan of the      10
-                                oldest, one range read and one
-                                read-modify-write each
+Single-entry modify, 16 cycles  walks of up to three younger          IPv4 /24
+                                commands overlap the plan of the      about 5,
+                                oldest, one range read and one        /32 about
+                                read-modify-write each, with a        6.5, IPv6
+                                sequencer slot held until the write   /48 about
+                                is performed                          9, /64
+                                                                      about 12
 =============================== ===================================== ==========
 
 Ordering model

@@ -15,9 +15,8 @@ could be shown with a failing case is listed below with its severity, the fix
 taken into the architecture, and the test or run that covers it. Tests named
 here are in the regression (``make test``) unless another target is named. A
 test that still fails is marked so, and is listed with its reason in the
-known-issues list. The last six rows come from the review of the change.
-Their fixes are proposed and not yet in the architecture, and their new tests
-are not yet written.
+known-issues list. The last six rows come from the review of the change, and
+their fixes are in the architecture.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
