@@ -460,9 +460,11 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 banks, each waiting up to 128 cycles
 /0 change, 20,000 cycles        root header from its register, a      about
                                 sweep of 2,048 rows in each of the    2,400 plus
-                                eight level-16 banks, header writes   1 cycle per
+                                eight level-16 banks, header writes   2 cycles per
                                 and pushes through inheriting         inheriting
-                                children, one chunk per cycle         chunk
+                                children; the scheduler grants a      chunk
+                                queued write to one array every
+                                other cycle
 Single-entry modify, 16 cycles  walks of up to three younger          IPv4 /24
                                 commands overlap the plan of the      about 5,
                                 oldest, one range read and one        /32 about
