@@ -477,20 +477,26 @@ follows its unlink write                        command's completion plus 32
                                                 cycles, which is later
 A command that runs alone must not start        holds, because the back walks
 reading until every older command has queued    it only after every older
-its writes                                      command has queued its writes
+its writes, header pushes included              command has queued all of its
+                                                writes
+The back must not decide from the front's words holds, because the back waits
+until every older command has queued its last   for the last write of every
+write, header pushes included                   older command
 A planner read waits only on writes of older    holds, because only the back
 commands and on a read-modify-write in flight   queues writes, in command
                                                 order
 A walk of a younger command must restart when   read records compared with
 an older command writes a word it has read      every queued operation
-The same-word hold covers full-word command     scheduler holds every write
-and cleaning writes as well as partial ones     to a word with a
+A queued write must also be compared with the   holds, the compare covers the
+read that passes the hazard check in the same   passing read as well as the
+cycle                                           records
+The same-word hold covers full-word command and scheduler holds every write to
+cleaning writes as well as partial ones         a word with a
                                                 read-modify-write in flight
-Planner reads need a rank in the scheduler      placed after the write half
-                                                of a read-modify-write and
-                                                before queued operations; the
-                                                hazard check makes the order
-                                                safe
+Planner reads need a rank in the scheduler      placed after the write half of
+                                                a read-modify-write and before
+                                                queued operations, which the
+                                                pipeline model runs
 =============================================== ==============================
 
 The message model lets an add fail with NO_SPACE while a chunk drains,

@@ -16,8 +16,9 @@ The message model (``model/ordering_msg.m``) covers the protocol between the
 planner, the write queues, the bank schedulers, the chunk allocator and the
 lookup pipeline. Every step is one message or one array access, and steps of
 different units interleave freely. The pipeline model (``model/ordering_pipe.m``)
-covers the planner itself cycle by cycle, with its command table, read records,
-restarts, the wait on queued writes and the read-modify-write at the bank.
+covers the planner itself cycle by cycle, with its walk front and plan back,
+read records, restarts, the wait on queued writes, the header push and the
+read-modify-write at the bank.
 
 Both models carry a switch for each ordering rule. With a switch set to false
 the rule is dropped, and the model must then fail. ``make model`` checks the
@@ -52,7 +53,8 @@ Item                           Size
 Levels                         root entry, level-2 chunks of two entries
 Chunk pool                     2
 Prefixes                       0*/1 and 00/2, next hop 0 or 1
-Next-hop table                 2 entries, adjacencies 0 to 2, entry 0 writable
+Next-hop table                 2 entries, adjacencies 0 to 2, entry 0
+                               writable with adjacency 0 or 2
 Commands in flight             2
 Operations per command         3 (FRESH entry, FRESH header, LIVE link)
 Lookups in flight              1, three steps
@@ -112,25 +114,49 @@ reorders versions, which the reference cannot express, so it has no switch.
 
 The pipeline model has two words of two one-bit lanes in one bank, so that
 every access competes for the same port. Word 0 stands for a level word that
-walks read and word 1 for a word below it. Every cycle, one access is granted
-in this order of priority: a lookup, the write half of a read-modify-write, the
-oldest eligible command write, the oldest eligible planner read, and a scrub
-read. A planner read returns its word two cycles after the grant.
+walks read, and word 1 for a word below it, such as an entry or the header of
+the child chunk. Every cycle, one access is granted in this order of
+priority: a lookup, the write half of a read-modify-write, the oldest planner
+read that has passed its hazard check, the oldest eligible queued write, and
+a scrub read. This is the order of the architecture's bank scheduler. A
+planner read returns its word two cycles after the grant.
 
-Two command kinds carry the access patterns of the real commands. A set
-(``SET``) reads one word and, if the lane differs, queues a partial write,
-which the bank performs as a read-modify-write. It stands for a single-entry
-add, delete or modify. A copy (``COPY``) reads word 0 and then word 1, and
-queues a full write of word 1 built from both reads. It stands for a split that
-copies a leaf into a new chunk, and for any command that rewrites a word in
-full from its own read. The read record holds one word, so a copy overflows it
-and runs alone.
+Three command kinds carry the access patterns of the real commands. They are
+listed below.
 
-A command queues its write when its reads return, and a command that queues a
-write to a word in a younger command's record restarts the younger command,
-which drops its reads and its queued write. Commands commit in sequence order,
-and the commit compares the planned write with the write that the same planner
-rule gives on a reference image updated in sequence order.
+============  ================================================================
+Kind          Access pattern
+============  ================================================================
+set           reads word 0 and, if lane 0 differs, writes it and then pushes
+              the new value into lane 0 of word 1 (a route change with its
+              header push)
+walk          reads word 0, follows the pointer in its lane 0 to a lane of
+              word 1, reads word 1 and sets that lane (a single-entry command
+              below a pivot)
+copy          reads both words and writes word 1 in full with lane 0 of word 0
+              placed in one lane (a split, or any command that the front does
+              not walk ahead)
+============  ================================================================
+
+The front walks sets and walks as soon as they arrive. One read per cycle
+goes through the hazard check, oldest command first, and a read that fails
+the check holds the reads behind it. A read passes when no older command has a
+queued write to its word and no read-modify-write is in flight on it. Its word
+then enters the command's read record. The hazard check sees the write queues
+as they stood at the start of the cycle.
+
+The back takes the oldest command that is not yet planned. A command walked
+ahead is decided from the front's words once every older command has queued
+all of its writes. A copy, and a command marked stale, is walked again by the
+back itself, starting once every older command has queued all of its writes,
+and its reads make no record. A decision commits the command and queues its
+main write. The push write of a set leaves after any number of cycles, chosen
+by the cycle input, because the push engine reads before it writes. Every
+queued write is compared with the records of younger commands, and with the
+read that passes the hazard check in the same cycle. A hit marks the command
+stale, which drops its words, its record and any read it has in the port. A
+decision compares the planned writes with those that the same planner rule
+gives on a reference image updated in sequence order.
 
 The sizes of the pipeline model are given in the following table.
 
@@ -138,12 +164,16 @@ The sizes of the pipeline model are given in the following table.
 Item                           Size
 =============================  ===============================================
 Banks                          1
-Words                          2 words of 2 lanes of 1 bit
-Commands in flight             3 (4 in the design)
-Read record                    1 word
+Words                          2 words of 2 lanes of 1 bit, lane 1 of word 0
+                               never written
+Commands in flight             3, the back and up to two walks ahead (4 in
+                               the design)
+Read record                    2 words
 Read latency                   2 cycles
+Push write delay               any number of cycles
 Read-modify-writes in flight   1 per bank
-Inputs per cycle               lookup, scrub word, arriving command
+Inputs per cycle               bank taken by a lookup or a scrub read, push
+                               write ready, arriving command
 =============================  ===============================================
 
 3.2 Properties
@@ -154,10 +184,11 @@ The properties of the pipeline model are listed below.
 =====================================================  =======================
 Property                                               Kind
 =====================================================  =======================
-command planned from the data that sequence order      assertion at commit
+command planned from the data that sequence order      assertion at decision
 gives
 arrays match the reference once writes are performed   invariant
-committed in sequence order                            invariant
+planned in sequence order                              invariant
+writes queued only by planned commands                 invariant
 every command completes                                liveness
 =====================================================  =======================
 
@@ -166,18 +197,24 @@ every command completes                                liveness
 
 The switches of the pipeline model are listed below.
 
-=====================  =======================================================
-Switch                 Rule
-=====================  =======================================================
-``READ_WAITS``         a planner read waits on older queued writes and on any
-                       read-modify-write in flight to the word
-``RESTART_ON_WRITE``   a queued write to a word in a younger command's record
-                       restarts that command
-``ALONE_WAITS_OLDER``  a command that runs alone starts its reads only after
-                       every older command has queued its writes
-``SAME_WORD_HOLD``     a write to the word of a read-modify-write in flight,
-                       scrub included, is held until its write half is done
-=====================  =======================================================
+======================  ======================================================
+Switch                  Rule
+======================  ======================================================
+``READ_WAITS``          a planner read waits on older queued writes and on
+                        any read-modify-write in flight to the word
+``RESTART_ON_WRITE``    a queued write to a word in a younger command's
+                        record marks that command stale
+``SAME_CYCLE_COMPARE``  a queued write is also compared with the read that
+                        passes the hazard check in the same cycle
+``BACK_WAITS_OLDER``    the back decides from the front's words only after
+                        every older command has queued its last write, push
+                        included
+``ALONE_WAITS_OLDER``   the back starts its own walk of a copy or a stale
+                        command only after every older command has queued
+                        its last write, push included
+``SAME_WORD_HOLD``      a write to the word of a read-modify-write in flight,
+                        scrub included, is held until its write half is done
+======================  ======================================================
 
 4 Results
 =========
@@ -188,36 +225,44 @@ include the C compile, which takes about 40 s for the message model.
 
 The runs of ``make model`` are given in the following table. A variant is
 named by the switch that it sets to false, and its steps are the rules fired
-in its counterexample.
+in its counterexample. The runs were made on a shared machine with a load
+average of about 47 on eight cores, so the times are those of a loaded
+machine.
 
 ========================================  ==========  ============  =====  ========
 Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
-message model                             5,004,330   20,623,141    199 s  no error
-pipeline model                            516,112     6,894,816     121 s  no error
-message, ``NEXTHOP_WAIT``                 11,178      28,987        0 s    9
-message, ``DRAIN_WAIT``                   9,946       26,855        0 s    8
-message, ``FRESH_FIRST``                  146         281           0 s    3
-pipeline, ``READ_WAITS``                  12,917      58,086        0 s    6
-pipeline, ``RESTART_ON_WRITE``            9,379       39,234        0 s    5
-pipeline, ``ALONE_WAITS_OLDER``           54,417      487,968       3 s    7
-pipeline, ``SAME_WORD_HOLD``              139,008     1,247,893     6 s    16
+message model                             2,511,964   10,644,518    149 s  no error
+pipeline model                            185,356     1,389,784     51 s   no error
+message, ``NEXTHOP_WAIT``                 4,997       13,804        0 s    11
+message, ``DRAIN_WAIT``                   5,159       14,139        0 s    8
+message, ``FRESH_FIRST``                  127         249           0 s    3
+pipeline, ``READ_WAITS``                  6,991       31,592        1 s    7
+pipeline, ``RESTART_ON_WRITE``            6,062       24,108        0 s    11
+pipeline, ``SAME_CYCLE_COMPARE``          6,457       25,804        0 s    13
+pipeline, ``BACK_WAITS_OLDER``            104,367     746,892       9 s    21
+pipeline, ``ALONE_WAITS_OLDER``           40,159      257,516       4 s    11
+pipeline, ``SAME_WORD_HOLD``              38,223      242,049       2 s    13
 ========================================  ==========  ============  =====  ========
 
 Both full models also prove their liveness property, which takes about half
-of their run time. The state counts of the variants change a little from run
-to run, because two threads share the search.
+of their run time. Each property of the pipeline model that no rule switch
+breaks was seen to fail on a copy of the model with one fault planted: the
+back taking the youngest command, a planned command left in the front, and a
+push write that never leaves. The state counts of the variants change from run to run,
+because two threads share the search.
 
 Each variant stops at its first error. The search is breadth first, so the
 counterexample is short, although the two threads can report different ones of
-the same length.
+about the same length. Sections 5.4 to 5.9 describe the pattern of each
+pipeline counterexample, which was the same in the two runs made.
 
 5 Counterexamples
 =================
 
 Each counterexample below was found by dropping one rule, and is the reason for
-that rule. Sections 5.1 and 5.5 led to rules that were not in the architecture
-specification.
+that rule. Sections 5.1, 5.5 and 5.8 led to rules that were not in the
+architecture specification when they were found.
 
 5.1 Next-Hop Write Overtakes a Lookup
 -------------------------------------
@@ -247,42 +292,65 @@ Found without ``FRESH_FIRST``. An add of 00/2 splits, and the LIVE link is
 performed before the FRESH entry write, so 00 resolves through the clean chunk
 to a miss although no LIVE write is pending. This is rule 3.
 
-5.4 Read Passes a Queued Write
-------------------------------
-
-Found without ``READ_WAITS``. A set of a lane to 1 is queued, but its
-read-modify-write cannot start because a scrub read-modify-write holds the
-bank's one slot. A younger set of the same lane back to 0 reads the word before
-the older write is performed, finds the lane already 0 and queues nothing, so
-the lane ends at 1. This is the case of an add followed at once by a delete of
-the same prefix.
-
-5.5 Copy Reads Behind an Older Read
+5.4 Read Passes a Read-Modify-Write
 -----------------------------------
 
-Found without ``ALONE_WAITS_OLDER``. A set of a lane in word 0 has read the
-word and its read is returning. A copy that arrives behind it reads word 0
-before the set queues its write. The copy's reads are not in a record, so
-that write does not restart it, and the copy's full write of word 1 is built
-from the old lane. The rule adopted is that a command that runs alone
-issues its first read only after every older command in flight has queued its
-writes.
+Found without ``READ_WAITS``. A set changes lane 0 of word 0 to 1, and its
+partial write starts its read-modify-write at once. A younger set of the same
+lane back to 0 reads word 0 between the read and write halves, finds the lane
+at 0 and plans nothing, so the lane ends at 1. This is an add followed at once
+by a delete of the same prefix.
 
-5.6 Read Inside the Latency Window
+5.5 Copy Reads Below a Pending Push
+-----------------------------------
+
+Found without ``ALONE_WAITS_OLDER``. A set changes lane 0 of word 0 to 1, and
+its push write into word 1 is not yet queued. A copy behind it is walked by
+the back at once, reads word 0 after the set's write and word 1 before the
+push, and writes word 1 in full without the pushed value. The back's own
+walks make no record, so the later push cannot restart the copy. This is a
+split under a route whose change is still being pushed into the chunk that
+the split copies from.
+
+5.6 Read Before the Older Write Is Queued
+-----------------------------------------
+
+Found without ``RESTART_ON_WRITE``. A set of lane 0 of word 0 to 1 is walked
+ahead and decided while a younger set of the same lane back to 0 reads word 0.
+The younger read passes its hazard check no later than the cycle in which the
+older write is queued, so it finds the lane at 0 and the younger set plans
+nothing. The hazard check cannot catch this, because nothing was queued when
+the read passed, and the record hit does.
+
+5.7 Read in the Cycle of the Write
 ----------------------------------
 
-Found without ``RESTART_ON_WRITE``. A set of a lane to 1 and a set of the same
-lane back to 0 arrive in consecutive cycles. The younger reads the word one
-cycle after the older, while the older read is returning, so it sees the old
-value and queues nothing. The wait on queued writes cannot catch this, because
-nothing is queued yet, and the restart on the older's queued write does.
+Found without ``SAME_CYCLE_COMPARE``. The commands are those of section 5.6,
+but the younger read passes its hazard check in exactly the cycle in which the
+older set queues its write. The hazard check sees the queues as they stood at
+the start of that cycle, and the record holds the word only from the next
+cycle, so only the compare with the passing read catches it. Planner reads
+rank ahead of queued writes, so the read is granted in the same cycle and
+returns the old word.
 
-5.7 Scrub Write-Back Over a Full Write
+5.8 Walk Decided Below a Pending Push
+-------------------------------------
+
+Found without ``BACK_WAITS_OLDER``. A set changes lane 0 of word 0 to 0, and
+its push of 0 into lane 0 of word 1 is not yet queued. A walk behind it reads
+word 0 after the set's write (pointer 0) and word 1 before the push, and the
+back decides it at once from the old lane 0 of word 1. The push then hits
+the walk's record too late, because the walk is already planned. In the trace
+found, the walk queues a write that the push makes redundant. With the
+opposite value, the walk finds the lane already set, plans nothing, and the
+push then leaves the lane wrong.
+
+5.9 Scrub Write-Back Over a Full Write
 --------------------------------------
 
 Found without ``SAME_WORD_HOLD``. A scrub reads word 1 and, in the cycle
-between its read and write halves, a committed copy writes word 1 in full. The
-scrub write half then restores the old word.
+between its read and write halves, a copy writes word 1 in full. The scrub
+write half then restores the old word.
 
 6 Decisions
 ===========
@@ -293,26 +361,35 @@ the RTL and belongs in the specification.
 1. A LIVE write to the next-hop, group or bucket arrays waits for 32 cycles
    after the last LIVE write of an earlier command to any level entry or header
    array (section 5.1).
-2. A command that runs alone issues no read until every older command in
-   flight has queued its writes, and younger commands issue no read until it
-   has queued its own (section 5.5).
-3. Commands commit in sequence order. A younger command can have writes queued
-   before an older one commits, and a restart discards them.
-4. A planner read waits only on writes queued by older commands and on a
+2. The back walks a copy or a stale command only after every older command
+   has queued its last write, push included (section 5.5).
+3. The back decides a command walked ahead only after every older command has
+   queued its last write, push included, and reads the stale mark as it
+   stands after the compares of those writes (section 5.8).
+4. Every queued write is compared with the read that passes the hazard check
+   in the same cycle, because the hazard check sees the queues as they stood
+   at the start of the cycle (section 5.7). A hazard check that takes more
+   than one cycle needs the compare to cover every read that passed during
+   its latency.
+5. Commands are planned, committed and queued in sequence order by the back,
+   which alone queues writes, so a restart discards only words, a record and
+   a read in the port.
+6. A planner read waits only on writes queued by older commands and on a
    read-modify-write in flight to the word. The writes of a younger command
    cannot be performed before the older command commits, so waiting on them
    would deadlock. The models implement this rule, and no variant drops it.
-5. An operation is LIVE when its word is reachable in the planner view, which
+7. An operation is LIVE when its word is reachable in the planner view, which
    includes every earlier command's queued writes. A chunk is FRESH only to the
    command that popped it.
-6. The unlink is the performed parent write of a collapse, not its queueing,
+8. The unlink is the performed parent write of a collapse, not its queueing,
    and the drain count starts from it.
-7. A split that finds the pool empty fails with ``NO_SPACE`` even while a chunk
+9. A split that finds the pool empty fails with ``NO_SPACE`` even while a chunk
    drains, because draining chunks count as allocated.
-8. The bank ranks planner reads after command writes and before scrub reads.
-   The architecture specification does not place them in its priority list.
-9. The same-word hold covers full-word command writes and cleaning writes as
-   well as partial ones (section 5.7).
+10. The bank ranks planner reads after the write half of a read-modify-write
+    and ahead of queued writes, as the architecture's scheduler does. Section
+    5.7 depends on this order.
+11. The same-word hold covers full-word command writes and cleaning writes as
+    well as partial ones (section 5.9).
 
 7 Limits
 ========
@@ -323,13 +400,25 @@ The models leave out the points below. The top-level tests must cover them.
   flight. Lookups do not interact with each other, so a second lookup adds no
   new ordering between a lookup and the writes. A version with two lookups and
   a second /2 prefix ran past five minutes.
+* Next hop 0 is never written with adjacency 1, the value of next hop 1.
+  Such a write only makes two versions look alike, and leaving it out halves
+  the message model, whose full run otherwise took more than five minutes on
+  a loaded machine.
 * Each command has at most one LIVE write in the message model, so no command
   is partly visible. Range writes, header pushes and /0 changes are not
   modelled. ECMP groups and buckets are not modelled beyond the next-hop rule.
 * Cleaning is one step in the message model, and it is not in the pipeline
   model.
-* The pipeline model has three commands in flight instead of four, one bank,
-  and abstract commands in place of the planner's walk. Allocation and abort
-  are left to the message model.
+* The pipeline model has three commands in flight instead of four, so the
+  back plans one command while at most two are walked ahead, where the design
+  walks three. With four commands the full run reached about 1.9 million
+  states and took 11 minutes, past the five-minute limit. A third walk ahead
+  adds one more record to compare, and no rule of the planner depends on
+  their number.
+* The pipeline model has one bank, two words and abstract commands in place
+  of the planner's walk. The push engine's reads, the walk slots and the
+  response tags are not modelled (a response always reaches its own command),
+  and neither are chunk metadata, allocation and abort, which are left to the
+  message model.
 * Errors, initialization, the completion FIFO space check and barriers are
   not modelled.

@@ -18,15 +18,18 @@ MODEL_TIMEOUT ?= 300
 # -----------------------------------------------------------------------------
 
 MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST
-PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE ALONE_WAITS_OLDER SAME_WORD_HOLD
+PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE BACK_WAITS_OLDER \
+                 ALONE_WAITS_OLDER SAME_WORD_HOLD
 
-EXPECT_NEXTHOP_WAIT      := lookup result matches no version in its flight window
-EXPECT_DRAIN_WAIT        := no chunk is reclaimed while a lookup can reach it
-EXPECT_FRESH_FIRST       := arrays resolve to the reference once LIVE writes are performed
-EXPECT_READ_WAITS        := command planned from stale data
-EXPECT_RESTART_ON_WRITE  := command planned from stale data
-EXPECT_ALONE_WAITS_OLDER := command planned from stale data
-EXPECT_SAME_WORD_HOLD    := arrays match the reference once writes are performed
+EXPECT_NEXTHOP_WAIT       := lookup result matches no version in its flight window
+EXPECT_DRAIN_WAIT         := no chunk is reclaimed while a lookup can reach it
+EXPECT_FRESH_FIRST        := arrays resolve to the reference once LIVE writes are performed
+EXPECT_READ_WAITS         := command planned from stale data
+EXPECT_RESTART_ON_WRITE   := command planned from stale data
+EXPECT_SAME_CYCLE_COMPARE := command planned from stale data
+EXPECT_BACK_WAITS_OLDER   := command planned from stale data
+EXPECT_ALONE_WAITS_OLDER  := command planned from stale data
+EXPECT_SAME_WORD_HOLD     := arrays match the reference once writes are performed
 
 .PHONY: model model-msg model-pipe model-variants
 

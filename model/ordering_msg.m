@@ -716,10 +716,13 @@ ruleset p: Prefix do
   end;
 end;
 
--- Only next hop 0 is rewritten, which is the index that a modify moves away from.
+-- Only next hop 0 is rewritten, which is the index that a modify moves away
+-- from. It never takes adjacency 1, the value of next hop 1, because two next
+-- hops with one adjacency hide a wrong version, and the cut keeps the run
+-- within five minutes.
 ruleset value: Adjacency do
   rule "write next hop"
-    PlannerFree() & NexthopSettled() & mem.nexthop[0] != value
+    PlannerFree() & NexthopSettled() & mem.nexthop[0] != value & value != 1
   ==>
   begin
     Plan(count, OP_NEXTHOP, 0, 0, value);

@@ -1,5 +1,5 @@
 -- ===========================================================================
--- ordering_pipe.m    Planner pipeline and bank, cycle by cycle
+-- ordering_pipe.m    Planner walk front, plan back and bank
 -- ===========================================================================
 
 -- ===========================================================================
@@ -7,15 +7,18 @@
 -- ===========================================================================
 
 const
-  IN_FLIGHT         : 3;
-  WORDS             : 2;
+  IN_FLIGHT          : 3;
+  WORDS              : 2;
+  LATENCY            : 2;
 
   -- Setting a switch to false drops that rule, and the model must then
   -- fail. The make fragment checks each of these variants.
-  READ_WAITS        : true;
-  RESTART_ON_WRITE  : true;
-  ALONE_WAITS_OLDER : true;
-  SAME_WORD_HOLD    : true;
+  READ_WAITS         : true;
+  RESTART_ON_WRITE   : true;
+  SAME_CYCLE_COMPARE : true;
+  BACK_WAITS_OLDER   : true;
+  ALONE_WAITS_OLDER  : true;
+  SAME_WORD_HOLD     : true;
 
 -- ===========================================================================
 -- Types
@@ -23,15 +26,29 @@ const
 
 type
   Slot      : 0..IN_FLIGHT-1;
+  SlotOrNone: 0..IN_FLIGHT;
   Word      : 0..WORDS-1;
   Lane      : 0..1;
   Bit       : 0..1;
   Data      : array [Lane] of Bit;
+  OpIndex   : 0..1;
 
-  Kind      : enum { K_SET, K_COPY };
-  Phase     : enum { READING, QUEUED, COMMITTED };
-  Arrival   : enum { NONE, SET_W0, SET_W1, COPY_CMD };
-  Scrub     : enum { NO_SCRUB, SCRUB_W0, SCRUB_W1 };
+  -- A set changes lane 0 of word 0 and pushes the new value into lane 0 of
+  -- word 1, as a route change pushes into a child header. A walk follows the
+  -- pointer in lane 0 of word 0 and sets the lane of word 1 that it names. A
+  -- copy rewrites word 1 in full with lane 0 of word 0 placed in one lane, as
+  -- a split copies a leaf, and is never walked ahead. Lane 1 of word 0 is
+  -- never written, which keeps the state space small.
+  Kind      : enum { K_SET, K_WALK, K_COPY };
+  Arrival   : enum { NONE, SET_CMD, WALK_CMD, COPY_CMD };
+  Steal     : enum { FREE, LOOKUP, SCRUB_W0, SCRUB_W1 };
+
+  -- FRONT: walked ahead by the front, or waiting there for the back
+  -- BACK:  walked again by the back, alone
+  -- PUSH:  main write queued, push write still to be queued
+  -- DONE:  every write queued
+  Phase     : enum { FRONT, BACK, PUSH, DONE };
+  Port      : enum { IDLE, PASSED, FLIGHT };
 
   -- A partial write changes one lane by read-modify-write at the bank, and a
   -- full write replaces the whole word.
@@ -46,14 +63,14 @@ type
   -- planner table entry
   Command   : record
     kind    : Kind;
-    word    : Word;
-    lane    : Lane;
     value   : Bit;
-    source  : Lane;
     phase   : Phase;
-    latency : 0..2;
+    stale   : boolean;
+    port    : Port;
+    latency : 0..LATENCY;
     read    : array [Word] of Data;
-    op      : Write;
+    seen    : array [Word] of boolean;
+    op      : array [OpIndex] of Write;
   end;
 
   -- read-modify-write in flight
@@ -61,6 +78,7 @@ type
     word    : Word;
     scrub   : boolean;
     slot    : Slot;
+    index   : OpIndex;
     data    : Data;
     ready   : boolean;
   end;
@@ -80,28 +98,44 @@ var
 -- Helpers
 -- ===========================================================================
 
-function Queued(s: Slot): boolean;
+function Pending(s: Slot; i: OpIndex): boolean;
 begin
-  return s < count & !isundefined(cmd[s].op.word);
+  return s < count & !isundefined(cmd[s].op[i].word);
 end;
 
-function Tracked(s: Slot): boolean;
+-- An operation is in a write queue once its command has queued it. The push
+-- write of a command in PUSH is planned but not yet queued.
+function Queued(s: Slot; i: OpIndex): boolean;
 begin
-  return cmd[s].kind = K_SET;
+  if !Pending(s, i) then return false; end;
+  return i = 0 | cmd[s].phase = DONE;
 end;
 
--- Word that a command reads next, or WORDS when its reads are done. A set
--- reads its target word, and a copy reads the source word and then the
--- target word, which overflows the one-word read record.
+function AnyQueued(s: Slot): boolean;
+begin
+  return Queued(s, 0) | Queued(s, 1);
+end;
+
+-- Word that a command reads next, or WORDS when its reads are done.
 function NextRead(s: Slot): 0..WORDS;
 begin
-  if cmd[s].kind = K_SET then
-    if isundefined(cmd[s].read[cmd[s].word][0]) then return cmd[s].word; end;
-    return WORDS;
-  end;
   if isundefined(cmd[s].read[0][0]) then return 0; end;
+  if cmd[s].kind = K_SET then return WORDS; end;
   if isundefined(cmd[s].read[1][0]) then return 1; end;
   return WORDS;
+end;
+
+function ReadsDone(s: Slot): boolean;
+begin
+  return cmd[s].port = IDLE & NextRead(s) = WORDS;
+end;
+
+function WantsRead(s: Slot): boolean;
+begin
+  if s >= count then return false; end;
+  if cmd[s].port != IDLE | NextRead(s) = WORDS then return false; end;
+  if cmd[s].phase = BACK then return true; end;
+  return cmd[s].phase = FRONT & cmd[s].kind != K_COPY & !cmd[s].stale;
 end;
 
 function RmwOn(w: Word): boolean;
@@ -109,35 +143,201 @@ begin
   return !isundefined(rmw.word) & rmw.word = w;
 end;
 
--- The planner rule for both the pipeline (from the read record) and the
--- reference (from the arrays in sequence order).
-procedure Plan(var op: Write; kind: Kind; word: Word; lane: Lane; value: Bit;
-               source: Lane; image: array [Word] of Data);
+function OlderDone(s: Slot): boolean;
 begin
-  undefine op;
+  for t: Slot do
+    if t < s & cmd[t].phase != DONE then return false; end;
+  end;
+  return true;
+end;
+
+-- The planner rule for both the pipeline (from the words read) and the
+-- reference (from the arrays in sequence order).
+procedure Plan(var main: Write; var push: Write; kind: Kind; value: Bit;
+               image: array [Word] of Data);
+var target: Lane;
+begin
+  undefine main;
+  undefine push;
   if kind = K_SET then
-    if image[word][lane] != value then
-      op.word := word;
-      op.full := false;
-      op.lane := lane;
-      op.data[lane] := value;
-      op.busy := false;
+    if image[0][0] != value then
+      main.word := 0;
+      main.full := false;
+      main.lane := 0;
+      main.data[0] := value;
+      main.busy := false;
+      push.word := 1;
+      push.full := false;
+      push.lane := 0;
+      push.data[0] := value;
+      push.busy := false;
+    end;
+  elsif kind = K_WALK then
+    target := image[0][0];
+    if image[1][target] != value then
+      main.word := 1;
+      main.full := false;
+      main.lane := target;
+      main.data[target] := value;
+      main.busy := false;
     end;
   else
-    op.word := 1;
-    op.full := true;
-    op.data := image[1];
-    op.data[lane] := image[0][source];
-    op.busy := false;
+    main.word := 1;
+    main.full := true;
+    main.data := image[1];
+    main.data[value] := image[0][0];
+    main.busy := false;
   end;
 end;
 
 procedure ApplyWrite(var image: array [Word] of Data; op: Write);
 begin
-  if op.full then
-    image[op.word] := op.data;
+  if !isundefined(op.word) then
+    if op.full then
+      image[op.word] := op.data;
+    else
+      image[op.word][op.lane] := op.data[op.lane];
+    end;
+  end;
+end;
+
+function SameWrite(a: Write; b: Write): boolean;
+begin
+  if isundefined(a.word) | isundefined(b.word) then
+    return isundefined(a.word) & isundefined(b.word);
+  end;
+  if a.word != b.word | a.full != b.full then return false; end;
+  if a.full then return a.data = b.data; end;
+  return a.lane = b.lane & a.data[a.lane] = b.data[b.lane];
+end;
+
+-- Drop the words and record of a command whose record was hit. A read still
+-- in the port is dropped and a response in flight is discarded.
+procedure MarkStale(s: Slot);
+begin
+  cmd[s].stale := true;
+  undefine cmd[s].read;
+  for w: Word do cmd[s].seen[w] := false; end;
+  cmd[s].port := IDLE;
+  cmd[s].latency := 0;
+end;
+
+-- A queued write is compared with the records of every younger command that
+-- the front walked. A read that passed the hazard check in this cycle is in
+-- the record only with the same-cycle compare.
+procedure Compare(s: Slot; w: Word; passed: SlotOrNone);
+begin
+  if RESTART_ON_WRITE then
+    for t: Slot do
+      if t > s & t < count then
+        if cmd[t].phase = FRONT & !cmd[t].stale & cmd[t].seen[w] then
+          if SAME_CYCLE_COMPARE | passed != t then MarkStale(t); end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- ===========================================================================
+-- Read port, one hazard check per cycle, oldest read first
+-- ===========================================================================
+
+-- The hazard check sees the queues as they stand at the start of the cycle,
+-- so a write queued in the same cycle is not seen.
+function ReadPort(): SlotOrNone;
+var w: Word; head: SlotOrNone;
+begin
+  head := IN_FLIGHT;
+  for s: Slot do
+    if head = IN_FLIGHT & WantsRead(s) then head := s; end;
+  end;
+  if head = IN_FLIGHT then return IN_FLIGHT; end;
+  w := NextRead(head);
+
+  if READ_WAITS then
+    if RmwOn(w) then return IN_FLIGHT; end;
+    for t: Slot do
+      for i: OpIndex do
+        if t < head & Queued(t, i) then
+          if cmd[t].op[i].word = w then return IN_FLIGHT; end;
+        end;
+      end;
+    end;
+  end;
+
+  cmd[head].port := PASSED;
+  if cmd[head].phase = FRONT then cmd[head].seen[w] := true; end;
+  return head;
+end;
+
+-- ===========================================================================
+-- Plan back
+-- ===========================================================================
+
+procedure Decide(s: Slot; passed: SlotOrNone);
+var main: Write; push: Write; expected_main: Write; expected_push: Write;
+begin
+  Plan(main, push, cmd[s].kind, cmd[s].value, cmd[s].read);
+  Plan(expected_main, expected_push, cmd[s].kind, cmd[s].value, reference);
+  if !SameWrite(main, expected_main) | !SameWrite(push, expected_push) then
+    error "command planned from stale data";
+  end;
+  ApplyWrite(reference, expected_main);
+  ApplyWrite(reference, expected_push);
+
+  undefine cmd[s].read;
+  for w: Word do cmd[s].seen[w] := false; end;
+  cmd[s].op[0] := main;
+  cmd[s].op[1] := push;
+  if !isundefined(main.word) then Compare(s, main.word, passed); end;
+  if isundefined(push.word) then
+    cmd[s].phase := DONE;
   else
-    image[op.word][op.lane] := op.data[op.lane];
+    cmd[s].phase := PUSH;
+  end;
+end;
+
+procedure Back(passed: SlotOrNone; push_now: boolean);
+var b: SlotOrNone; older_done: boolean;
+begin
+  -- oldest command not yet planned, and whether every older one had queued
+  -- all of its writes when the cycle began
+  b := IN_FLIGHT;
+  for s: Slot do
+    if b = IN_FLIGHT & s < count then
+      if cmd[s].phase = FRONT | cmd[s].phase = BACK then b := s; end;
+    end;
+  end;
+
+  if b != IN_FLIGHT then
+    older_done := OlderDone(b);
+    if cmd[b].phase = FRONT then
+      if cmd[b].kind = K_COPY | cmd[b].stale then
+        if older_done | !ALONE_WAITS_OLDER then
+          undefine cmd[b].read;
+          for w: Word do cmd[b].seen[w] := false; end;
+          cmd[b].stale := false;
+          cmd[b].port := IDLE;
+          cmd[b].latency := 0;
+          cmd[b].phase := BACK;
+        end;
+      elsif ReadsDone(b) & (older_done | !BACK_WAITS_OLDER) then
+        Decide(b, passed);
+      end;
+    elsif ReadsDone(b) then
+      Decide(b, passed);
+    end;
+  end;
+
+  -- The push engine queues a header write after its own reads, which take
+  -- any number of cycles, so the cycle input decides when it is ready.
+  if push_now then
+    for s: Slot do
+      if s < count & cmd[s].phase = PUSH then
+        cmd[s].phase := DONE;
+        Compare(s, cmd[s].op[1].word, passed);
+      end;
+    end;
   end;
 end;
 
@@ -145,21 +345,22 @@ end;
 -- Bank, one access per cycle
 -- ===========================================================================
 
-function OpEligible(s: Slot): boolean;
+function OpEligible(s: Slot; i: OpIndex): boolean;
 var w: Word;
 begin
-  if !Queued(s) then return false; end;
-  if cmd[s].phase != COMMITTED then return false; end;
-  if cmd[s].op.busy then return false; end;
-  w := cmd[s].op.word;
+  if !Queued(s, i) then return false; end;
+  if cmd[s].op[i].busy then return false; end;
+  w := cmd[s].op[i].word;
 
   for t: Slot do
-    if t < s & Queued(t) then
-      if cmd[t].op.word = w then return false; end;
+    for j: OpIndex do
+      if t < s & Queued(t, j) then
+        if cmd[t].op[j].word = w then return false; end;
+      end;
     end;
   end;
 
-  if cmd[s].op.full then
+  if cmd[s].op[i].full then
     if SAME_WORD_HOLD & RmwOn(w) then return false; end;
   else
     if !isundefined(rmw.word) then return false; end;
@@ -167,92 +368,66 @@ begin
   return true;
 end;
 
-function ReadEligible(s: Slot): boolean;
-var w: Word;
+procedure Bank(steal: Steal);
+var granted: boolean; merged: Data; w: Word; s: Slot; i: OpIndex;
 begin
-  if s >= count then return false; end;
-  if cmd[s].phase != READING then return false; end;
-  if cmd[s].latency > 0 then return false; end;
-  if NextRead(s) = WORDS then return false; end;
-  w := NextRead(s);
-
-  -- a copy runs alone
-  for t: Slot do
-    if t < s then
-      if cmd[t].kind = K_COPY & cmd[t].phase = READING then return false; end;
-      if ALONE_WAITS_OLDER & cmd[s].kind = K_COPY & cmd[t].phase = READING then
-        return false;
-      end;
-    end;
-  end;
-
-  -- reads wait on older queued or in-flight writes to the word
-  if READ_WAITS then
-    if RmwOn(w) then return false; end;
-    for t: Slot do
-      if t < s & Queued(t) then
-        if cmd[t].op.word = w then return false; end;
-      end;
-    end;
-  end;
-  return true;
-end;
-
-procedure Bank(lookup: boolean; scrub: Scrub);
-var granted: boolean; merged: Data; w: Word; s: Slot;
-begin
-  granted := lookup;
+  granted := steal = LOOKUP;
 
   -- write half of a read-modify-write, two cycles after its read half
   if !isundefined(rmw.word) & !rmw.ready then
     rmw.ready := true;
   elsif !granted & !isundefined(rmw.word) then
-      w := rmw.word;
-      if rmw.scrub then
-        mem[w] := rmw.data;
-      else
-        s := rmw.slot;
-        merged := rmw.data;
-        merged[cmd[s].op.lane] := cmd[s].op.data[cmd[s].op.lane];
-        mem[w] := merged;
-        undefine cmd[s].op;
-      end;
-      undefine rmw;
-      granted := true;
-  end;
-
-  -- oldest eligible command write
-  for t: Slot do
-    if !granted & OpEligible(t) then
-      granted := true;
-      w := cmd[t].op.word;
-      if cmd[t].op.full then
-        mem[w] := cmd[t].op.data;
-        undefine cmd[t].op;
-      else
-        rmw.word  := w;
-        rmw.scrub := false;
-        rmw.slot  := t;
-        rmw.data  := mem[w];
-        rmw.ready := false;
-        cmd[t].op.busy := true;
-      end;
+    w := rmw.word;
+    if rmw.scrub then
+      mem[w] := rmw.data;
+    else
+      s := rmw.slot;
+      i := rmw.index;
+      merged := rmw.data;
+      merged[cmd[s].op[i].lane] := cmd[s].op[i].data[cmd[s].op[i].lane];
+      mem[w] := merged;
+      undefine cmd[s].op[i];
     end;
+    undefine rmw;
+    granted := true;
   end;
 
-  -- oldest eligible planner read
+  -- oldest planner read that passed its hazard check
   for t: Slot do
-    if !granted & ReadEligible(t) then
+    if !granted & t < count & cmd[t].port = PASSED then
       granted := true;
       w := NextRead(t);
       cmd[t].read[w] := mem[w];
-      cmd[t].latency := 2;
+      cmd[t].port := FLIGHT;
+      cmd[t].latency := LATENCY;
+    end;
+  end;
+
+  -- oldest eligible queued write
+  for t: Slot do
+    for j: OpIndex do
+      if !granted & OpEligible(t, j) then
+        granted := true;
+        w := cmd[t].op[j].word;
+        if cmd[t].op[j].full then
+          mem[w] := cmd[t].op[j].data;
+          undefine cmd[t].op[j];
+        else
+          rmw.word  := w;
+          rmw.scrub := false;
+          rmw.slot  := t;
+          rmw.index := j;
+          rmw.data  := mem[w];
+          rmw.ready := false;
+          cmd[t].op[j].busy := true;
+        end;
+      end;
     end;
   end;
 
   -- scrub read
-  if !granted & scrub != NO_SCRUB & isundefined(rmw.word) then
-    if scrub = SCRUB_W0 then w := 0; else w := 1; end;
+  if !granted & (steal = SCRUB_W0 | steal = SCRUB_W1) & isundefined(rmw.word) then
+    if steal = SCRUB_W0 then w := 0; else w := 1; end;
     rmw.word  := w;
     rmw.scrub := true;
     rmw.data  := mem[w];
@@ -261,78 +436,16 @@ begin
 end;
 
 -- ===========================================================================
--- Planner
+-- Responses, completion and arrival
 -- ===========================================================================
 
-procedure Restart(s: Slot);
-begin
-  undefine cmd[s].read;
-  undefine cmd[s].op;
-  cmd[s].phase := READING;
-  cmd[s].latency := 0;
-end;
-
-procedure Planner();
-var w: Word; expected: Write;
-begin
-  -- queue the writes of commands whose reads are done
-  for s: Slot do
-    if s < count then
-      if cmd[s].phase = READING & cmd[s].latency = 0 & NextRead(s) = WORDS then
-        Plan(cmd[s].op, cmd[s].kind, cmd[s].word, cmd[s].lane, cmd[s].value,
-             cmd[s].source, cmd[s].read);
-        cmd[s].phase := QUEUED;
-        if RESTART_ON_WRITE & !isundefined(cmd[s].op.word) then
-          w := cmd[s].op.word;
-          for t: Slot do
-            if t > s & t < count then
-              if Tracked(t) & !isundefined(cmd[t].read[w][0]) then Restart(t); end;
-            end;
-          end;
-        end;
-      end;
-    end;
-  end;
-
-  -- commit in sequence order, checking the plan against the reference
-  for s: Slot do
-    if s < count then
-      if cmd[s].phase = QUEUED & (s = 0 | cmd[s - 1].phase = COMMITTED) then
-        Plan(expected, cmd[s].kind, cmd[s].word, cmd[s].lane, cmd[s].value,
-             cmd[s].source, reference);
-        if isundefined(expected.word) != isundefined(cmd[s].op.word) then
-          error "command planned from stale data";
-        end;
-        if !isundefined(expected.word) then
-          if expected.word != cmd[s].op.word | expected.full != cmd[s].op.full then
-            error "command planned from stale data";
-          end;
-          if expected.full then
-            if expected.data != cmd[s].op.data then
-              error "command planned from stale data";
-            end;
-          elsif expected.lane != cmd[s].op.lane |
-                expected.data[expected.lane] != cmd[s].op.data[expected.lane] then
-            error "command planned from stale data";
-          end;
-          ApplyWrite(reference, expected);
-        end;
-        cmd[s].phase := COMMITTED;
-      end;
-    end;
-  end;
-end;
-
--- ===========================================================================
--- Completion and arrival
--- ===========================================================================
-
--- A planner read returns its word two cycles after the bank grant.
+-- A planner read returns its word LATENCY cycles after the bank grant.
 procedure Settle();
 begin
   for s: Slot do
-    if s < count then
-      if cmd[s].latency > 0 then cmd[s].latency := cmd[s].latency - 1; end;
+    if s < count & cmd[s].port = FLIGHT then
+      cmd[s].latency := cmd[s].latency - 1;
+      if cmd[s].latency = 0 then cmd[s].port := IDLE; end;
     end;
   end;
 end;
@@ -340,7 +453,7 @@ end;
 procedure Retire();
 begin
   if count > 0 then
-    if cmd[0].phase = COMMITTED & isundefined(cmd[0].op.word) then
+    if cmd[0].phase = DONE & !Pending(0, 0) & !Pending(0, 1) then
       for s: Slot do
         if s + 1 < count then cmd[s] := cmd[s + 1]; end;
       end;
@@ -353,23 +466,24 @@ begin
   end;
 end;
 
-procedure Arrive(arrival: Arrival; lane: Lane; value: Bit);
+procedure Arrive(arrival: Arrival; value: Bit);
 begin
   if arrival != NONE & count < IN_FLIGHT then
     alias x: cmd[count] do
-    undefine x;
-    x.phase := READING;
-    x.latency := 0;
-    if arrival = COPY_CMD then
-      x.kind   := K_COPY;
-      x.lane   := lane;
-      x.source := value;
-    else
-      x.kind  := K_SET;
-      x.lane  := lane;
-      x.value := value;
-      if arrival = SET_W0 then x.word := 0; else x.word := 1; end;
-    end;
+      undefine x;
+      x.value   := value;
+      x.phase   := FRONT;
+      x.stale   := false;
+      x.port    := IDLE;
+      x.latency := 0;
+      for w: Word do x.seen[w] := false; end;
+      if arrival = SET_CMD then
+        x.kind := K_SET;
+      elsif arrival = WALK_CMD then
+        x.kind := K_WALK;
+      else
+        x.kind := K_COPY;
+      end;
     end;
     count := count + 1;
   end;
@@ -392,19 +506,24 @@ begin
   undefine rmw;
 end;
 
--- Every cycle picks whether a lookup takes the bank, whether the scrubber
--- asks for a word, and which command arrives. A copy takes its source lane
--- from the value parameter.
-ruleset lookup: boolean; scrub: Scrub; arrival: Arrival; lane: Lane; value: Bit do
+-- Every cycle picks whether a lookup takes the bank or the scrubber asks for a
+-- word, whether the push engine has its write ready, and which command
+-- arrives. A lookup and a scrub request in one cycle
+-- act as the lookup alone, because the lookup wins the bank. A copy takes its
+-- target lane from the value parameter.
+ruleset steal: Steal; push_now: boolean; arrival: Arrival; value: Bit do
   rule "cycle"
-    (arrival != NONE | (lane = 0 & value = 0)) & (arrival = NONE | count < IN_FLIGHT)
+    (arrival != NONE | value = 0) & (arrival = NONE | count < IN_FLIGHT) &
+    (!push_now | exists s: Slot do s < count & cmd[s].phase = PUSH end)
   ==>
+  var passed: SlotOrNone;
   begin
-    Planner();
-    Bank(lookup, scrub);
+    passed := ReadPort();
+    Back(passed, push_now);
+    Bank(steal);
     Settle();
     Retire();
-    Arrive(arrival, lane, value);
+    Arrive(arrival, value);
   end;
 end;
 
@@ -413,12 +532,19 @@ end;
 -- ===========================================================================
 
 invariant "arrays match the reference once writes are performed"
-  ((forall s: Slot do !Queued(s) end) & isundefined(rmw.word)) ->
+  ((forall s: Slot do !Pending(s, 0) & !Pending(s, 1) end) & isundefined(rmw.word)) ->
     forall w: Word do mem[w] = reference[w] end;
 
-invariant "committed in sequence order"
+invariant "planned in sequence order"
   forall s: Slot do
-    (s > 0 & s < count & cmd[s].phase = COMMITTED) -> cmd[s - 1].phase = COMMITTED
+    (s > 0 & s < count & (cmd[s].phase = PUSH | cmd[s].phase = DONE)) ->
+      (cmd[s - 1].phase = PUSH | cmd[s - 1].phase = DONE)
+  end;
+
+invariant "writes queued only by planned commands"
+  forall s: Slot do
+    (s < count & (cmd[s].phase = FRONT | cmd[s].phase = BACK)) ->
+      (!Pending(s, 0) & !Pending(s, 1))
   end;
 
 liveness "every command completes"
