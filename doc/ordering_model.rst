@@ -37,8 +37,9 @@ entry when they enter, the chunk entry and header in a second step, and the
 next-hop table in a third step, and they leave the pipeline in that step.
 
 The planner takes one command at a time and plans it against a view of the
-arrays with every queued write applied, which is what the planner sees once its
-reads wait on queued writes. A split pops a chunk and stays uncommitted until a
+arrays with every queued write applied, which is what the plan back sees once
+its reads wait on queued writes and the walks ahead restart on a record hit
+(the pipeline model checks that part). A split pops a chunk and stays uncommitted until a
 commit or abort step. Every other command commits at once. Queued operations
 are performed one at a time, in any order that the rules allow. A collapse
 unlinks its chunk with the parent write, and the allocator cleans the chunk and
@@ -93,18 +94,19 @@ and an add, delete or modify that reaches the arrays against the reference.
 
 The switches of the message model are listed below.
 
-================  ============================================================
-Switch            Rule
-================  ============================================================
-``NEXTHOP_WAIT``  a LIVE next-hop write waits until every lookup in flight at
-                  the last LIVE level write of an earlier command has left
-``DRAIN_WAIT``    an unlinked chunk is cleaned only after every lookup in
-                  flight at the unlink write has left
-``FRESH_FIRST``   the LIVE operations of a command wait for its FRESH ones
-================  ============================================================
+=================  ===========================================================
+Switch             Rule
+=================  ===========================================================
+``NEXTHOP_WAIT``   a LIVE next-hop write waits until every lookup in flight at
+                   the last LIVE level write of an earlier command has left
+``DRAIN_WAIT``     an unlinked chunk is cleaned only after every lookup in
+                   flight at the unlink write has left
+``FRESH_FIRST``    the LIVE operations of a command wait for its FRESH ones
+``LIVE_IN_ORDER``  a LIVE operation waits for every LIVE operation of earlier
+                   commands
+=================  ===========================================================
 
-Rules 1, 2, 4 and 6 of the ordering rules are always on. Dropping rule 4
-reorders versions, which the reference cannot express, so it has no switch.
+Rules 1, 2 and 6 of the ordering rules are always on.
 
 3 Pipeline Model
 ================
@@ -237,6 +239,7 @@ pipeline model                            185,356     1,389,784     51 s   no er
 message, ``NEXTHOP_WAIT``                 4,997       13,804        0 s    11
 message, ``DRAIN_WAIT``                   5,159       14,139        0 s    8
 message, ``FRESH_FIRST``                  127         249           0 s    3
+message, ``LIVE_IN_ORDER``                210         431           0 s    5
 pipeline, ``READ_WAITS``                  6,991       31,592        1 s    7
 pipeline, ``RESTART_ON_WRITE``            6,062       24,108        0 s    11
 pipeline, ``SAME_CYCLE_COMPARE``          6,457       25,804        0 s    13
@@ -351,6 +354,15 @@ push then leaves the lane wrong.
 Found without ``SAME_WORD_HOLD``. A scrub reads word 1 and, in the cycle
 between its read and write halves, a copy writes word 1 in full. The scrub
 write half then restores the old word.
+
+5.10 Later LIVE Write Overtakes an Earlier One
+----------------------------------------------
+
+Found without ``LIVE_IN_ORDER``. An add of 00/2 splits and commits, and a
+modify of 00/2 is planned against the view that holds the add's queued link.
+The add's FRESH entry write is performed, and the modify's LIVE entry write
+is performed before the add's LIVE link, so the modify reaches the arrays
+while the prefix is not yet visible. This is rule 4 of the ordering rules.
 
 6 Decisions
 ===========

@@ -17,13 +17,14 @@ MODEL_TIMEOUT ?= 300
 # Rule switches and the error that each one's removal must produce
 # -----------------------------------------------------------------------------
 
-MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST
+MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST LIVE_IN_ORDER
 PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE BACK_WAITS_OLDER \
                  ALONE_WAITS_OLDER SAME_WORD_HOLD
 
 EXPECT_NEXTHOP_WAIT       := lookup result matches no version in its flight window
 EXPECT_DRAIN_WAIT         := no chunk is reclaimed while a lookup can reach it
 EXPECT_FRESH_FIRST        := arrays resolve to the reference once LIVE writes are performed
+EXPECT_LIVE_IN_ORDER      := prefix reached the arrays
 EXPECT_READ_WAITS         := command planned from stale data
 EXPECT_RESTART_ON_WRITE   := command planned from stale data
 EXPECT_SAME_CYCLE_COMPARE := command planned from stale data
