@@ -16,8 +16,8 @@ taken into the architecture, and the test or run that covers it. Tests named
 here are in the regression (``make test``) unless another target is named. A
 test that still fails is marked so, and is listed with its reason in the
 known-issues list. The last six rows come from the review of the change.
-Their fixes are proposed and not yet in the architecture, and their new tests
-are not yet written.
+Their fixes are proposed and not yet in the architecture, and the known-issues
+list holds each of them until it is.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
