@@ -89,6 +89,9 @@ module hf_bank_sched
     REQ_SCRUB     = 3'd4
   } req_e;
 
+  // Request tables cover every code of req_e, so a source never reads past their end
+  localparam int unsigned REQ_CODES = 1 << $bits(req_e);
+
   typedef enum logic [1:0] {
     KIND_READ  = 2'd0,
     KIND_OP    = 2'd1,
@@ -317,20 +320,26 @@ module hf_bank_sched
   // Candidate choice
   // ===========================================================================
 
-  logic                           op_mine;
-  logic                           op_full;
-  logic                           rmw_ends;
-  logic [NUM_REQ-1:0]             req_base;
-  logic [NUM_REQ-1:0][BANK_W-1:0] req_bank;
-  logic [NUM_REQ-1:0][ ROW_W-1:0] req_row;
-  logic [NUM_REQ-1:0]             req_we;
-  logic [NUM_REQ-1:0][CODE_W-1:0] req_wdata;
+  logic                             op_mine;
+  logic                             op_full;
+  logic                             rmw_ends;
+  logic [REQ_CODES-1:0]             req_base;
+  logic [REQ_CODES-1:0][BANK_W-1:0] req_bank;
+  logic [REQ_CODES-1:0][ ROW_W-1:0] req_row;
+  logic [REQ_CODES-1:0]             req_we;
+  logic [REQ_CODES-1:0][CODE_W-1:0] req_wdata;
 
   assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);
   assign op_full  = (LANES == 1) || (&op_i.lanes);
   assign rmw_ends = scrub_clean;
 
   always_comb begin
+    req_base                 = '0;
+    req_bank                 = '0;
+    req_row                  = '0;
+    req_we                   = '0;
+    req_wdata                = '0;
+
     req_base[REQ_RMW_WRITE]  = rmw_q.busy && rmw_q.ready;
     req_base[REQ_READ]       = rd_valid_i && (rd_req_i.array == ARRAY);
     req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
@@ -379,16 +388,16 @@ module hf_bank_sched
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
-    logic                           taken_valid;
-    req_e                           taken_src;
-    logic                           taken_we;
-    logic [ BANK_W-1:0]             taken_bank;
-    logic [  ROW_W-1:0]             taken_row;
-    logic                           rmw_busy;
-    logic [ BANK_W-1:0]             rmw_bank;
-    logic [  ROW_W-1:0]             rmw_row;
-    logic [NUM_REQ-1:0]             avail;
-    logic [NUM_REQ-1:0][BANK_W-1:0] bank;
+    logic                             taken_valid;
+    req_e                             taken_src;
+    logic                             taken_we;
+    logic [   BANK_W-1:0]             taken_bank;
+    logic [    ROW_W-1:0]             taken_row;
+    logic                             rmw_busy;
+    logic [   BANK_W-1:0]             rmw_bank;
+    logic [    ROW_W-1:0]             rmw_row;
+    logic [REQ_CODES-1:0]             avail;
+    logic [REQ_CODES-1:0][BANK_W-1:0] bank;
 
     always_comb begin
       taken_valid = 1'b0;
@@ -517,6 +526,8 @@ module hf_bank_sched
   `HF_ASSERT(
       a_rmw_word_held,
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
+  `HF_ASSERT(a_src0_range, cand_q[0].valid |-> cand_q[0].src <= REQ_SCRUB)
+  `HF_ASSERT(a_src1_range, cand_q[1].valid |-> cand_q[1].src <= REQ_SCRUB)
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
   `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)

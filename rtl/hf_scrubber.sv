@@ -175,9 +175,22 @@ module hf_scrubber
         pick = ERR_IDX_W'(s);
       end
     end
-    pick_valid  = |held_valid;
-    grant       = '0;
-    grant[pick] = pick_valid;
+    pick_valid = |held_valid;
+    for (int unsigned s = 0; s < NUM_ERR; s++) begin
+      grant[s] = pick_valid && (pick == ERR_IDX_W'(s));
+    end
+  end
+
+  // One-hot select, so no index reaches past the last holder
+  hf_err_rpt_t picked;
+
+  always_comb begin
+    picked = '0;
+    for (int unsigned s = 0; s < NUM_ERR; s++) begin
+      if (grant[s]) begin
+        picked = picked | held_q[s];
+      end
+    end
   end
 
   hf_err_rpt_t cand_q;
@@ -190,7 +203,7 @@ module hf_scrubber
       cand_q.valid <= pick_valid;
       if (pick_valid) begin
         last_q <= pick;
-        cand_q <= held_q[pick];
+        cand_q <= picked;
       end
     end
   end
@@ -483,6 +496,7 @@ module hf_scrubber
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+  `HF_ASSERT(a_pick_range, pick_valid |-> 32'(pick) < NUM_ERR)
   `HF_ASSERT(a_grant_onehot, $onehot0(grant))
   `HF_ASSERT(a_grant_held, (grant & ~held_valid) == '0)
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
