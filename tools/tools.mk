@@ -6,8 +6,10 @@
 HF_SIM          := poppy sim
 HF_SIM_FLAGS    :=
 
-# Elaboration check: latches, loops, undriven and multiply driven nets
-HF_ELAB_CMD      = gatesyn lint --top hf_top --rules chip --no-latches \
+# Elaboration check: latches, loops, undriven and multiply driven nets, and
+# reads that can pass the end of an array
+HF_ELAB_CMD      = python3 tools/elab_check.py \
+                     gatesyn lint --top hf_top --rules chip --no-latches \
                      $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_LIST)
 
 # Full-size synthesis
