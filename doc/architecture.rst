@@ -369,6 +369,15 @@ after that command has completed and 32 more cycles have passed, by
 rewriting its dirty words and header at a priority below command writes, and
 it returns to its free list after its last cleaning write.
 
+The allocator also keeps a free map, one flop per chunk (19,456 in the full
+configuration and 1,216 in the reduced one), set while the chunk is in the
+free list. It is set for every chunk when initialization ends and for a
+chunk that is pushed back or released after cleaning, and cleared when a
+pop starts its metadata check. It answers the scrub read-modify-write in
+flight on the level's entry and header arrays with the free bit of its chunk,
+from a register. The pop's metadata check waits while such a read-modify-write
+is on the popped chunk.
+
 Write queues and ordering
 -------------------------
 
@@ -418,9 +427,16 @@ Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. The scrubber compares each report with its pending
 repairs and the last logged address, logs each word once, and issues a
 correcting read-modify-write through the array's scrub slot. It also walks
-every word of every array at the rate set in ``SCRUB_RATE``. A double-bit
-error in a live word stays until the tables are reloaded after a reset,
-because the command set has no raw repair write.
+every word of every array at the rate set in ``SCRUB_RATE``, bank first and
+then row, with one walk position per array. Each scrub read is a
+read-modify-write in the bank scheduler. A single-bit error is written back
+corrected. A double-bit error is written back as the clean pattern when the
+allocator reports the word's chunk free, and left failing otherwise. The
+scheduler takes the free bit two cycles after the scrub grant, and the
+allocator holds any pop of that chunk from the cycle after the grant until
+the write-back, so a pop either left the free map before the read or waits
+for the clean word. A double-bit error in a live word stays until the tables
+are reloaded after a reset, because the command set has no raw repair write.
 
 Reset and initialization
 ========================

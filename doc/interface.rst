@@ -566,7 +566,8 @@ are read and the stored word is repaired. Double-bit errors cannot be
 corrected. A lookup that uses such a word returns ERROR, and a command whose
 path or range contains it fails with ECC_ERROR, until the tables are reloaded
 after a reset, because the command set has no raw repair write. A double-bit
-error in a chunk that is free is rewritten with the clean pattern.
+error in a word of a free chunk is rewritten with the clean pattern by the
+scrubber, as given under free chunks below.
 
 Each error is logged once per word until its repair is done, in a 16-entry
 error log read through ``ERRLOG_LO`` and ``ERRLOG_HI``. A record names the
@@ -579,6 +580,56 @@ array in turn when ``SCRUB_RATE`` is not 0, one word of each array every
 ``SCRUB_RATE`` cycles at most, in cycles that lookups and commands leave
 free, so a pass over an array of W words takes at least W times
 ``SCRUB_RATE`` cycles.
+
+Free chunks
+-----------
+
+When the scrubber reads a word of a chunk that is in its level's free list
+(an entry word or the chunk's header) and finds a double-bit error, it writes
+the clean pattern back instead of the failing word. The rewrite is the
+word's repair. The error is logged once, as a double-bit record with source
+2, and counted once in ERR_DOUBLE, and a later upset of the same word is a new
+error.
+
+A chunk is not popped while a scrub read of one of its words is between its
+read and its write-back, and a chunk popped before the read is no longer free
+for it. A word that the scrubber has passed while its chunk was free is
+therefore clean before the chunk can be popped, and no lookup through the
+chunk returns ERROR for that upset after a command links it. An upset that
+the scrubber has not reached when its chunk is popped is not rewritten, and
+once the chunk is linked it acts as an error in a live word.
+
+The scrubber walks each array on its own. Each scrub read is a
+read-modify-write that holds the array's read-modify-write slot for 4
+cycles, so an array of W words is passed in
+
+    T = W × max(SCRUB_RATE, 4) cycles
+
+when lookups and commands leave its banks free. The pass is longer by every
+cycle in which the scrub read's bank is taken by a lookup, by update traffic
+of higher priority or by a repair of the same array. A free chunk can hold
+an upset for at most one pass before the scrubber reaches it. With
+``SCRUB_RATE`` at 0 the walk stops and no upset in a free chunk is rewritten.
+The word counts of the chunk arrays are given below.
+
+======= ================= ================= ================= =================
+Level   Entry words, full Header words,     Entry words,      Header words,
+                          full              reduced           reduced
+======= ================= ================= ================= =================
+24      524,288           8,192             32,768            512
+32      262,144           4,096             16,384            256
+40      131,072           2,048             8,192             128
+48      262,144           4,096             16,384            256
+56      32,768            512               2,048             32
+64      32,768            512               2,048             32
+======= ================= ================= ================= =================
+
+For example, at ``SCRUB_RATE`` 1 to 4 one pass over the level-24 entry words
+takes 131,072 cycles in the reduced configuration and 2,097,152 cycles in the
+full configuration, and at ``SCRUB_RATE`` 16 it takes four times as long.
+
+Free-list entries
+-----------------
 
 A free-list entry that cannot be corrected names no usable chunk. The
 command that popped it fails with ECC_ERROR, and that chunk stays out of its

@@ -44,6 +44,8 @@ module hf_array
     output logic         clean_gnt_o,
     input  hf_bank_acc_t scrub_i,
     output logic         scrub_gnt_o,
+    output hf_bank_acc_t scrub_rmw_o,
+    input  logic         scrub_free_i,
 
     // Level-16 sweep for the default-route scan
     input  logic                       sw_start_i,
@@ -147,6 +149,8 @@ module hf_array
       .clean_gnt_o    (clean_gnt_o),
       .scrub_i        (scrub_i),
       .scrub_gnt_o    (scrub_gnt_o),
+      .scrub_rmw_o    (scrub_rmw_o),
+      .scrub_free_i   (scrub_free_i),
       .up_acc_o       (up_acc),
       .up_we_o        (up_we),
       .up_all_o       (up_all),

@@ -48,6 +48,10 @@ module hf_bank_sched
     input  hf_bank_acc_t              scrub_i,
     output logic                      scrub_gnt_o,
 
+    // Word under a scrub read-modify-write, and whether its chunk is free
+    output hf_bank_acc_t scrub_rmw_o,
+    input  logic         scrub_free_i,
+
     // Update port of the banked RAM
     output hf_bank_acc_t              up_acc_o,
     output logic                      up_we_o,
@@ -278,9 +282,14 @@ module hf_bank_sched
   // are taken from the queue rather than copied.
   logic rmw_read_done;
   logic scrub_clean;
+  logic scrub_rewrite;
 
+  // A scrub read that finds a double-bit error in a free chunk writes the
+  // clean pattern back. The allocator holds pops of that chunk while the
+  // scrub is in flight, so the free state cannot change under it.
   assign rmw_read_done = tag3_q.valid && (tag3_q.kind != KIND_READ);
-  assign scrub_clean   = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q;
+  assign scrub_rewrite = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && double3_q && scrub_free_i;
+  assign scrub_clean = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q && !scrub_rewrite;
 
   always_comb begin
     merge_data_o = data3_q;
@@ -309,12 +318,17 @@ module hf_bank_sched
         rmw_q.is_op <= 1'b0;
       end else if (scrub_clean) begin
         rmw_q.busy <= 1'b0;
+      end else if (scrub_rewrite) begin
+        rmw_q.ready <= 1'b1;
+        rmw_q.wdata <= clean_code_i;
       end else if (rmw_read_done) begin
         rmw_q.ready <= 1'b1;
         rmw_q.wdata <= double3_q ? (merge_code_i ^ POISON) : merge_code_i;
       end
     end
   end
+
+  assign scrub_rmw_o = '{req: rmw_q.busy && !rmw_q.is_op, bank: rmw_q.bank, row: rmw_q.row};
 
   // ===========================================================================
   // Candidate choice
@@ -528,6 +542,12 @@ module hf_bank_sched
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
   `HF_ASSERT(a_src0_range, cand_q[0].valid |-> cand_q[0].src <= REQ_SCRUB)
   `HF_ASSERT(a_src1_range, cand_q[1].valid |-> cand_q[1].src <= REQ_SCRUB)
+  `HF_ASSERT(a_rewrite_scrub, scrub_rewrite |-> scrub_rmw_o.req && !rmw_q.ready)
+  `HF_ASSERT(a_rewrite_free, scrub_rewrite |=> rmw_q.wdata == clean_code_i)
+  `HF_ASSERT(
+      a_scrub_rmw_held,
+      scrub_rmw_o.req && !(grant.valid && grant.src == REQ_RMW_WRITE) && !scrub_clean |=> scrub_rmw_o.req && $stable
+      (scrub_rmw_o))
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
   `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)

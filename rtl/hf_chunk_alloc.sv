@@ -44,6 +44,12 @@ module hf_chunk_alloc
     output hf_bank_acc_t               clean_hdr_o,
     input  logic                       clean_hdr_gnt_i,
 
+    // Scrub read-modify-writes in flight on this level's entries and headers
+    input  hf_bank_acc_t scrub_ent_i,
+    output logic         scrub_ent_free_o,
+    input  hf_bank_acc_t scrub_hdr_i,
+    output logic         scrub_hdr_free_o,
+
     output logic        init_done_o,
     output hf_err_rpt_t err_list_o,
     output hf_err_rpt_t err_meta_o
@@ -196,6 +202,13 @@ module hf_chunk_alloc
   logic                           clean_hdr_req_q;
   logic         [ WORD_IDX_W-1:0] clean_next_word;
   logic                           release_chunk;
+
+  // Free map and scrub fence
+  logic         [       POOL-1:0] free_map_q;
+  logic         [       ID_W-1:0] scrub_ent_id;
+  logic         [       ID_W-1:0] scrub_hdr_id;
+  logic                           pop_fenced;
+  logic                           popped_free_q;
 
   // Error reports
   hf_err_rpt_t                    err_list_q;
@@ -433,7 +446,7 @@ module hf_chunk_alloc
       meta_op = META_READ;
     end else if (wbuf_any || meta_wr_i) begin
       meta_op = META_DRAIN;
-    end else if (pop_state_q == POP_CHECK) begin
+    end else if (pop_state_q == POP_CHECK && !pop_fenced) begin
       meta_op = META_POP;
     end else if (clean_state_q == CLEAN_META_RD) begin
       meta_op = META_CLEAN_RD;
@@ -590,8 +603,48 @@ module hf_chunk_alloc
   end
 
   assign pop_valid_o = pop_valid_q;
-  assign pop_id_o    = CHUNK_W'(pop_id_q);
-  assign pop_err_o   = pop_err_q;
+  assign pop_id_o = CHUNK_W'(pop_id_q);
+  assign pop_err_o = pop_err_q;
+
+  // ===========================================================================
+  // Free map
+  // ===========================================================================
+
+  // One bit per chunk, set while the chunk sits in the free list. A pop leaves
+  // the map when its metadata check starts, and that check waits while a scrub
+  // read-modify-write is in flight on the chunk. The scheduler samples the bit
+  // after its scrub grant, so a word the scrub finds free stays free until its
+  // clean pattern is written.
+  assign scrub_ent_id = ID_W'(scrub_ent_i.row >> WORD_ROW_SHIFT);
+  assign scrub_hdr_id = ID_W'({scrub_hdr_i.row, scrub_hdr_i.bank});
+
+  assign pop_fenced = (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||
+      (scrub_hdr_i.req && scrub_hdr_id == pop_id_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_map_q       <= '0;
+      popped_free_q    <= 1'b0;
+      scrub_ent_free_o <= 1'b0;
+      scrub_hdr_free_o <= 1'b0;
+    end else begin
+      if (init_last) begin
+        free_map_q <= '1;
+      end
+      if (list_op == LIST_PUSH) begin
+        free_map_q[ID_W'(push_id_i)] <= 1'b1;
+      end
+      if (meta_op == META_CLEAN_WR) begin
+        free_map_q[clean_id_q] <= 1'b1;
+      end
+      if (meta_op == META_POP) begin
+        free_map_q[pop_id_q] <= 1'b0;
+        popped_free_q        <= free_map_q[pop_id_q];
+      end
+      scrub_ent_free_o <= free_map_q[scrub_ent_id];
+      scrub_hdr_free_o <= free_map_q[scrub_hdr_id];
+    end
+  end
 
   // ===========================================================================
   // Drain wait
@@ -735,6 +788,10 @@ module hf_chunk_alloc
   logic unused_drained;
   assign unused_drained = drained_i;
 
+  // Every bank of an entry row belongs to one chunk
+  logic unused_scrub_bank;
+  assign unused_scrub_bank = ^scrub_ent_i.bank;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -790,6 +847,17 @@ module hf_chunk_alloc
   `HF_ASSERT(a_hdr_hold, clean_hdr_o.req && !clean_hdr_gnt_i |=> clean_hdr_o.req && $stable
                          (clean_hdr_o))
   `HF_ASSERT_KNOWN(a_clean_known, {clean_ent_o.req, clean_hdr_o.req})
+
+  // Free map and scrub fence
+  `HF_ASSERT(a_pop_not_fenced, meta_op == META_POP |-> !pop_fenced)
+  `HF_ASSERT(a_push_was_taken, list_op == LIST_PUSH |-> !free_map_q[ID_W'(push_id_i)])
+  `HF_ASSERT(a_release_was_taken, meta_op == META_CLEAN_WR |-> !free_map_q[clean_id_q])
+  `HF_ASSERT(a_pop_from_map, pop_valid_o && !pop_err_o |-> popped_free_q)
+  `HF_ASSERT(a_scrub_ent_range, scrub_ent_i.req |-> 32'(scrub_ent_i.row >> WORD_ROW_SHIFT) < POOL)
+  `HF_ASSERT(a_scrub_hdr_range, scrub_hdr_i.req |-> 32'(scrub_hdr_i.row) < POOL / NUM_BANKS)
+  `HF_ASSERT(
+      a_fence_held,
+      scrub_ent_i.req && scrub_ent_id == pop_id_q && pop_state_q == POP_CHECK |=> pop_state_q == POP_CHECK)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

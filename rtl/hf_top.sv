@@ -207,6 +207,10 @@ module hf_top
   hf_bank_acc_t                         scrub_acc       [   NUM_SCHED];
   logic          [ NUM_SCHED-1:0]       scrub_gnt;
 
+  // Scrub read-modify-writes in flight, and whether their chunk is free
+  hf_bank_acc_t                         scrub_rmw       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]       scrub_free;
+
   // ===========================================================================
   // Command and register interface
   // ===========================================================================
@@ -407,6 +411,10 @@ module hf_top
         .clean_ent_gnt_i (clean_gnt[l]),
         .clean_hdr_o     (clean_acc[NUM_LEVELS+l-1]),
         .clean_hdr_gnt_i (clean_gnt[NUM_LEVELS+l-1]),
+        .scrub_ent_i     (scrub_rmw[l]),
+        .scrub_ent_free_o(scrub_free[l]),
+        .scrub_hdr_i     (scrub_rmw[NUM_LEVELS+l-1]),
+        .scrub_hdr_free_o(scrub_free[NUM_LEVELS+l-1]),
         .init_done_o     (alloc_init_done[l]),
         .err_list_o      (err_rpt[ERR_ALLOC+2*(l-1)]),
         .err_meta_o      (err_rpt[ERR_ALLOC+2*(l-1)+1])
@@ -414,10 +422,21 @@ module hf_top
   end
 
   // Level 16 and the resolver tables are never reclaimed
-  assign clean_acc[0]            = '0;
-  assign clean_acc[SCHED_NH]     = '0;
-  assign clean_acc[SCHED_GROUP]  = '0;
-  assign clean_acc[SCHED_BUCKET] = '0;
+  assign clean_acc[0]             = '0;
+  assign clean_acc[SCHED_NH]      = '0;
+  assign clean_acc[SCHED_GROUP]   = '0;
+  assign clean_acc[SCHED_BUCKET]  = '0;
+
+  // Only chunk words are rewritten when free
+  assign scrub_free[0]            = 1'b0;
+  assign scrub_free[SCHED_NH]     = 1'b0;
+  assign scrub_free[SCHED_GROUP]  = 1'b0;
+  assign scrub_free[SCHED_BUCKET] = 1'b0;
+
+  logic unused_scrub_rmw;
+  assign unused_scrub_rmw = ^{
+      scrub_rmw[0], scrub_rmw[SCHED_NH], scrub_rmw[SCHED_GROUP], scrub_rmw[SCHED_BUCKET]
+  };
 
   // ===========================================================================
   // Write queues and sequencer
@@ -604,6 +623,8 @@ module hf_top
         .clean_gnt_o    (clean_gnt[l]),
         .scrub_i        (scrub_acc[l]),
         .scrub_gnt_o    (scrub_gnt[l]),
+        .scrub_rmw_o    (scrub_rmw[l]),
+        .scrub_free_i   (scrub_free[l]),
         .init_done_o    (sched_init_done[l]),
         .err_o          (err_rpt[ERR_SCHED+l])
     );
@@ -647,6 +668,8 @@ module hf_top
         .clean_gnt_o    (clean_gnt[S]),
         .scrub_i        (scrub_acc[S]),
         .scrub_gnt_o    (scrub_gnt[S]),
+        .scrub_rmw_o    (scrub_rmw[S]),
+        .scrub_free_i   (scrub_free[S]),
         .init_done_o    (sched_init_done[S]),
         .err_o          (err_rpt[ERR_SCHED+S])
     );
@@ -687,6 +710,8 @@ module hf_top
       .clean_gnt_o    (clean_gnt[SCHED_NH]),
       .scrub_i        (scrub_acc[SCHED_NH]),
       .scrub_gnt_o    (scrub_gnt[SCHED_NH]),
+      .scrub_rmw_o    (scrub_rmw[SCHED_NH]),
+      .scrub_free_i   (scrub_free[SCHED_NH]),
       .init_done_o    (sched_init_done[SCHED_NH]),
       .err_o          (err_rpt[ERR_SCHED+SCHED_NH])
   );
@@ -726,6 +751,8 @@ module hf_top
       .clean_gnt_o    (clean_gnt[SCHED_GROUP]),
       .scrub_i        (scrub_acc[SCHED_GROUP]),
       .scrub_gnt_o    (scrub_gnt[SCHED_GROUP]),
+      .scrub_rmw_o    (scrub_rmw[SCHED_GROUP]),
+      .scrub_free_i   (scrub_free[SCHED_GROUP]),
       .init_done_o    (sched_init_done[SCHED_GROUP]),
       .err_o          (err_rpt[ERR_SCHED+SCHED_GROUP])
   );
@@ -765,6 +792,8 @@ module hf_top
       .clean_gnt_o    (clean_gnt[SCHED_BUCKET]),
       .scrub_i        (scrub_acc[SCHED_BUCKET]),
       .scrub_gnt_o    (scrub_gnt[SCHED_BUCKET]),
+      .scrub_rmw_o    (scrub_rmw[SCHED_BUCKET]),
+      .scrub_free_i   (scrub_free[SCHED_BUCKET]),
       .init_done_o    (sched_init_done[SCHED_BUCKET]),
       .err_o          (err_rpt[ERR_SCHED+SCHED_BUCKET])
   );

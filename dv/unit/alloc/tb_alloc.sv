@@ -81,6 +81,10 @@ module tb_alloc;
   logic                       clean_ent_gnt = 1'b0;
   hf_bank_acc_t               clean_hdr;
   logic                       clean_hdr_gnt = 1'b0;
+  hf_bank_acc_t               scrub_ent = '0;
+  logic                       scrub_ent_free;
+  hf_bank_acc_t               scrub_hdr = '0;
+  logic                       scrub_hdr_free;
   logic                       init_done;
   hf_err_rpt_t                err_list;
   hf_err_rpt_t                err_meta;
@@ -116,6 +120,10 @@ module tb_alloc;
       .clean_ent_gnt_i (clean_ent_gnt),
       .clean_hdr_o     (clean_hdr),
       .clean_hdr_gnt_i (clean_hdr_gnt),
+      .scrub_ent_i     (scrub_ent),
+      .scrub_ent_free_o(scrub_ent_free),
+      .scrub_hdr_i     (scrub_hdr),
+      .scrub_hdr_free_o(scrub_hdr_free),
       .init_done_o     (init_done),
       .err_list_o      (err_list),
       .err_meta_o      (err_meta)
@@ -692,6 +700,103 @@ module tb_alloc;
     grant_delay_max = 0;
   endtask
 
+  // Scrub read-modify-write of one word of a chunk, as a scheduler shows it
+  function automatic hf_bank_acc_t entry_word(int unsigned id, int unsigned word);
+    return '{req: 1'b1, bank: BANK_W'(word), row: ROW_W'((id * CHUNK_WORDS + word) / NUM_BANKS)};
+  endfunction
+
+  function automatic hf_bank_acc_t header_word(int unsigned id);
+    return '{req: 1'b1, bank: BANK_W'(id), row: ROW_W'(id / NUM_BANKS)};
+  endfunction
+
+  // The free answer follows the probe by two edges and matches the model
+  task automatic probe_free(int unsigned id, bit header, string phase);
+    @(negedge clk);
+    if (header) begin
+      scrub_hdr = header_word(id);
+    end else begin
+      scrub_ent = entry_word(id, $urandom_range(CHUNK_WORDS - 1));
+    end
+    repeat (2) @(negedge clk);
+    check((header ? scrub_hdr_free : scrub_ent_free) == (state[id] == CH_FREE), $sformatf(
+          "%s: chunk %0d %s free answer %0b, model %s", phase, id, header ? "header" : "entry",
+          header ? scrub_hdr_free : scrub_ent_free, state[id].name()));
+    scrub_ent.req = 1'b0;
+    scrub_hdr.req = 1'b0;
+  endtask
+
+  // A pop of a chunk under a scrub read-modify-write waits until the scrub ends
+  task automatic fenced_pop(bit header);
+    int unsigned id;
+    int unsigned held_for;
+    bit err;
+    pop(id, err);
+    check(!err, "fence: first pop failed");
+    push_back(id);
+    idle(2);
+    @(negedge clk);
+    if (header) begin
+      scrub_hdr = header_word(id);
+    end else begin
+      scrub_ent = entry_word(id, $urandom_range(CHUNK_WORDS - 1));
+    end
+    pop_req  = 1'b1;
+    pop_seen = 1'b0;
+    @(negedge clk);
+    pop_req  = 1'b0;
+    held_for = 20 + $urandom_range(20);
+    repeat (held_for) begin
+      @(negedge clk);
+      check(!pop_seen, $sformatf("fence: chunk %0d popped under a %s scrub", id,
+                                 header ? "header" : "entry"));
+      check(header ? scrub_hdr_free : scrub_ent_free, $sformatf(
+            "fence: chunk %0d not free while its pop waits", id));
+    end
+    scrub_ent.req = 1'b0;
+    scrub_hdr.req = 1'b0;
+    for (int n = 0; n < 50 && !pop_seen; n++) begin
+      @(negedge clk);
+    end
+    check(pop_seen && !pop_seen_err && pop_seen_id == id, $sformatf(
+          "fence: pop after the scrub gave %0d (seen %0b, err %0b), expected %0d", pop_seen_id,
+          pop_seen, pop_seen_err, id));
+    probe_free(id, header, "fence");
+  endtask
+
+  task automatic test_scrub_fence();
+    int unsigned ids[$];
+    $display("[tb_alloc] free map and scrub fence");
+    for (int i = 0; i < 16; i++) begin
+      int unsigned id;
+      id = pick_held();
+      if (!(id inside {ids})) begin
+        push_back(id);
+        ids.push_back(id);
+      end
+    end
+    idle(2);
+    for (int i = 0; i < 64; i++) begin
+      probe_free($urandom_range(POOL - 1), $urandom_range(1), "map");
+    end
+    foreach (ids[i]) begin
+      probe_free(ids[i], i % 2, "pushed");
+    end
+
+    // Another chunk's scrub does not hold a pop
+    begin
+      int unsigned id;
+      bit err;
+      @(negedge clk);
+      scrub_ent = entry_word(pick_held(), 0);
+      pop(id, err);
+      check(!err && state[id] == CH_HELD, "pop beside another chunk's scrub");
+      scrub_ent.req = 1'b0;
+    end
+    fenced_pop(1'b0);
+    fenced_pop(1'b1);
+    pop_all_free("fence");
+  endtask
+
   // Every list row gets the same upset, so whichever slot a pop reads is hit
   task automatic upset_list(int unsigned first, int signed second);
     for (int unsigned row = 0; row < POOL; row++) begin
@@ -883,6 +988,10 @@ module tb_alloc;
       .clean_ent_gnt_i (1'b0),
       .clean_hdr_o     (),
       .clean_hdr_gnt_i (1'b0),
+      .scrub_ent_i     ('0),
+      .scrub_ent_free_o(),
+      .scrub_hdr_i     ('0),
+      .scrub_hdr_free_o(),
       .init_done_o     (small_init_done),
       .err_list_o      (),
       .err_meta_o      ()
@@ -948,6 +1057,7 @@ module tb_alloc;
         test_meta_round_trip();
         test_pop_of_allocated();
         test_reclaim();
+        test_scrub_fence();
         test_upsets();
         test_reset();
       end

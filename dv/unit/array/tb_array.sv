@@ -146,6 +146,8 @@ module tb_array;
   hf_rd_rsp_t rd_rsp[NUM_ARR];
   logic [NUM_ARR-1:0] clean_gnt;
   logic [NUM_ARR-1:0] scrub_gnt;
+  hf_bank_acc_t scrub_rmw[NUM_ARR];
+  logic [NUM_ARR-1:0] scrub_free = '0;
   logic [NUM_ARR-1:0] init_done;
   hf_err_rpt_t err[NUM_ARR];
   logic [WORD_W-1:0] ent_lk_rdata;
@@ -251,6 +253,8 @@ module tb_array;
       .clean_gnt_o   (clean_gnt[0]),
       .scrub_i       (scrub_acc[0]),
       .scrub_gnt_o   (scrub_gnt[0]),
+      .scrub_rmw_o   (scrub_rmw[0]),
+      .scrub_free_i  (scrub_free[0]),
       .init_done_o   (init_done[0]),
       .err_o         (err[0])
   );
@@ -289,6 +293,8 @@ module tb_array;
       .clean_gnt_o   (clean_gnt[1]),
       .scrub_i       (scrub_acc[1]),
       .scrub_gnt_o   (scrub_gnt[1]),
+      .scrub_rmw_o   (scrub_rmw[1]),
+      .scrub_free_i  (scrub_free[1]),
       .init_done_o   (init_done[1]),
       .err_o         (err[1])
   );
@@ -327,6 +333,8 @@ module tb_array;
       .clean_gnt_o   (clean_gnt[2]),
       .scrub_i       (scrub_acc[2]),
       .scrub_gnt_o   (scrub_gnt[2]),
+      .scrub_rmw_o   (scrub_rmw[2]),
+      .scrub_free_i  (scrub_free[2]),
       .init_done_o   (init_done[2]),
       .err_o         (err[2])
   );
@@ -481,6 +489,25 @@ module tb_array;
     clean_gnt_q <= clean_gnt;
     scrub_gnt_q <= scrub_gnt;
     rd_gnt_q <= rd_gnt;
+  end
+
+  // Allocator stand-in: every chunk of an array is free while chunk_free is set,
+  // answered from a register as the allocator does
+  bit [NUM_ARR-1:0] chunk_free = '0;
+
+  always @(posedge clk) begin
+    for (int a = 0; a < NUM_ARR; a++) begin
+      scrub_free[a] <= chunk_free[a];
+    end
+  end
+
+  // A scrub grant shows its word as under read-modify-write from the next edge
+  always @(posedge clk) begin
+    for (int a = 0; a < NUM_ARR; a++) begin
+      if (scrub_gnt_q[a]) begin
+        expect_true(scrub_rmw[a].req, "scrub read-modify-write not shown after its grant");
+      end
+    end
   end
 
   // ===========================================================================
@@ -1258,6 +1285,37 @@ module tb_array;
     upset[1][6][3] = 1'b0;
     expect_true(128'(hf_mem_backdoor_pkg::peek(HDR, 6, 3)) == ref_code(model[1][6][3], HDR_DATA_W),
                 "header scrub did not correct the word");
+
+    // Double-bit upsets in free chunks: the scrub writes the clean pattern
+    chunk_free[1:0] = 2'b11;
+    hf_mem_backdoor_pkg::flip2(ENT, 4, 42, 7, 70);
+    upset[0][4][42] = 1'b1;
+    err_expected.push_back('{0, SRC_SCRUB, 1'b1, 4, 42});
+    scrub_acc[0] <= '{req: 1'b1, bank: BANK_W'(4), row: ROW_W'(42)};
+    tick();
+    while (!scrub_gnt_q[0]) tick();
+    scrub_acc[0] <= '0;
+    hf_mem_backdoor_pkg::flip2(HDR, 5, 2, 1, 20);
+    upset[1][5][2] = 1'b1;
+    err_expected.push_back('{1, SRC_SCRUB, 1'b1, 5, 2});
+    scrub_acc[1] <= '{req: 1'b1, bank: BANK_W'(5), row: ROW_W'(2)};
+    tick();
+    while (!scrub_gnt_q[1]) tick();
+    scrub_acc[1] <= '0;
+    repeat (12) tick();
+    chunk_free[1:0] = 2'b00;
+    model[0][4][42] = WORD_DATA_W'(CLEAN_WORD);
+    upset[0][4][42] = 1'b0;
+    model[1][5][2] = '0;
+    upset[1][5][2] = 1'b0;
+    expect_true(128'(hf_mem_backdoor_pkg::peek(ENT, 4, 42)) == ref_code(WORD_DATA_W'(CLEAN_WORD),
+                WORD_DATA_W), "free entry word not rewritten clean");
+    expect_true(128'(hf_mem_backdoor_pkg::peek(HDR, 5, 2)) == ref_code('0, HDR_DATA_W),
+                "free header word not rewritten clean");
+    planner_read(ENT, 4, 42);
+    repeat (4) tick();
+    expect_true(!rd_rsp[0].single && !rd_rsp[0].double && rd_rsp[0].data == model[0][4][42],
+                "rewritten entry word does not read clean");
 
     // Double-bit upset: a partial write keeps the word failing and reports it
     bank = 3;
