@@ -92,3 +92,14 @@ budgets).
 Place and route has not been run. Tests that fail, targets missed and
 features not yet built are listed, each with its reason, in
 `dv/known_issues.list`.
+
+## Limitations
+
+- A double-bit error in a live word stays until the block is reset and its
+  tables are reloaded. The word's data cannot be recovered, and the command
+  set has no raw write that could replace it. Until then every lookup that
+  uses the word returns ERROR and every command whose path or range contains
+  it fails with ECC_ERROR. The error log names the word, so software can tell
+  which prefixes are affected. A double-bit error in a word of a free chunk is
+  rewritten by the scrubber (interface specification, section on error
+  handling).
