@@ -503,13 +503,12 @@ module hf_scrubber
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sva
-    hf_bank_acc_t scrub;
-
-    assign scrub = scrub_o[s];
-
-    `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub.req)
-    `HF_ASSERT(a_req_held, scrub.req && !scrub_gnt_i[s] |=> scrub.req && $stable(scrub))
-    `HF_ASSERT(a_row_range, scrub.req |-> 32'(scrub.row) < sched_rows(s))
+    `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub_o[s].req)
+    // Checked on the next-state value rather than with $stable, which the
+    // two-state simulator evaluates wrongly inside a generate loop. The
+    // output is a copy of the request register.
+    `HF_ASSERT(a_req_held, request_q[s].valid && !scrub_gnt_i[s] |-> request_d[s] == request_q[s])
+    `HF_ASSERT(a_row_range, scrub_o[s].req |-> 32'(scrub_o[s].row) < sched_rows(s))
   end
   /* verilator lint_on SYNCASYNCNET */
 
