@@ -330,20 +330,51 @@ Module                      Function
 ``hf_push``                 header push engine
 =========================== ==================================================
 
-Pushes through deeper chunks are made by the push engine. A chunk whose
-header changes is queued as a seed, the engine reads its metadata record,
-reads only the words named by its inheriting-pivot mask, rewrites the headers
-of the children those pivots point to, and continues with them. Each level's
-metadata unit issues one record read per cycle with the responses in order,
-so a chunk with no inheriting pivots costs one cycle. Header writes leave the
-engine at one per cycle, and the frontier FIFO of each level holds enough
-chunks to cover the read latency. The engine has priority on the read port
-and tags its responses.
+Pushes through deeper chunks are made by the push engine (``hf_push``), which
+has one unit per chunk level (``hf_push_level``). A chunk whose header the
+planner rewrites is queued as a seed for the unit of the level below the
+range. A unit reads the chunk's metadata record, writes it back with the new
+header copy, and queues the chunk when its inheriting-pivot mask is not empty.
+It then reads the words named by the mask, one per cycle. Each word read
+reserves an entry in the level's frontier buffer (``hf_push_frontier``), and
+the response fills the entry with the word's inheriting pivots. The unit of
+the next level takes these children one per cycle, issuing the child's header
+write and its record read in the same cycle. The buffers of the engine are
+listed below.
 
-A push reached through an uncorrectable metadata record reads all
-64 words of the chunk, rebuilds its counts and mask, marks every word dirty,
-rewrites the record, reports the error and continues, because the command
-can no longer fail.
+=================== ======================== ==================================
+Buffer              Entries                  Contents
+=================== ======================== ==================================
+Seed queue          32                       seed chunk and its entry index
+Record pipeline     2 per level              chunks whose record read is in
+                                             flight
+Chunk queue         4 per level              chunks with words left to read
+Frontier buffer     ``CHILD_DEPTH`` per      one word read each, then the
+                    level (8)                word's inheriting children
+Header write buffer 2                        level and chunk of each header
+                                             write
+=================== ======================== ==================================
+
+Record reads are pipelined, with the answer two cycles after the read and in
+order. The allocator has one record port, on which a read that meets a write
+parks the write, so a unit issues no read in a cycle in which its level writes
+a record. A unit therefore takes at most one chunk every two cycles, and the
+header writes of all levels together leave the engine at up to one per cycle. Reads
+and header writes go to the deepest level first. Every word read has its
+frontier entry reserved, so the engine always accepts its responses, and the
+shared response stream is held only while an error report waits. A word read
+is answered about five cycles after its grant, and its entry is freed once its
+children have been taken, so eight entries keep one word read per cycle in
+flight. The engine has priority on the read port and tags its responses with
+the level and the word.
+
+A chunk reached through an uncorrectable metadata record is taken alone at
+its level. Once every earlier read of the level has returned, all 64 words are
+read, the children of its inheriting pivots are pushed as usual, the counts and
+mask are rebuilt, and every word is marked dirty. The record is then rewritten
+and the error reported, and the push continues, because the command can no
+longer fail. A rebuild requested by the planner is made in the same way, with
+a read of the chunk's header first and no push.
 
 A push never changes a pivot, and every header it writes carries the one new
 route, so a lookup in flight reads either the old or the new route from the

@@ -28,6 +28,8 @@ hf_ecmp.sv
 hf_scrubber.sv
 hf_top.sv
 hf_push_fifo.sv
+hf_push_frontier.sv
+hf_push_level.sv
 hf_push.sv
 hf_planner_decode.sv
 hf_planner_walk.sv

@@ -32,6 +32,8 @@ UNIT_MAP = {
     "hf_planner_meta.sv": ("planner",   "planner"),
     "hf_push.sv":         ("planner",   "planner"),
     "hf_push_fifo.sv":    ("planner",   "planner"),
+    "hf_push_frontier.sv": ("planner",  "planner"),
+    "hf_push_level.sv":   ("planner",   "planner"),
     "hf_chunk_alloc.sv":  ("alloc",     "alloc"),
     "hf_reclaim_wait.sv": ("alloc",     "alloc"),
     "hf_write_queue.sv":  ("sequencer", "array"),

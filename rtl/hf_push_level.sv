@@ -1,0 +1,412 @@
+// =============================================================================
+// hf_push_level.sv : push engine records and word reads of one level
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_push_level
+  import hf_pkg::*;
+#(
+    parameter int unsigned LEVEL       = 1,
+    parameter int unsigned CHILD_DEPTH = 8,
+    parameter int unsigned CHUNK_DEPTH = 4,
+    parameter int unsigned CHILD_CNT_W = $clog2(CHILD_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       [TABLE_W-1:0] tbl_i,
+    input hf_header_t               header_i,
+
+    // Chunk taken from the seeds or from the parent level
+    output logic               take_ready_o,
+    input  logic               take_i,
+    input  logic [CHUNK_W-1:0] take_chunk_i,
+    input  logic [       63:0] take_path_i,
+
+    // Record rebuild requested by the planner
+    input logic               rebuild_i,
+    input logic [CHUNK_W-1:0] rebuild_chunk_i,
+    input logic [       63:0] rebuild_path_i,
+
+    // Record port of this level's allocator
+    output logic                   meta_rd_o,
+    output logic     [CHUNK_W-1:0] meta_rd_id_o,
+    input  logic                   meta_rd_valid_i,
+    input  hf_meta_t               meta_rd_data_i,
+    input  logic                   meta_rd_double_i,
+    output logic                   meta_wr_o,
+    output logic     [CHUNK_W-1:0] meta_wr_id_o,
+    output hf_meta_t               meta_wr_data_o,
+
+    // Word and header reads
+    output logic                                 rd_valid_o,
+    output logic                                 rd_header_o,
+    output logic       [            CHUNK_W-1:0] rd_chunk_o,
+    output logic       [$clog2(CHUNK_WORDS)-1:0] rd_word_o,
+    input  logic                                 rd_gnt_i,
+    input  logic                                 rsp_i,
+    input  logic                                 rsp_header_i,
+    input  logic       [$clog2(CHUNK_WORDS)-1:0] rsp_word_i,
+    input  hf_rd_rsp_t                           rsp_data_i,
+    output logic       [            CHUNK_W-1:0] rsp_chunk_o,
+
+    // Children for the next level
+    output logic               child_valid_o,
+    output logic [CHUNK_W-1:0] child_chunk_o,
+    output logic [       63:0] child_path_o,
+    input  logic               child_take_i,
+
+    // Rebuilt record write, which also takes the error report
+    output logic rec_req_o,
+    input  logic rec_gnt_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned PATH_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
+  localparam bit HAS_CHILDREN = (LEVEL < NUM_LEVELS - 1);
+  localparam int unsigned CQ_CNT_W = $clog2(CHUNK_DEPTH + 1);
+  localparam int unsigned CQ_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+
+  function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);
+    logic [CNT_W-1:0] count;
+    count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      count = count + CNT_W'(word[lane].child);
+    end
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  // Record reads
+  logic                         s1_valid_q;
+  logic                         s2_valid_q;
+  logic       [    CHUNK_W-1:0] s1_chunk_q;
+  logic       [    CHUNK_W-1:0] s2_chunk_q;
+  logic       [  PATH_BITS-1:0] s1_path_q;
+  logic       [  PATH_BITS-1:0] s2_path_q;
+  logic       [            1:0] in_pipe;
+  logic                         rec_hold;
+  logic                         rec_write;
+  hf_meta_t                     rec_data;
+
+  // Chunk queue
+  logic                         cq_push;
+  logic       [       CQ_W-1:0] cq_push_data;
+  logic                         cq_pop;
+  logic                         cq_valid;
+  logic       [       CQ_W-1:0] cq_data;
+  logic       [   CQ_CNT_W-1:0] cq_free;
+
+  // Word reads
+  logic                         frame_valid_q;
+  logic       [    CHUNK_W-1:0] frame_chunk_q;
+  logic       [  PATH_BITS-1:0] frame_path_q;
+  logic       [CHUNK_WORDS-1:0] frame_mask_q;
+  logic                         frame_header_q;
+  logic                         frame_push_q;
+  logic                         frame_solo_q;
+  logic                         solo_go_q;
+  logic                         solo_go;
+  logic       [CHILD_CNT_W-1:0] out_q;
+  logic       [ WORD_IDX_W-1:0] frame_word;
+  logic                         words_left;
+  logic                         last_issue;
+  logic                         solo_done;
+  logic                         frame_load;
+  logic       [    CHUNK_W-1:0] cq_chunk;
+  logic       [  PATH_BITS-1:0] cq_path;
+  logic       [CHUNK_WORDS-1:0] cq_mask;
+  logic                         cq_bad;
+  logic                         child_room;
+  logic                         child_alloc;
+  logic                         child_fill;
+  logic       [    CHUNK_W-1:0] fill_chunk;
+  logic                         frontier_idle;
+
+  // Record rebuild
+  logic       [      CNT_W-1:0] acc_owns_q;
+  logic       [      CNT_W-1:0] acc_pivots_q;
+  logic       [CHUNK_WORDS-1:0] acc_inherit_q;
+  hf_header_t                   acc_header_q;
+  hf_word_t                     rsp_word;
+
+  // ===========================================================================
+  // Record reads, in order, two cycles to the answer
+  // ===========================================================================
+
+  assign in_pipe = 2'(s1_valid_q) + 2'(s2_valid_q);
+
+  // The allocator has one record port, and a read that meets a write parks
+  // the write. A read is kept out of the cycles in which this level writes,
+  // so every write is performed at once, which halves the record rate.
+  assign take_ready_o = !rec_hold && !s2_valid_q && (32'(cq_free) >= 32'(in_pipe) + 1);
+
+  assign meta_rd_o = take_i;
+  assign meta_rd_id_o = take_chunk_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s1_chunk_q <= '0;
+      s2_chunk_q <= '0;
+      s1_path_q  <= '0;
+      s2_path_q  <= '0;
+    end else begin
+      s1_valid_q <= take_i;
+      s2_valid_q <= s1_valid_q;
+      s1_chunk_q <= take_chunk_i;
+      s2_chunk_q <= s1_chunk_q;
+      s1_path_q  <= take_path_i[63-:PATH_BITS];
+      s2_path_q  <= s1_path_q;
+    end
+  end
+
+  // Header copy written back, and chunks with words to read queued
+  always_comb begin
+    logic [CHUNK_WORDS-1:0] mask;
+    mask = HAS_CHILDREN ? meta_rd_data_i.inherit_mask : '0;
+    cq_push = s2_valid_q && (meta_rd_double_i || (mask != '0));
+    if (meta_rd_double_i) begin
+      mask = '1;
+    end
+    cq_push_data = {s2_chunk_q, s2_path_q, mask, meta_rd_double_i};
+    meta_wr_o = (s2_valid_q && !meta_rd_double_i) || rec_write;
+    meta_wr_id_o = s2_chunk_q;
+    meta_wr_data_o = meta_rd_data_i;
+    meta_wr_data_o.header = header_i;
+    if (rec_write) begin
+      meta_wr_id_o   = frame_chunk_q;
+      meta_wr_data_o = rec_data;
+    end
+  end
+
+  hf_push_fifo #(
+      .WIDTH(CQ_W),
+      .DEPTH(CHUNK_DEPTH)
+  ) u_chunks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (cq_push),
+      .push_data_i(cq_push_data),
+      .pop_i      (cq_pop),
+      .valid_o    (cq_valid),
+      .data_o     (cq_data),
+      .free_o     (cq_free)
+  );
+
+  // ===========================================================================
+  // Word reads
+  // ===========================================================================
+
+  // A chunk with an uncorrectable record is rebuilt alone: it starts once
+  // every earlier read of the level has returned, so the answers it counts
+  // are its own, and the next chunk waits for its record write.
+  assign {cq_chunk, cq_path, cq_mask, cq_bad} = cq_data;
+
+  always_comb begin
+    frame_word = '0;
+    for (int word = CHUNK_WORDS - 1; word >= 0; word--) begin
+      if (frame_mask_q[word]) begin
+        frame_word = WORD_IDX_W'(word);
+      end
+    end
+  end
+
+  assign words_left = frame_header_q || (frame_mask_q != '0);
+  assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
+
+  assign rd_valid_o = frame_valid_q && words_left && (out_q < CHILD_CNT_W'(CHILD_DEPTH)) &&
+      (!frame_push_q || child_room) && (!frame_solo_q || solo_go);
+  assign rd_header_o = frame_header_q;
+  assign rd_chunk_o = frame_chunk_q;
+  assign rd_word_o = frame_word;
+
+  assign last_issue = rd_gnt_i && !frame_header_q && ((frame_mask_q & (frame_mask_q - 1'b1)) == '0);
+  assign child_alloc = rd_gnt_i && frame_push_q && !frame_header_q;
+
+  // The chunk queue feeds the frame behind the last read of a plain chunk
+  assign solo_done = frame_valid_q && frame_solo_q && !words_left && (out_q == '0);
+  assign frame_load = cq_valid && (!frame_valid_q || (last_issue && !frame_solo_q));
+  assign cq_pop = frame_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_valid_q  <= 1'b0;
+      frame_chunk_q  <= '0;
+      frame_path_q   <= '0;
+      frame_mask_q   <= '0;
+      frame_header_q <= 1'b0;
+      frame_push_q   <= 1'b0;
+      frame_solo_q   <= 1'b0;
+      solo_go_q      <= 1'b0;
+      out_q          <= '0;
+    end else begin
+      out_q <= out_q + CHILD_CNT_W'(rd_gnt_i) - CHILD_CNT_W'(rsp_i);
+      solo_go_q <= solo_go;
+
+      if (rd_gnt_i) begin
+        if (frame_header_q) begin
+          frame_header_q <= 1'b0;
+        end else begin
+          frame_mask_q[frame_word] <= 1'b0;
+        end
+      end
+
+      if (last_issue && !frame_solo_q) begin
+        frame_valid_q <= 1'b0;
+      end
+      if (rec_write) begin
+        frame_valid_q <= 1'b0;
+        frame_solo_q  <= 1'b0;
+        solo_go_q     <= 1'b0;
+      end
+
+      if (frame_load) begin
+        frame_valid_q  <= 1'b1;
+        frame_chunk_q  <= cq_chunk;
+        frame_path_q   <= cq_path;
+        frame_mask_q   <= cq_mask;
+        frame_header_q <= 1'b0;
+        frame_push_q   <= HAS_CHILDREN;
+        frame_solo_q   <= cq_bad;
+        solo_go_q      <= 1'b0;
+      end else if (rebuild_i) begin
+        frame_valid_q  <= 1'b1;
+        frame_chunk_q  <= rebuild_chunk_i;
+        frame_path_q   <= rebuild_path_i[63-:PATH_BITS];
+        frame_mask_q   <= '1;
+        frame_header_q <= 1'b1;
+        frame_push_q   <= 1'b0;
+        frame_solo_q   <= 1'b1;
+        solo_go_q      <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record rebuild
+  // ===========================================================================
+
+  assign rsp_word = hf_word_t'(rsp_data_i.data);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_owns_q    <= '0;
+      acc_pivots_q  <= '0;
+      acc_inherit_q <= '0;
+      acc_header_q  <= '0;
+    end else if (frame_load || rebuild_i) begin
+      acc_owns_q    <= '0;
+      acc_pivots_q  <= '0;
+      acc_inherit_q <= '0;
+      acc_header_q  <= header_i;
+    end else if (rsp_i && solo_go_q) begin
+      if (rsp_header_i) begin
+        acc_header_q <= hf_header_t'(rsp_data_i.data[HDR_DATA_W-1:0]);
+      end else if (!rsp_data_i.double) begin
+        acc_owns_q <= acc_owns_q + count_owns(rsp_word);
+        acc_pivots_q <= acc_pivots_q + count_pivots(rsp_word);
+        acc_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
+      end
+    end
+  end
+
+  always_comb begin
+    rec_data              = '0;
+    rec_data.allocated    = 1'b1;
+    rec_data.tbl          = tbl_i;
+    rec_data.path         = PATH_W'({frame_path_q, (64 - PATH_BITS)'(0)} >> (64 - PATH_W));
+    rec_data.header       = acc_header_q;
+    rec_data.pivots       = acc_pivots_q;
+    rec_data.owns         = acc_owns_q;
+    rec_data.inherit_mask = acc_inherit_q;
+    rec_data.dirty_mask   = '1;
+  end
+
+  // New record reads stop once the rebuilt record is due, and it is written
+  // in a cycle without a write-back
+  assign rec_hold   = solo_done;
+  assign rec_req_o  = solo_done && !s1_valid_q && !s2_valid_q;
+  assign rec_write  = rec_req_o && rec_gnt_i;
+
+  // ===========================================================================
+  // Children
+  // ===========================================================================
+
+  assign child_fill = rsp_i && !rsp_header_i && (!solo_go_q || frame_push_q);
+
+  if (HAS_CHILDREN) begin : g_children
+    logic [CHILD_CNT_W-1:0] child_used;
+
+    hf_push_frontier #(
+        .LEVEL(LEVEL),
+        .DEPTH(CHILD_DEPTH)
+    ) u_frontier (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .alloc_i      (child_alloc),
+        .alloc_chunk_i(frame_chunk_q),
+        .alloc_path_i (64'({frame_path_q, frame_word}) << (64 - PATH_BITS - WORD_IDX_W)),
+        .room_o       (child_room),
+        .used_o       (child_used),
+        .fill_i       (child_fill),
+        .fill_rsp_i   (rsp_data_i),
+        .fill_chunk_o (fill_chunk),
+        .child_valid_o(child_valid_o),
+        .child_chunk_o(child_chunk_o),
+        .child_path_o (child_path_o),
+        .child_take_i (child_take_i)
+    );
+
+    assign frontier_idle = (child_used == '0);
+  end else begin : g_no_children
+    assign child_room    = 1'b0;
+    assign fill_chunk    = '0;
+    assign child_valid_o = 1'b0;
+    assign child_chunk_o = '0;
+    assign child_path_o  = '0;
+    assign frontier_idle = 1'b1;
+
+    logic unused_children;
+    assign unused_children = ^{child_alloc, child_fill, child_take_i, rsp_data_i.single};
+  end
+
+  assign rsp_chunk_o = solo_go_q ? frame_chunk_q : fill_chunk;
+
+  assign idle_o = !s1_valid_q && !s2_valid_q && !cq_valid && !frame_valid_q && (out_q == '0) &&
+      frontier_idle;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  `HF_ASSERT_STATIC(a_level_range, (LEVEL >= 1) && (LEVEL < NUM_LEVELS))
+  `HF_ASSERT(a_meta_answered, s2_valid_q |-> meta_rd_valid_i)
+  `HF_ASSERT(a_take_ready, take_i |-> take_ready_o)
+  `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
+  `HF_ASSERT(a_cq_reserved, cq_push |-> (cq_free != '0) || cq_pop)
+  `HF_ASSERT(a_rec_alone, rec_write |-> !meta_rd_o && !s2_valid_q)
+  `HF_ASSERT(a_rebuild_idle, rebuild_i |-> (idle_o && !take_i))
+  `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
+  `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
+  `HF_ASSERT(a_out_bound, out_q <= CHILD_CNT_W'(CHILD_DEPTH))
+  `HF_ASSERT(a_solo_header_only, rsp_header_i && rsp_i |-> solo_go_q)
+  `HF_ASSERT(a_child_take_valid, child_take_i |-> child_valid_o)
+  `HF_ASSERT_KNOWN(a_known_rd, rd_valid_o)
+  `HF_ASSERT_KNOWN(a_known_meta, {meta_rd_o, meta_wr_o})
+
+  // Path bits below the level carry nothing
+  logic unused;
+  assign unused = ^{take_path_i[63-PATH_BITS:0], rebuild_path_i[63-PATH_BITS:0]};
+
+endmodule
