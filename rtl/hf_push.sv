@@ -101,28 +101,28 @@ module hf_push
   // Chunks offered to each level
   logic        [NUM_LEVELS-1:0] src_valid;
   logic        [NUM_LEVELS-1:0] src_header;
-  logic        [   CHUNK_W-1:0] src_chunk       [NUM_LEVELS];
-  logic        [          63:0] src_path        [NUM_LEVELS];
+  logic        [   CHUNK_W-1:0] src_chunk        [NUM_LEVELS];
+  logic        [          63:0] src_path         [NUM_LEVELS];
   logic        [NUM_LEVELS-1:0] take_ready;
   logic        [NUM_LEVELS-1:0] take;
   logic        [NUM_LEVELS-1:0] op_gnt;
 
   // Level units
   logic        [NUM_LEVELS-1:0] rebuild_sel;
-  logic        [NUM_LEVELS-1:0] lvl_rd_valid;
-  logic        [NUM_LEVELS-1:0] lvl_rd_header;
-  logic        [   CHUNK_W-1:0] lvl_rd_chunk    [NUM_LEVELS];
-  logic        [WORD_IDX_W-1:0] lvl_rd_word     [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] lvl_rd_gnt;
-  logic        [NUM_LEVELS-1:0] lvl_rsp;
-  logic        [   CHUNK_W-1:0] lvl_rsp_chunk   [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] lvl_child_valid;
-  logic        [   CHUNK_W-1:0] lvl_child_chunk [NUM_LEVELS];
-  logic        [          63:0] lvl_child_path  [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] lvl_child_take;
-  logic        [NUM_LEVELS-1:0] rec_req;
-  logic        [NUM_LEVELS-1:0] rec_gnt;
-  logic        [NUM_LEVELS-1:0] lvl_idle;
+  logic        [NUM_LEVELS-1:0] unit_rd_valid;
+  logic        [NUM_LEVELS-1:0] unit_rd_header;
+  logic        [   CHUNK_W-1:0] unit_rd_chunk    [NUM_LEVELS];
+  logic        [WORD_IDX_W-1:0] unit_rd_word     [NUM_LEVELS];
+  logic        [NUM_LEVELS-1:0] unit_rd_gnt;
+  logic        [NUM_LEVELS-1:0] unit_rsp;
+  logic        [   CHUNK_W-1:0] unit_rsp_chunk   [NUM_LEVELS];
+  logic        [NUM_LEVELS-1:0] unit_child_valid;
+  logic        [   CHUNK_W-1:0] unit_child_chunk [NUM_LEVELS];
+  logic        [          63:0] unit_child_path  [NUM_LEVELS];
+  logic        [NUM_LEVELS-1:0] unit_child_take;
+  logic        [NUM_LEVELS-1:0] record_req;
+  logic        [NUM_LEVELS-1:0] record_gnt;
+  logic        [NUM_LEVELS-1:0] unit_idle;
 
   // Header writes
   logic                         op_push;
@@ -180,10 +180,10 @@ module hf_push
         src_chunk[level] = seed_chunk;
         src_path[level]  = seed_path;
       end else if (level > 0) begin
-        src_valid[level]  = lvl_child_valid[level-1];
+        src_valid[level]  = unit_child_valid[level-1];
         src_header[level] = 1'b1;
-        src_chunk[level]  = lvl_child_chunk[level-1];
-        src_path[level]   = lvl_child_path[level-1];
+        src_chunk[level]  = unit_child_chunk[level-1];
+        src_path[level]   = unit_child_path[level-1];
       end
     end
   end
@@ -200,10 +200,10 @@ module hf_push
   end
 
   always_comb begin
-    seed_pop       = 1'b0;
-    lvl_child_take = '0;
-    op_push        = (op_gnt != '0);
-    op_push_data   = '0;
+    seed_pop        = 1'b0;
+    unit_child_take = '0;
+    op_push         = (op_gnt != '0);
+    op_push_data    = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       take[level] = (level > 0) && src_valid[level] && take_ready[level] &&
           (!src_header[level] || op_gnt[level]);
@@ -215,7 +215,7 @@ module hf_push
       end
     end
     for (int level = 0; level < NUM_LEVELS - 1; level++) begin
-      lvl_child_take[level] = take[level+1] && src_header[level+1];
+      unit_child_take[level] = take[level+1] && src_header[level+1];
     end
   end
 
@@ -224,27 +224,27 @@ module hf_push
   // ===========================================================================
 
   // Level 16 has no chunks
-  assign take_ready[0]      = 1'b0;
-  assign lvl_rd_valid[0]    = 1'b0;
-  assign lvl_rd_header[0]   = 1'b0;
-  assign lvl_rd_chunk[0]    = '0;
-  assign lvl_rd_word[0]     = '0;
-  assign lvl_rsp_chunk[0]   = '0;
-  assign lvl_child_valid[0] = 1'b0;
-  assign lvl_child_chunk[0] = '0;
-  assign lvl_child_path[0]  = '0;
-  assign rec_req[0]         = 1'b0;
-  assign lvl_idle[0]        = 1'b1;
-  assign meta_rd_o[0]       = 1'b0;
-  assign meta_rd_id_o[0]    = '0;
-  assign meta_wr_o[0]       = 1'b0;
-  assign meta_wr_id_o[0]    = '0;
-  assign meta_wr_data_o[0]  = '0;
+  assign take_ready[0]       = 1'b0;
+  assign unit_rd_valid[0]    = 1'b0;
+  assign unit_rd_header[0]   = 1'b0;
+  assign unit_rd_chunk[0]    = '0;
+  assign unit_rd_word[0]     = '0;
+  assign unit_rsp_chunk[0]   = '0;
+  assign unit_child_valid[0] = 1'b0;
+  assign unit_child_chunk[0] = '0;
+  assign unit_child_path[0]  = '0;
+  assign record_req[0]       = 1'b0;
+  assign unit_idle[0]        = 1'b1;
+  assign meta_rd_o[0]        = 1'b0;
+  assign meta_rd_id_o[0]     = '0;
+  assign meta_wr_o[0]        = 1'b0;
+  assign meta_wr_id_o[0]     = '0;
+  assign meta_wr_data_o[0]   = '0;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       rebuild_sel[level] = rebuild_valid_i && (rebuild_level_i == LEVEL_W'(level));
-      lvl_rsp[level]     = rsp_pop_o && (rsp_level == LEVEL_W'(level));
+      unit_rsp[level]    = rsp_pop_o && (rsp_level == LEVEL_W'(level));
     end
   end
 
@@ -273,23 +273,23 @@ module hf_push
         .meta_wr_o       (meta_wr_o[level]),
         .meta_wr_id_o    (meta_wr_id_o[level]),
         .meta_wr_data_o  (meta_wr_data_o[level]),
-        .rd_valid_o      (lvl_rd_valid[level]),
-        .rd_header_o     (lvl_rd_header[level]),
-        .rd_chunk_o      (lvl_rd_chunk[level]),
-        .rd_word_o       (lvl_rd_word[level]),
-        .rd_gnt_i        (lvl_rd_gnt[level]),
-        .rsp_i           (lvl_rsp[level]),
+        .rd_valid_o      (unit_rd_valid[level]),
+        .rd_header_o     (unit_rd_header[level]),
+        .rd_chunk_o      (unit_rd_chunk[level]),
+        .rd_word_o       (unit_rd_word[level]),
+        .rd_gnt_i        (unit_rd_gnt[level]),
+        .rsp_i           (unit_rsp[level]),
         .rsp_header_i    (rsp_header),
         .rsp_word_i      (rsp_word),
         .rsp_data_i      (rsp_i),
-        .rsp_chunk_o     (lvl_rsp_chunk[level]),
-        .child_valid_o   (lvl_child_valid[level]),
-        .child_chunk_o   (lvl_child_chunk[level]),
-        .child_path_o    (lvl_child_path[level]),
-        .child_take_i    (lvl_child_take[level]),
-        .rec_req_o       (rec_req[level]),
-        .rec_gnt_i       (rec_gnt[level]),
-        .idle_o          (lvl_idle[level])
+        .rsp_chunk_o     (unit_rsp_chunk[level]),
+        .child_valid_o   (unit_child_valid[level]),
+        .child_chunk_o   (unit_child_chunk[level]),
+        .child_path_o    (unit_child_path[level]),
+        .child_take_i    (unit_child_take[level]),
+        .record_req_o    (record_req[level]),
+        .record_gnt_i    (record_gnt[level]),
+        .idle_o          (unit_idle[level])
     );
   end
 
@@ -329,28 +329,28 @@ module hf_push
   always_comb begin
     rd_sel = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
-      if (lvl_rd_valid[level]) begin
+      if (unit_rd_valid[level]) begin
         rd_sel = '0;
         rd_sel[level] = 1'b1;
       end
     end
   end
 
-  assign rd_valid_o = (rd_sel != '0);
-  assign lvl_rd_gnt = rd_ready_i ? rd_sel : '0;
+  assign rd_valid_o  = (rd_sel != '0);
+  assign unit_rd_gnt = rd_ready_i ? rd_sel : '0;
 
   always_comb begin
     rd_req_o = '0;
     rd_tag_o = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
       if (rd_sel[level]) begin
-        rd_tag_o = {lvl_rd_header[level], LEVEL_W'(level), lvl_rd_word[level]};
-        if (lvl_rd_header[level]) begin
-          rd_req_o = header_addr(LEVEL_W'(level), lvl_rd_chunk[level]);
+        rd_tag_o = {unit_rd_header[level], LEVEL_W'(level), unit_rd_word[level]};
+        if (unit_rd_header[level]) begin
+          rd_req_o = header_addr(LEVEL_W'(level), unit_rd_chunk[level]);
         end else begin
           rd_req_o.array = entry_array(level);
-          rd_req_o.bank  = lvl_rd_word[level][BANK_W-1:0];
-          rd_req_o.row   = ROW_W'({lvl_rd_chunk[level], lvl_rd_word[level][WORD_IDX_W-1:BANK_W]});
+          rd_req_o.bank  = unit_rd_word[level][BANK_W-1:0];
+          rd_req_o.row   = ROW_W'({unit_rd_chunk[level], unit_rd_word[level][WORD_IDX_W-1:BANK_W]});
         end
       end
     end
@@ -370,7 +370,7 @@ module hf_push
     rsp_chunk = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
       if (rsp_level == LEVEL_W'(level)) begin
-        rsp_chunk = lvl_rsp_chunk[level];
+        rsp_chunk = unit_rsp_chunk[level];
       end
     end
   end
@@ -381,11 +381,11 @@ module hf_push
 
   // Uncorrectable words are skipped, and a rebuilt record logs its chunk
   always_comb begin
-    rec_gnt = '0;
+    record_gnt = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
-      if (rec_req[level] && !err_q.valid && !word_err) begin
-        rec_gnt = '0;
-        rec_gnt[level] = 1'b1;
+      if (record_req[level] && !err_q.valid && !word_err) begin
+        record_gnt = '0;
+        record_gnt[level] = 1'b1;
       end
     end
   end
@@ -406,7 +406,7 @@ module hf_push
       err_q.row    <= ROW_W'({rsp_chunk, rsp_word[WORD_IDX_W-1:BANK_W]});
     end else begin
       for (int level = 1; level < NUM_LEVELS; level++) begin
-        if (rec_gnt[level]) begin
+        if (record_gnt[level]) begin
           err_q.valid  <= 1'b1;
           err_q.source <= SRC_PLANNER;
           err_q.double <= 1'b1;
@@ -420,7 +420,7 @@ module hf_push
 
   assign err_o  = err_q;
 
-  assign idle_o = !seed_valid && !op_valid_o && (lvl_idle == '1) && !err_q.valid;
+  assign idle_o = !seed_valid && !op_valid_o && (unit_idle == '1) && !err_q.valid;
 
   // ===========================================================================
   // Assertions
@@ -440,7 +440,7 @@ module hf_push
   `HF_ASSERT(a_meta_rd_not_wr, (meta_rd_o & meta_wr_o) == '0)
   `HF_ASSERT(a_rd_onehot, $onehot0(rd_sel))
   `HF_ASSERT(a_rd_held, (rd_valid_o && !rd_ready_i) |=> rd_valid_o)
-  `HF_ASSERT(a_rec_onehot, $onehot0(rec_gnt))
+  `HF_ASSERT(a_record_onehot, $onehot0(record_gnt))
   `HF_ASSERT(a_err_held, (err_q.valid && !err_ready_i) |=> (err_q.valid && $stable(err_q)))
   `HF_ASSERT(a_idle_quiet,
              idle_o |-> !rd_valid_o && !op_valid_o && (meta_rd_o == '0) && (meta_wr_o == '0))
@@ -455,9 +455,9 @@ module hf_push
       meta_rd_valid_i[0],
       meta_rd_double_i[0],
       rebuild_sel[0],
-      lvl_rd_gnt[0],
-      lvl_rsp[0],
-      lvl_child_take[0]
+      unit_rd_gnt[0],
+      unit_rsp[0],
+      unit_child_take[0]
   };
 
 endmodule

@@ -58,8 +58,8 @@ module hf_push_level
     input  logic               child_take_i,
 
     // Rebuilt record write, which also takes the error report
-    output logic rec_req_o,
-    input  logic rec_gnt_i,
+    output logic record_req_o,
+    input  logic record_gnt_i,
 
     output logic idle_o
 );
@@ -67,8 +67,8 @@ module hf_push_level
   localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
   localparam int unsigned PATH_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
   localparam bit HAS_CHILDREN = (LEVEL < NUM_LEVELS - 1);
-  localparam int unsigned CQ_CNT_W = $clog2(CHUNK_DEPTH + 1);
-  localparam int unsigned CQ_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+  localparam int unsigned QUEUE_CNT_W = $clog2(CHUNK_DEPTH + 1);
+  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
 
   function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);
     logic [CNT_W-1:0] count;
@@ -84,24 +84,24 @@ module hf_push_level
   // ===========================================================================
 
   // Record reads
-  logic                         s1_valid_q;
-  logic                         s2_valid_q;
-  logic       [    CHUNK_W-1:0] s1_chunk_q;
-  logic       [    CHUNK_W-1:0] s2_chunk_q;
-  logic       [  PATH_BITS-1:0] s1_path_q;
-  logic       [  PATH_BITS-1:0] s2_path_q;
-  logic       [            1:0] in_pipe;
-  logic                         rec_hold;
-  logic                         rec_write;
-  hf_meta_t                     rec_data;
+  logic                         stage1_valid_q;
+  logic                         stage2_valid_q;
+  logic       [    CHUNK_W-1:0] stage1_chunk_q;
+  logic       [    CHUNK_W-1:0] stage2_chunk_q;
+  logic       [  PATH_BITS-1:0] stage1_path_q;
+  logic       [  PATH_BITS-1:0] stage2_path_q;
+  logic       [            1:0] in_flight;
+  logic                         record_hold;
+  logic                         record_write;
+  hf_meta_t                     record_data;
 
   // Chunk queue
-  logic                         cq_push;
-  logic       [       CQ_W-1:0] cq_push_data;
-  logic                         cq_pop;
-  logic                         cq_valid;
-  logic       [       CQ_W-1:0] cq_data;
-  logic       [   CQ_CNT_W-1:0] cq_free;
+  logic                         queue_push;
+  logic       [    QUEUE_W-1:0] queue_push_data;
+  logic                         queue_pop;
+  logic                         queue_valid;
+  logic       [    QUEUE_W-1:0] queue_data;
+  logic       [QUEUE_CNT_W-1:0] queue_free;
 
   // Word reads
   logic                         frame_valid_q;
@@ -119,10 +119,10 @@ module hf_push_level
   logic                         last_issue;
   logic                         solo_done;
   logic                         frame_load;
-  logic       [    CHUNK_W-1:0] cq_chunk;
-  logic       [  PATH_BITS-1:0] cq_path;
-  logic       [CHUNK_WORDS-1:0] cq_mask;
-  logic                         cq_bad;
+  logic       [    CHUNK_W-1:0] queue_chunk;
+  logic       [  PATH_BITS-1:0] queue_path;
+  logic       [CHUNK_WORDS-1:0] queue_mask;
+  logic                         queue_bad;
   logic                         child_room;
   logic                         child_alloc;
   logic                         child_fill;
@@ -130,41 +130,41 @@ module hf_push_level
   logic                         frontier_idle;
 
   // Record rebuild
-  logic       [      CNT_W-1:0] acc_owns_q;
-  logic       [      CNT_W-1:0] acc_pivots_q;
-  logic       [CHUNK_WORDS-1:0] acc_inherit_q;
-  hf_header_t                   acc_header_q;
+  logic       [      CNT_W-1:0] rebuilt_owns_q;
+  logic       [      CNT_W-1:0] rebuilt_pivots_q;
+  logic       [CHUNK_WORDS-1:0] rebuilt_inherit_q;
+  hf_header_t                   rebuilt_header_q;
   hf_word_t                     rsp_word;
 
   // ===========================================================================
-  // Record reads, in order, two cycles to the answer
+  // Record reads
   // ===========================================================================
 
-  assign in_pipe = 2'(s1_valid_q) + 2'(s2_valid_q);
+  assign in_flight = 2'(stage1_valid_q) + 2'(stage2_valid_q);
 
   // The allocator has one record port, and a read that meets a write parks
   // the write. A read is kept out of the cycles in which this level writes,
   // so every write is performed at once, which halves the record rate.
-  assign take_ready_o = !rec_hold && !s2_valid_q && (32'(cq_free) >= 32'(in_pipe) + 1);
+  assign take_ready_o = !record_hold && !stage2_valid_q && (32'(queue_free) >= 32'(in_flight) + 1);
 
   assign meta_rd_o = take_i;
   assign meta_rd_id_o = take_chunk_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s1_chunk_q <= '0;
-      s2_chunk_q <= '0;
-      s1_path_q  <= '0;
-      s2_path_q  <= '0;
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+      stage1_chunk_q <= '0;
+      stage2_chunk_q <= '0;
+      stage1_path_q  <= '0;
+      stage2_path_q  <= '0;
     end else begin
-      s1_valid_q <= take_i;
-      s2_valid_q <= s1_valid_q;
-      s1_chunk_q <= take_chunk_i;
-      s2_chunk_q <= s1_chunk_q;
-      s1_path_q  <= take_path_i[63-:PATH_BITS];
-      s2_path_q  <= s1_path_q;
+      stage1_valid_q <= take_i;
+      stage2_valid_q <= stage1_valid_q;
+      stage1_chunk_q <= take_chunk_i;
+      stage2_chunk_q <= stage1_chunk_q;
+      stage1_path_q  <= take_path_i[63-:PATH_BITS];
+      stage2_path_q  <= stage1_path_q;
     end
   end
 
@@ -172,33 +172,33 @@ module hf_push_level
   always_comb begin
     logic [CHUNK_WORDS-1:0] mask;
     mask = HAS_CHILDREN ? meta_rd_data_i.inherit_mask : '0;
-    cq_push = s2_valid_q && (meta_rd_double_i || (mask != '0));
+    queue_push = stage2_valid_q && (meta_rd_double_i || (mask != '0));
     if (meta_rd_double_i) begin
       mask = '1;
     end
-    cq_push_data = {s2_chunk_q, s2_path_q, mask, meta_rd_double_i};
-    meta_wr_o = (s2_valid_q && !meta_rd_double_i) || rec_write;
-    meta_wr_id_o = s2_chunk_q;
+    queue_push_data = {stage2_chunk_q, stage2_path_q, mask, meta_rd_double_i};
+    meta_wr_o = (stage2_valid_q && !meta_rd_double_i) || record_write;
+    meta_wr_id_o = stage2_chunk_q;
     meta_wr_data_o = meta_rd_data_i;
     meta_wr_data_o.header = header_i;
-    if (rec_write) begin
+    if (record_write) begin
       meta_wr_id_o   = frame_chunk_q;
-      meta_wr_data_o = rec_data;
+      meta_wr_data_o = record_data;
     end
   end
 
   hf_push_fifo #(
-      .WIDTH(CQ_W),
+      .WIDTH(QUEUE_W),
       .DEPTH(CHUNK_DEPTH)
   ) u_chunks (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (cq_push),
-      .push_data_i(cq_push_data),
-      .pop_i      (cq_pop),
-      .valid_o    (cq_valid),
-      .data_o     (cq_data),
-      .free_o     (cq_free)
+      .push_i     (queue_push),
+      .push_data_i(queue_push_data),
+      .pop_i      (queue_pop),
+      .valid_o    (queue_valid),
+      .data_o     (queue_data),
+      .free_o     (queue_free)
   );
 
   // ===========================================================================
@@ -208,7 +208,7 @@ module hf_push_level
   // A chunk with an uncorrectable record is rebuilt alone: it starts once
   // every earlier read of the level has returned, so the answers it counts
   // are its own, and the next chunk waits for its record write.
-  assign {cq_chunk, cq_path, cq_mask, cq_bad} = cq_data;
+  assign {queue_chunk, queue_path, queue_mask, queue_bad} = queue_data;
 
   always_comb begin
     frame_word = '0;
@@ -233,8 +233,8 @@ module hf_push_level
 
   // The chunk queue feeds the frame behind the last read of a plain chunk
   assign solo_done = frame_valid_q && frame_solo_q && !words_left && (out_q == '0);
-  assign frame_load = cq_valid && (!frame_valid_q || (last_issue && !frame_solo_q));
-  assign cq_pop = frame_load;
+  assign frame_load = queue_valid && (!frame_valid_q || (last_issue && !frame_solo_q));
+  assign queue_pop = frame_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +262,7 @@ module hf_push_level
       if (last_issue && !frame_solo_q) begin
         frame_valid_q <= 1'b0;
       end
-      if (rec_write) begin
+      if (record_write) begin
         frame_valid_q <= 1'b0;
         frame_solo_q  <= 1'b0;
         solo_go_q     <= 1'b0;
@@ -270,12 +270,12 @@ module hf_push_level
 
       if (frame_load) begin
         frame_valid_q  <= 1'b1;
-        frame_chunk_q  <= cq_chunk;
-        frame_path_q   <= cq_path;
-        frame_mask_q   <= cq_mask;
+        frame_chunk_q  <= queue_chunk;
+        frame_path_q   <= queue_path;
+        frame_mask_q   <= queue_mask;
         frame_header_q <= 1'b0;
         frame_push_q   <= HAS_CHILDREN;
-        frame_solo_q   <= cq_bad;
+        frame_solo_q   <= queue_bad;
         solo_go_q      <= 1'b0;
       end else if (rebuild_i) begin
         frame_valid_q  <= 1'b1;
@@ -298,49 +298,49 @@ module hf_push_level
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_owns_q    <= '0;
-      acc_pivots_q  <= '0;
-      acc_inherit_q <= '0;
-      acc_header_q  <= '0;
+      rebuilt_owns_q    <= '0;
+      rebuilt_pivots_q  <= '0;
+      rebuilt_inherit_q <= '0;
+      rebuilt_header_q  <= '0;
     end else if (frame_load || rebuild_i) begin
-      acc_owns_q    <= '0;
-      acc_pivots_q  <= '0;
-      acc_inherit_q <= '0;
-      acc_header_q  <= header_i;
+      rebuilt_owns_q    <= '0;
+      rebuilt_pivots_q  <= '0;
+      rebuilt_inherit_q <= '0;
+      rebuilt_header_q  <= header_i;
     end else if (rsp_i && solo_go_q) begin
       if (rsp_header_i) begin
-        acc_header_q <= hf_header_t'(rsp_data_i.data[HDR_DATA_W-1:0]);
+        rebuilt_header_q <= hf_header_t'(rsp_data_i.data[HDR_DATA_W-1:0]);
       end else if (!rsp_data_i.double) begin
-        acc_owns_q <= acc_owns_q + count_owns(rsp_word);
-        acc_pivots_q <= acc_pivots_q + count_pivots(rsp_word);
-        acc_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
+        rebuilt_owns_q <= rebuilt_owns_q + count_owns(rsp_word);
+        rebuilt_pivots_q <= rebuilt_pivots_q + count_pivots(rsp_word);
+        rebuilt_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
       end
     end
   end
 
   always_comb begin
-    rec_data              = '0;
-    rec_data.allocated    = 1'b1;
-    rec_data.tbl          = tbl_i;
-    rec_data.path         = PATH_W'({frame_path_q, (64 - PATH_BITS)'(0)} >> (64 - PATH_W));
-    rec_data.header       = acc_header_q;
-    rec_data.pivots       = acc_pivots_q;
-    rec_data.owns         = acc_owns_q;
-    rec_data.inherit_mask = acc_inherit_q;
-    rec_data.dirty_mask   = '1;
+    record_data              = '0;
+    record_data.allocated    = 1'b1;
+    record_data.tbl          = tbl_i;
+    record_data.path         = PATH_W'({frame_path_q, (64 - PATH_BITS)'(0)} >> (64 - PATH_W));
+    record_data.header       = rebuilt_header_q;
+    record_data.pivots       = rebuilt_pivots_q;
+    record_data.owns         = rebuilt_owns_q;
+    record_data.inherit_mask = rebuilt_inherit_q;
+    record_data.dirty_mask   = '1;
   end
 
   // New record reads stop once the rebuilt record is due, and it is written
   // in a cycle without a write-back
-  assign rec_hold   = solo_done;
-  assign rec_req_o  = solo_done && !s1_valid_q && !s2_valid_q;
-  assign rec_write  = rec_req_o && rec_gnt_i;
+  assign record_hold  = solo_done;
+  assign record_req_o = solo_done && !stage1_valid_q && !stage2_valid_q;
+  assign record_write = record_req_o && record_gnt_i;
 
   // ===========================================================================
   // Children
   // ===========================================================================
 
-  assign child_fill = rsp_i && !rsp_header_i && (!solo_go_q || frame_push_q);
+  assign child_fill   = rsp_i && !rsp_header_i && (!solo_go_q || frame_push_q);
 
   if (HAS_CHILDREN) begin : g_children
     logic [CHILD_CNT_W-1:0] child_used;
@@ -380,7 +380,7 @@ module hf_push_level
 
   assign rsp_chunk_o = solo_go_q ? frame_chunk_q : fill_chunk;
 
-  assign idle_o = !s1_valid_q && !s2_valid_q && !cq_valid && !frame_valid_q && (out_q == '0) &&
+  assign idle_o = !stage1_valid_q && !stage2_valid_q && !queue_valid && !frame_valid_q && (out_q == '0) &&
       frontier_idle;
 
   // ===========================================================================
@@ -391,11 +391,11 @@ module hf_push_level
   /* verilator lint_off SYNCASYNCNET */
 
   `HF_ASSERT_STATIC(a_level_range, (LEVEL >= 1) && (LEVEL < NUM_LEVELS))
-  `HF_ASSERT(a_meta_answered, s2_valid_q |-> meta_rd_valid_i)
+  `HF_ASSERT(a_meta_answered, stage2_valid_q |-> meta_rd_valid_i)
   `HF_ASSERT(a_take_ready, take_i |-> take_ready_o)
   `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
-  `HF_ASSERT(a_cq_reserved, cq_push |-> (cq_free != '0) || cq_pop)
-  `HF_ASSERT(a_rec_alone, rec_write |-> !meta_rd_o && !s2_valid_q)
+  `HF_ASSERT(a_queue_reserved, queue_push |-> (queue_free != '0) || queue_pop)
+  `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage2_valid_q)
   `HF_ASSERT(a_rebuild_idle, rebuild_i |-> (idle_o && !take_i))
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
