@@ -333,9 +333,8 @@ Module                      Function
 Pushes through deeper chunks are made by the push engine (``hf_push``), which
 has one unit per chunk level (``hf_push_level``). A chunk whose header the
 planner rewrites is queued as a seed for the unit of the level below the
-range. A unit reads the chunk's metadata record, writes it back with the new
-header copy, and queues the chunk when its inheriting-pivot mask is not empty.
-It then reads the words named by the mask, one per cycle. Each word read
+range. A unit reads the chunk's metadata record and queues the chunk when its
+inheriting-pivot mask is not empty. It then reads the words named by the mask, one per cycle. Each word read
 reserves an entry in the level's frontier buffer (``hf_push_frontier``), and
 the response fills the entry with the word's inheriting pivots. The unit of
 the next level takes these children one per cycle, issuing the child's header
@@ -355,11 +354,11 @@ Header write buffer 2                        level and chunk of each header
                                              write
 =================== ======================== ==================================
 
-Record reads are pipelined, with the answer two cycles after the read and in
-order. The allocator has one record port, on which a read that meets a write
-parks the write, so a unit issues no read in a cycle in which its level writes
-a record. A unit therefore takes at most one chunk every two cycles, and the
-header writes of all levels together leave the engine at up to one per cycle. Reads
+Record reads are pipelined, one per cycle and level, with the answer two
+cycles after the read and in order, so a chunk with no inheriting pivots costs
+one cycle. A push writes no record, so the record port of a level is left to
+reads. The header writes of all levels together leave the engine at up to one
+per cycle. Reads
 and header writes go to the deepest level first. Every word read has its
 frontier entry reserved, so the engine always accepts its responses, and the
 shared response stream is held only while an error report waits. A word read
@@ -372,9 +371,9 @@ A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
 read, the children of its inheriting pivots are pushed as usual, the counts and
 mask are rebuilt, and every word is marked dirty. The record is then rewritten
-and the error reported, and the push continues, because the command can no
-longer fail. A rebuild requested by the planner is made in the same way, with
-a read of the chunk's header first and no push.
+with its header copy clear, in a cycle without a record read, and the error is
+reported. The push continues, because the command can no longer fail. A
+rebuild requested by the planner is made in the same way, with no push.
 
 A push never changes a pivot, and every header it writes carries the one new
 route, so a lookup in flight reads either the old or the new route from the

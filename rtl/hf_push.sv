@@ -12,7 +12,7 @@ module hf_push
     parameter int unsigned CHUNK_DEPTH = 4,
     parameter int unsigned SEED_CNT_W  = $clog2(SEED_DEPTH + 1),
     parameter int unsigned WQ_IDX_W    = $clog2(NUM_WQ),
-    parameter int unsigned RD_TAG_W    = 1 + LEVEL_W + $clog2(CHUNK_WORDS)
+    parameter int unsigned RD_TAG_W    = LEVEL_W + $clog2(CHUNK_WORDS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,6 +72,7 @@ module hf_push
   // ===========================================================================
 
   localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned TAG_USED_W = LEVEL_W + WORD_IDX_W;
   localparam int unsigned SEED_W = CHUNK_W + ROOT_BITS;
   localparam int unsigned OP_DEPTH = 2;
   localparam int unsigned OP_W = LEVEL_W + CHUNK_W;
@@ -110,7 +111,6 @@ module hf_push
   // Level units
   logic        [NUM_LEVELS-1:0] rebuild_sel;
   logic        [NUM_LEVELS-1:0] unit_rd_valid;
-  logic        [NUM_LEVELS-1:0] unit_rd_header;
   logic        [   CHUNK_W-1:0] unit_rd_chunk    [NUM_LEVELS];
   logic        [WORD_IDX_W-1:0] unit_rd_word     [NUM_LEVELS];
   logic        [NUM_LEVELS-1:0] unit_rd_gnt;
@@ -133,7 +133,6 @@ module hf_push
 
   // Reads and responses
   logic        [NUM_LEVELS-1:0] rd_sel;
-  logic                         rsp_header;
   logic        [   LEVEL_W-1:0] rsp_level;
   logic        [WORD_IDX_W-1:0] rsp_word;
   logic        [   CHUNK_W-1:0] rsp_chunk;
@@ -226,7 +225,6 @@ module hf_push
   // Level 16 has no chunks
   assign take_ready[0]       = 1'b0;
   assign unit_rd_valid[0]    = 1'b0;
-  assign unit_rd_header[0]   = 1'b0;
   assign unit_rd_chunk[0]    = '0;
   assign unit_rd_word[0]     = '0;
   assign unit_rsp_chunk[0]   = '0;
@@ -257,7 +255,6 @@ module hf_push
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .tbl_i           (tbl_i),
-        .header_i        (header_i),
         .take_ready_o    (take_ready[level]),
         .take_i          (take[level]),
         .take_chunk_i    (src_chunk[level]),
@@ -274,12 +271,10 @@ module hf_push
         .meta_wr_id_o    (meta_wr_id_o[level]),
         .meta_wr_data_o  (meta_wr_data_o[level]),
         .rd_valid_o      (unit_rd_valid[level]),
-        .rd_header_o     (unit_rd_header[level]),
         .rd_chunk_o      (unit_rd_chunk[level]),
         .rd_word_o       (unit_rd_word[level]),
         .rd_gnt_i        (unit_rd_gnt[level]),
         .rsp_i           (unit_rsp[level]),
-        .rsp_header_i    (rsp_header),
         .rsp_word_i      (rsp_word),
         .rsp_data_i      (rsp_i),
         .rsp_chunk_o     (unit_rsp_chunk[level]),
@@ -344,14 +339,10 @@ module hf_push
     rd_tag_o = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
       if (rd_sel[level]) begin
-        rd_tag_o = {unit_rd_header[level], LEVEL_W'(level), unit_rd_word[level]};
-        if (unit_rd_header[level]) begin
-          rd_req_o = header_addr(LEVEL_W'(level), unit_rd_chunk[level]);
-        end else begin
-          rd_req_o.array = entry_array(level);
-          rd_req_o.bank  = unit_rd_word[level][BANK_W-1:0];
-          rd_req_o.row   = ROW_W'({unit_rd_chunk[level], unit_rd_word[level][WORD_IDX_W-1:BANK_W]});
-        end
+        rd_tag_o       = RD_TAG_W'({LEVEL_W'(level), unit_rd_word[level]});
+        rd_req_o.array = entry_array(level);
+        rd_req_o.bank  = unit_rd_word[level][BANK_W-1:0];
+        rd_req_o.row   = ROW_W'({unit_rd_chunk[level], unit_rd_word[level][WORD_IDX_W-1:BANK_W]});
       end
     end
   end
@@ -362,9 +353,9 @@ module hf_push
 
   // Every response has its place reserved, so only a pending error report
   // can hold the stream
-  assign {rsp_header, rsp_level, rsp_word} = rsp_tag_i;
-  assign rsp_pop_o = rsp_valid_i && !(err_q.valid && !rsp_header && rsp_i.double);
-  assign word_err = rsp_pop_o && !rsp_header && rsp_i.double;
+  assign {rsp_level, rsp_word} = rsp_tag_i[TAG_USED_W-1:0];
+  assign rsp_pop_o = rsp_valid_i && !(err_q.valid && rsp_i.double);
+  assign word_err = rsp_pop_o && rsp_i.double;
 
   always_comb begin
     rsp_chunk = '0;
@@ -429,6 +420,8 @@ module hf_push
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
+  `HF_ASSERT_STATIC(a_tag_width, RD_TAG_W >= TAG_USED_W)
+  `HF_ASSERT(a_rsp_tag_spare, rsp_valid_i |-> ((rsp_tag_i >> TAG_USED_W) == '0))
   `HF_ASSERT(a_seed_room, seed_valid_i |-> (seed_free_o != '0))
   `HF_ASSERT(a_seed_level, seed_valid |-> (seed_level_i != '0) && (32'(seed_level_i) < NUM_LEVELS))
   `HF_ASSERT(a_rsp_level, rsp_valid_i |-> (rsp_level != '0) && (32'(rsp_level) < NUM_LEVELS))
@@ -452,6 +445,7 @@ module hf_push
   logic unused;
   assign unused = ^{
       rsp_i.single,
+      rsp_tag_i >> TAG_USED_W,
       meta_rd_valid_i[0],
       meta_rd_double_i[0],
       rebuild_sel[0],

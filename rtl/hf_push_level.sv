@@ -15,8 +15,7 @@ module hf_push_level
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       [TABLE_W-1:0] tbl_i,
-    input hf_header_t               header_i,
+    input logic [TABLE_W-1:0] tbl_i,
 
     // Chunk taken from the seeds or from the parent level
     output logic               take_ready_o,
@@ -39,14 +38,12 @@ module hf_push_level
     output logic     [CHUNK_W-1:0] meta_wr_id_o,
     output hf_meta_t               meta_wr_data_o,
 
-    // Word and header reads
+    // Word reads
     output logic                                 rd_valid_o,
-    output logic                                 rd_header_o,
     output logic       [            CHUNK_W-1:0] rd_chunk_o,
     output logic       [$clog2(CHUNK_WORDS)-1:0] rd_word_o,
     input  logic                                 rd_gnt_i,
     input  logic                                 rsp_i,
-    input  logic                                 rsp_header_i,
     input  logic       [$clog2(CHUNK_WORDS)-1:0] rsp_word_i,
     input  hf_rd_rsp_t                           rsp_data_i,
     output logic       [            CHUNK_W-1:0] rsp_chunk_o,
@@ -84,57 +81,55 @@ module hf_push_level
   // ===========================================================================
 
   // Record reads
-  logic                         stage1_valid_q;
-  logic                         stage2_valid_q;
-  logic       [    CHUNK_W-1:0] stage1_chunk_q;
-  logic       [    CHUNK_W-1:0] stage2_chunk_q;
-  logic       [  PATH_BITS-1:0] stage1_path_q;
-  logic       [  PATH_BITS-1:0] stage2_path_q;
-  logic       [            1:0] in_flight;
-  logic                         record_hold;
-  logic                         record_write;
-  hf_meta_t                     record_data;
+  logic                       stage1_valid_q;
+  logic                       stage2_valid_q;
+  logic     [    CHUNK_W-1:0] stage1_chunk_q;
+  logic     [    CHUNK_W-1:0] stage2_chunk_q;
+  logic     [  PATH_BITS-1:0] stage1_path_q;
+  logic     [  PATH_BITS-1:0] stage2_path_q;
+  logic     [            1:0] in_flight;
+  logic                       record_hold;
+  logic                       record_write;
+  hf_meta_t                   record_data;
 
   // Chunk queue
-  logic                         queue_push;
-  logic       [    QUEUE_W-1:0] queue_push_data;
-  logic                         queue_pop;
-  logic                         queue_valid;
-  logic       [    QUEUE_W-1:0] queue_data;
-  logic       [QUEUE_CNT_W-1:0] queue_free;
+  logic                       queue_push;
+  logic     [    QUEUE_W-1:0] queue_push_data;
+  logic                       queue_pop;
+  logic                       queue_valid;
+  logic     [    QUEUE_W-1:0] queue_data;
+  logic     [QUEUE_CNT_W-1:0] queue_free;
 
   // Word reads
-  logic                         frame_valid_q;
-  logic       [    CHUNK_W-1:0] frame_chunk_q;
-  logic       [  PATH_BITS-1:0] frame_path_q;
-  logic       [CHUNK_WORDS-1:0] frame_mask_q;
-  logic                         frame_header_q;
-  logic                         frame_push_q;
-  logic                         frame_solo_q;
-  logic                         solo_go_q;
-  logic                         solo_go;
-  logic       [CHILD_CNT_W-1:0] out_q;
-  logic       [ WORD_IDX_W-1:0] frame_word;
-  logic                         words_left;
-  logic                         last_issue;
-  logic                         solo_done;
-  logic                         frame_load;
-  logic       [    CHUNK_W-1:0] queue_chunk;
-  logic       [  PATH_BITS-1:0] queue_path;
-  logic       [CHUNK_WORDS-1:0] queue_mask;
-  logic                         queue_bad;
-  logic                         child_room;
-  logic                         child_alloc;
-  logic                         child_fill;
-  logic       [    CHUNK_W-1:0] fill_chunk;
-  logic                         frontier_idle;
+  logic                       frame_valid_q;
+  logic     [    CHUNK_W-1:0] frame_chunk_q;
+  logic     [  PATH_BITS-1:0] frame_path_q;
+  logic     [CHUNK_WORDS-1:0] frame_mask_q;
+  logic                       frame_push_q;
+  logic                       frame_solo_q;
+  logic                       solo_go_q;
+  logic                       solo_go;
+  logic     [CHILD_CNT_W-1:0] out_q;
+  logic     [ WORD_IDX_W-1:0] frame_word;
+  logic                       words_left;
+  logic                       last_issue;
+  logic                       solo_done;
+  logic                       frame_load;
+  logic     [    CHUNK_W-1:0] queue_chunk;
+  logic     [  PATH_BITS-1:0] queue_path;
+  logic     [CHUNK_WORDS-1:0] queue_mask;
+  logic                       queue_bad;
+  logic                       child_room;
+  logic                       child_alloc;
+  logic                       child_fill;
+  logic     [    CHUNK_W-1:0] fill_chunk;
+  logic                       frontier_idle;
 
   // Record rebuild
-  logic       [      CNT_W-1:0] rebuilt_owns_q;
-  logic       [      CNT_W-1:0] rebuilt_pivots_q;
-  logic       [CHUNK_WORDS-1:0] rebuilt_inherit_q;
-  hf_header_t                   rebuilt_header_q;
-  hf_word_t                     rsp_word;
+  logic     [      CNT_W-1:0] rebuilt_owns_q;
+  logic     [      CNT_W-1:0] rebuilt_pivots_q;
+  logic     [CHUNK_WORDS-1:0] rebuilt_inherit_q;
+  hf_word_t                   rsp_word;
 
   // ===========================================================================
   // Record reads
@@ -142,10 +137,8 @@ module hf_push_level
 
   assign in_flight = 2'(stage1_valid_q) + 2'(stage2_valid_q);
 
-  // The allocator has one record port, and a read that meets a write parks
-  // the write. A read is kept out of the cycles in which this level writes,
-  // so every write is performed at once, which halves the record rate.
-  assign take_ready_o = !record_hold && !stage2_valid_q && (32'(queue_free) >= 32'(in_flight) + 1);
+  // Each read in flight keeps a place in the chunk queue
+  assign take_ready_o = !record_hold && (32'(queue_free) >= 32'(in_flight) + 1);
 
   assign meta_rd_o = take_i;
   assign meta_rd_id_o = take_chunk_i;
@@ -168,7 +161,7 @@ module hf_push_level
     end
   end
 
-  // Header copy written back, and chunks with words to read queued
+  // Chunks with words to read
   always_comb begin
     logic [CHUNK_WORDS-1:0] mask;
     mask = HAS_CHILDREN ? meta_rd_data_i.inherit_mask : '0;
@@ -177,14 +170,6 @@ module hf_push_level
       mask = '1;
     end
     queue_push_data = {stage2_chunk_q, stage2_path_q, mask, meta_rd_double_i};
-    meta_wr_o = (stage2_valid_q && !meta_rd_double_i) || record_write;
-    meta_wr_id_o = stage2_chunk_q;
-    meta_wr_data_o = meta_rd_data_i;
-    meta_wr_data_o.header = header_i;
-    if (record_write) begin
-      meta_wr_id_o   = frame_chunk_q;
-      meta_wr_data_o = record_data;
-    end
   end
 
   hf_push_fifo #(
@@ -219,17 +204,16 @@ module hf_push_level
     end
   end
 
-  assign words_left = frame_header_q || (frame_mask_q != '0);
+  assign words_left = (frame_mask_q != '0);
   assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
 
   assign rd_valid_o = frame_valid_q && words_left && (out_q < CHILD_CNT_W'(CHILD_DEPTH)) &&
       (!frame_push_q || child_room) && (!frame_solo_q || solo_go);
-  assign rd_header_o = frame_header_q;
   assign rd_chunk_o = frame_chunk_q;
   assign rd_word_o = frame_word;
 
-  assign last_issue = rd_gnt_i && !frame_header_q && ((frame_mask_q & (frame_mask_q - 1'b1)) == '0);
-  assign child_alloc = rd_gnt_i && frame_push_q && !frame_header_q;
+  assign last_issue = rd_gnt_i && ((frame_mask_q & (frame_mask_q - 1'b1)) == '0);
+  assign child_alloc = rd_gnt_i && frame_push_q;
 
   // The chunk queue feeds the frame behind the last read of a plain chunk
   assign solo_done = frame_valid_q && frame_solo_q && !words_left && (out_q == '0);
@@ -238,25 +222,20 @@ module hf_push_level
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_valid_q  <= 1'b0;
-      frame_chunk_q  <= '0;
-      frame_path_q   <= '0;
-      frame_mask_q   <= '0;
-      frame_header_q <= 1'b0;
-      frame_push_q   <= 1'b0;
-      frame_solo_q   <= 1'b0;
-      solo_go_q      <= 1'b0;
-      out_q          <= '0;
+      frame_valid_q <= 1'b0;
+      frame_chunk_q <= '0;
+      frame_path_q  <= '0;
+      frame_mask_q  <= '0;
+      frame_push_q  <= 1'b0;
+      frame_solo_q  <= 1'b0;
+      solo_go_q     <= 1'b0;
+      out_q         <= '0;
     end else begin
       out_q <= out_q + CHILD_CNT_W'(rd_gnt_i) - CHILD_CNT_W'(rsp_i);
       solo_go_q <= solo_go;
 
       if (rd_gnt_i) begin
-        if (frame_header_q) begin
-          frame_header_q <= 1'b0;
-        end else begin
-          frame_mask_q[frame_word] <= 1'b0;
-        end
+        frame_mask_q[frame_word] <= 1'b0;
       end
 
       if (last_issue && !frame_solo_q) begin
@@ -269,23 +248,21 @@ module hf_push_level
       end
 
       if (frame_load) begin
-        frame_valid_q  <= 1'b1;
-        frame_chunk_q  <= queue_chunk;
-        frame_path_q   <= queue_path;
-        frame_mask_q   <= queue_mask;
-        frame_header_q <= 1'b0;
-        frame_push_q   <= HAS_CHILDREN;
-        frame_solo_q   <= queue_bad;
-        solo_go_q      <= 1'b0;
+        frame_valid_q <= 1'b1;
+        frame_chunk_q <= queue_chunk;
+        frame_path_q  <= queue_path;
+        frame_mask_q  <= queue_mask;
+        frame_push_q  <= HAS_CHILDREN;
+        frame_solo_q  <= queue_bad;
+        solo_go_q     <= 1'b0;
       end else if (rebuild_i) begin
-        frame_valid_q  <= 1'b1;
-        frame_chunk_q  <= rebuild_chunk_i;
-        frame_path_q   <= rebuild_path_i[63-:PATH_BITS];
-        frame_mask_q   <= '1;
-        frame_header_q <= 1'b1;
-        frame_push_q   <= 1'b0;
-        frame_solo_q   <= 1'b1;
-        solo_go_q      <= 1'b0;
+        frame_valid_q <= 1'b1;
+        frame_chunk_q <= rebuild_chunk_i;
+        frame_path_q  <= rebuild_path_i[63-:PATH_BITS];
+        frame_mask_q  <= '1;
+        frame_push_q  <= 1'b0;
+        frame_solo_q  <= 1'b1;
+        solo_go_q     <= 1'b0;
       end
     end
   end
@@ -301,20 +278,14 @@ module hf_push_level
       rebuilt_owns_q    <= '0;
       rebuilt_pivots_q  <= '0;
       rebuilt_inherit_q <= '0;
-      rebuilt_header_q  <= '0;
     end else if (frame_load || rebuild_i) begin
       rebuilt_owns_q    <= '0;
       rebuilt_pivots_q  <= '0;
       rebuilt_inherit_q <= '0;
-      rebuilt_header_q  <= header_i;
-    end else if (rsp_i && solo_go_q) begin
-      if (rsp_header_i) begin
-        rebuilt_header_q <= hf_header_t'(rsp_data_i.data[HDR_DATA_W-1:0]);
-      end else if (!rsp_data_i.double) begin
-        rebuilt_owns_q <= rebuilt_owns_q + count_owns(rsp_word);
-        rebuilt_pivots_q <= rebuilt_pivots_q + count_pivots(rsp_word);
-        rebuilt_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
-      end
+    end else if (rsp_i && solo_go_q && !rsp_data_i.double) begin
+      rebuilt_owns_q                <= rebuilt_owns_q + count_owns(rsp_word);
+      rebuilt_pivots_q              <= rebuilt_pivots_q + count_pivots(rsp_word);
+      rebuilt_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
     end
   end
 
@@ -323,7 +294,6 @@ module hf_push_level
     record_data.allocated    = 1'b1;
     record_data.tbl          = tbl_i;
     record_data.path         = PATH_W'({frame_path_q, (64 - PATH_BITS)'(0)} >> (64 - PATH_W));
-    record_data.header       = rebuilt_header_q;
     record_data.pivots       = rebuilt_pivots_q;
     record_data.owns         = rebuilt_owns_q;
     record_data.inherit_mask = rebuilt_inherit_q;
@@ -332,15 +302,19 @@ module hf_push_level
 
   // New record reads stop once the rebuilt record is due, and it is written
   // in a cycle without a write-back
-  assign record_hold  = solo_done;
-  assign record_req_o = solo_done && !stage1_valid_q && !stage2_valid_q;
-  assign record_write = record_req_o && record_gnt_i;
+  assign record_hold    = solo_done;
+  assign record_req_o   = solo_done && !stage1_valid_q && !stage2_valid_q;
+  assign record_write   = record_req_o && record_gnt_i;
+
+  assign meta_wr_o      = record_write;
+  assign meta_wr_id_o   = frame_chunk_q;
+  assign meta_wr_data_o = record_data;
 
   // ===========================================================================
   // Children
   // ===========================================================================
 
-  assign child_fill   = rsp_i && !rsp_header_i && (!solo_go_q || frame_push_q);
+  assign child_fill     = rsp_i && (!solo_go_q || frame_push_q);
 
   if (HAS_CHILDREN) begin : g_children
     logic [CHILD_CNT_W-1:0] child_used;
@@ -400,13 +374,13 @@ module hf_push_level
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
   `HF_ASSERT(a_out_bound, out_q <= CHILD_CNT_W'(CHILD_DEPTH))
-  `HF_ASSERT(a_solo_header_only, rsp_header_i && rsp_i |-> solo_go_q)
   `HF_ASSERT(a_child_take_valid, child_take_i |-> child_valid_o)
   `HF_ASSERT_KNOWN(a_known_rd, rd_valid_o)
   `HF_ASSERT_KNOWN(a_known_meta, {meta_rd_o, meta_wr_o})
 
-  // Path bits below the level carry nothing
+  // Path bits below the level carry nothing, and of a record only the mask
+  // is needed
   logic unused;
-  assign unused = ^{take_path_i[63-PATH_BITS:0], rebuild_path_i[63-PATH_BITS:0]};
+  assign unused = ^{take_path_i[63-PATH_BITS:0], rebuild_path_i[63-PATH_BITS:0], meta_rd_data_i};
 
 endmodule
