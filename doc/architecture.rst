@@ -334,12 +334,12 @@ Pushes through deeper chunks are made by the push engine (``hf_push``), which
 has one unit per chunk level (``hf_push_level``). A chunk whose header the
 planner rewrites is queued as a seed for the unit of the level below the
 range. A unit reads the chunk's metadata record and queues the chunk when its
-inheriting-pivot mask is not empty. It then reads the words named by the mask, one per cycle. Each word read
-reserves an entry in the level's frontier buffer (``hf_push_frontier``), and
-the response fills the entry with the word's inheriting pivots. The unit of
-the next level takes these children one per cycle, issuing the child's header
-write and its record read in the same cycle. The buffers of the engine are
-listed below.
+inheriting-pivot mask is not empty. It then reads the words named by the mask,
+one per cycle. Each word read reserves an entry in the level's frontier buffer
+(``hf_push_frontier``), and the response fills the entry with the word's
+inheriting pivots. The unit of the next level takes these children one per
+cycle, issuing the child's header write and its record read in the same cycle.
+The buffers of the engine are listed below.
 
 =================== ======================== ==================================
 Buffer              Entries                  Contents
@@ -358,14 +358,13 @@ Record reads are pipelined, one per cycle and level, with the answer two
 cycles after the read and in order, so a chunk with no inheriting pivots costs
 one cycle. A push writes no record, so the record port of a level is left to
 reads. The header writes of all levels together leave the engine at up to one
-per cycle. Reads
-and header writes go to the deepest level first. Every word read has its
-frontier entry reserved, so the engine always accepts its responses, and the
-shared response stream is held only while an error report waits. A word read
-is answered about five cycles after its grant, and its entry is freed once its
-children have been taken, so eight entries keep one word read per cycle in
-flight. The engine has priority on the read port and tags its responses with
-the level and the word.
+per cycle. Reads and header writes go to the deepest level first. Every word
+read has its frontier entry reserved, so the engine always accepts its
+responses, and the shared response stream is held only while an error report
+waits. A word read is answered about five cycles after its grant, and its
+entry is freed once its children have been taken, so eight entries keep one
+word read per cycle in flight. The engine has priority on the read port and
+tags its responses with the level and the word.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
