@@ -361,8 +361,8 @@ reads. The header writes of all levels together leave the engine at up to one
 per cycle. Reads and header writes go to the deepest level first. Every word
 read has its frontier entry reserved, so the engine always accepts its
 responses, and the shared response stream is held only while an error report
-waits. A word read is answered about five cycles after its grant, and its
-entry is freed once its children have been taken, so eight entries keep one
+waits. An entry is held for the read latency and then one cycle per child, and
+eight entries cover the latency of the planner read port, so a level keeps one
 word read per cycle in flight. The engine has priority on the read port and
 tags its responses with the level and the word.
 
