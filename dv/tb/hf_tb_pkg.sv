@@ -14,5 +14,6 @@ package hf_tb_pkg;
   `include "hf_scoreboard.svh"
   `include "hf_env.svh"
   `include "hf_tests.svh"
+  `include "hf_tests_overlap.svh"
 
 endpackage

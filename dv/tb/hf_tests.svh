@@ -10,6 +10,8 @@ typedef enum int {
   RANDOM_SCRUB
 } hf_random_e;
 
+typedef class hf_tests_overlap;
+
 class hf_tests;
 
   hf_env env;
@@ -78,7 +80,14 @@ class hf_tests;
       "meas_modify_rate_short": meas_modify_rate(5000);
       "meas_modify_rate": meas_modify_rate(100000);
       "meas_modify_rate_v6_short": meas_modify_rate_v6(4000);
-      default: $fatal(1, "unknown test %s", name);
+      "meas_modify_rate_v6": meas_modify_rate_v6(100000);
+      default: begin
+        hf_tests_overlap more;
+        bit found;
+        more = new(env);
+        more.run_overlap(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
     env.finish();
   endtask
@@ -2549,7 +2558,8 @@ class hf_tests;
     env.wait_idle(count * 64);
     cycles_total = bfm.last_cpl_time - start;
     $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
-    $display("MEASURE modify_rate_v6_short %0d.%02d cycles_per_command", cycles_total / count,
+    $display("MEASURE %s %0d.%02d cycles_per_command",
+             count == 100000 ? "modify_rate_v6" : "modify_rate_v6_short", cycles_total / count,
              (cycles_total * 100 / count) % 100);
     env.check(cycles_total <= 16 * count, $sformatf(
               "%0d IPv6 modifies took %0d cycles, the limit is 16 each", count, cycles_total));

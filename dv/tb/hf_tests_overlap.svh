@@ -1,0 +1,969 @@
+// =============================================================================
+// hf_tests_overlap.svh : Overlapped-command, restart and rate tests
+// =============================================================================
+
+class hf_tests_overlap extends hf_tests;
+
+  // Keys moved under one prefix at the negative edge, the rest left uniform
+  bit          steer_on;
+  bit          steer_started;
+  bit   [ 1:0] steer_table;
+  bit   [63:0] steer_prefix;
+  int unsigned steer_length;
+  int unsigned steer_pct;
+
+  // Chunk pools of the specification, by level from 24 to 64
+  int unsigned spec_pool_full[7] = '{0, 8192, 4096, 2048, 4096, 512, 512};
+
+  // Next hops kept out of any_nh, rewritten behind modifies
+  int unsigned spare_nh[$];
+
+  // Route whose modify keeps the planner back busy with a header push
+  bit   [63:0] delay16 = v4(21, 1, 0, 0);
+
+  function new(hf_env env);
+    super.new(env);
+  endfunction
+
+  // Returns 0 for a name this file does not hold
+  task run_overlap(string name, output bit found);
+    found = 1;
+    case (name)
+      "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 3000, "modify_rate32_short");
+      "meas_modify_rate32": meas_modify_rate_deep(0, 32, 100000, "modify_rate32");
+      "meas_modify_rate48_short": meas_modify_rate_deep(1, 48, 3000, "modify_rate48_short");
+      "meas_modify_rate48": meas_modify_rate_deep(1, 48, 100000, "modify_rate48");
+      "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 3000, "modify_rate64_short");
+      "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
+      "meas_change8": meas_change8();
+      "random_overlap": random_overlap();
+      "restart_walk16": restart_case(0);
+      "restart_walk24": restart_case(1);
+      "restart_range": restart_case(2);
+      "restart_split_link": restart_case(3);
+      "restart_collapse_unlink": restart_case(4);
+      "copy_behind_read_stream": copy_behind_read_stream();
+      "read_inside_window_stream": read_inside_window_stream();
+      "no_space_inflight": no_space_inflight();
+      "free_chunk_double_last": free_chunk_double_last();
+      default: found = 0;
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  task steer_keys(int unsigned table_id, bit [63:0] prefix, int unsigned length,
+                  int unsigned percent);
+    steer_table  = table_id;
+    steer_prefix = prefix & prefix_mask(length);
+    steer_length = length;
+    steer_pct    = percent;
+    steer_on     = 1;
+    if (steer_started) return;
+    steer_started = 1;
+    fork
+      forever begin
+        @(negedge vif.clk);
+        if (steer_on && vif.lookup_valid === 1'b1 && $urandom_range(99) < steer_pct) begin
+          vif.lookup_table = steer_table;
+          vif.lookup_key[127:64] = steer_prefix |
+              (vif.lookup_key[127:64] & ~prefix_mask(steer_length));
+        end
+      end
+    join_none
+  endtask
+
+  // Command built and predicted, not yet sent; a delete takes the model's replacement
+  function hf_cmd prepare(int unsigned opcode, int unsigned table_id, bit [63:0] prefix,
+                          int unsigned length, int unsigned nh);
+    hf_cmd c = env.make(opcode, table_id);
+    c.prefix = prefix;
+    c.length = length;
+    c.nh = nh;
+    if (opcode == hf_regs::OP_DELETE) begin
+      int unsigned cover_length;
+      bit [14:0] cover_nh;
+      c.repl_valid = model.covering(table_id, length, prefix, cover_length, cover_nh);
+      c.repl_length = cover_length;
+      c.nh = cover_nh;
+    end
+    model.apply(c);
+    return c;
+  endfunction
+
+  // Entry readback at a level below 16 in a chunk whose ID is known
+  function hf_cmd readback_entry(int unsigned table_id, int unsigned level, int unsigned chunk,
+                                 bit [63:0] key);
+    hf_cmd c;
+    bit [31:0] value;
+    bit [31:0] mask;
+    c = env.readback(hf_regs::ARR_ENT[level], (chunk << 8) | key[48-8*level+:8], table_id);
+    model.predict_entry(table_id, level, key, value, mask);
+    c.exp_data  = value;
+    c.data_mask = mask;
+    return c;
+  endfunction
+
+  // Add, or modify or delete when present
+  function hf_cmd random_op(int unsigned table_id, bit [63:0] prefix, int unsigned length);
+    if (model.present(table_id, length, prefix)) begin
+      if ($urandom_range(2) == 0) return env.delete_route(table_id, prefix, length);
+      return env.modify(table_id, prefix, length, env.any_nh());
+    end
+    return env.add(table_id, prefix, length, env.any_nh());
+  endfunction
+
+  // POOL_FREE against the specification's pool less the chunks the model's routes hold
+  task check_pools_spec();
+    hf_cmd b = env.barrier();
+    env.wait_done(b);
+    for (int level = 1; level <= 6; level++) begin
+      bit [31:0] value;
+      int unsigned size = env.reduced ? spec_pool_full[level] / 16 : spec_pool_full[level];
+      bfm.rd(hf_regs::POOL_FREE[level], value);
+      env.check(value[15:0] + model.live[level] == size, $sformatf(
+                "level %0d: POOL_FREE %0d plus %0d live chunks is not the pool of %0d", level,
+                value[15:0], model.live[level], size));
+    end
+  endtask
+
+  // Raw ERRLOG_LO of every record, the log left empty
+  task drain_records(ref bit [31:0] records[$]);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    for (int guard = 0; guard < 64; guard++) begin
+      bfm.rd(hf_regs::ERRLOG_LO, lo);
+      if ((lo & hf_regs::ERRLOG_VALID) == 0) break;
+      bfm.rd(hf_regs::ERRLOG_HI, hi);
+      records.push_back(lo);
+    end
+  endtask
+
+  task restarts(output bit [31:0] value);
+    bfm.rd(hf_regs::PLAN_RESTARTS, value);
+  endtask
+
+  // Restart count for information only, so an unmapped register fails no check here
+  task note_restarts(string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint unsigned t;
+    bfm.csr_read(hf_regs::PLAN_RESTARTS, value, resp, t);
+    if (resp == 0) env.note($sformatf("%s, PLAN_RESTARTS %0d", what, value));
+    else env.note($sformatf("%s, PLAN_RESTARTS answered with response %0d", what, resp));
+  endtask
+
+  task stream_bursts();
+    bfm.min_burst_beats = 16;
+    bfm.max_burst_beats = 64;
+    bfm.max_gap = 0;
+  endtask
+
+  task default_bursts();
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 32;
+    bfm.max_gap = 3;
+  endtask
+
+  // ===========================================================================
+  // Single-entry modify rate at /32, /48 and /64
+  // ===========================================================================
+
+  function void add_leaf(ref hf_route_t leaves[$], input int unsigned table_id,
+                         input bit [63:0] prefix, input int unsigned length);
+    hf_route_t r;
+    r.table_id = table_id;
+    r.prefix   = prefix & prefix_mask(length);
+    r.length   = length;
+    if (model.present(table_id, length, r.prefix)) return;
+    void'(env.add(table_id, r.prefix, length, 1));
+    leaves.push_back(r);
+  endfunction
+
+  // Uniform lookups at one per clock in the measured table, one idle slot in 128
+  task meas_modify_rate_deep(bit ipv6, int unsigned length, int unsigned count, string name);
+    hf_route_t leaves[$];
+    int unsigned table_id = ipv6 ? 2 : 0;
+    int unsigned done_before;
+    int unsigned completed;
+    longint unsigned start;
+    longint unsigned cycles_total;
+    longint unsigned budget = 2_400_000;
+    lookups_on(4'(1 << table_id));
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up(ipv6 ? 4'b0100 : 4'b0000);
+    env.setup_next_hops(256, 0);
+
+    // About 400 leaves spread over words and banks of their level
+    if (!ipv6) begin
+      for (int i = 0; i < 50; i++) begin
+        bit [63:0] p16 = {8'(1 + $urandom_range(222)), 8'($urandom), 48'd0};
+        for (int j = 0; j < 2; j++) begin
+          bit [63:0] p24 = p16 | {16'd0, 8'($urandom), 40'd0};
+          for (int k = 0; k < 4; k++) add_leaf(leaves, 0, p24 | {24'd0, 8'($urandom), 32'd0}, 32);
+        end
+        if (bfm.beat_q.size() > 2000) env.cycles(400);
+      end
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        bit [63:0] p40 = 64'h2001_0db8_0000_0000 | {32'd0, 8'($urandom), 24'd0};
+        for (int j = 0; j < 2; j++) begin
+          bit [63:0] p48 = p40 | {40'd0, 8'($urandom), 16'd0};
+          if (length == 48) begin
+            for (int k = 0; k < 50; k++) add_leaf(leaves, 2, p40 | {40'd0, 8'($urandom), 16'd0}, 48);
+          end else begin
+            for (int k = 0; k < 3; k++) begin
+              bit [63:0] p56 = p48 | {48'd0, 8'($urandom), 8'd0};
+              for (int m = 0; m < 17; m++) add_leaf(leaves, 2, p56 | {56'd0, 8'($urandom)}, 64);
+            end
+          end
+          if (bfm.beat_q.size() > 2000) env.cycles(400);
+        end
+      end
+    end
+    env.wait_idle();
+    env.check_pools();
+    env.note($sformatf("%0d /%0d leaves, %0d chunks at the leaf level", leaves.size(), length,
+                       model.live[(length-9)/8]));
+
+    // Back-to-back modifies; a stream that outruns the watchdog stops early and fails
+    stream_bursts();
+    bfm.min_burst_beats = 64;
+    bfm.max_burst_beats = 128;
+    done_before = bfm.completions;
+    start = vif.cycle;
+    for (int i = 0; i < count; i++) begin
+      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
+      void'(env.modify(table_id, r.prefix, length, 1 + $urandom_range(250)));
+      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
+      if (vif.cycle - start > budget) begin
+        env.note($sformatf("stream stopped after %0d of %0d modifies", i + 1, count));
+        break;
+      end
+    end
+    env.wait_idle(count * 64);
+    completed = bfm.completions - done_before;
+    cycles_total = bfm.last_cpl_time - start;
+    if (completed == 0) completed = 1;
+    $display("modify rate /%0d: %0d commands in %0d cycles", length, completed, cycles_total);
+    $display("MEASURE %s %0d.%02d cycles_per_command", name, cycles_total / completed,
+             (cycles_total * 100 / completed) % 100);
+    env.check(completed == count, $sformatf("%0d of %0d modifies completed", completed, count));
+    env.check(cycles_total <= 16 * completed, $sformatf(
+              "%0d modifies of /%0d routes took %0d cycles, the limit is 16 each", completed,
+              length, cycles_total));
+  endtask
+
+  // ===========================================================================
+  // Change of a /8 over inheriting level-24 and level-32 chunks
+  // ===========================================================================
+
+  task timed_change(int unsigned opcode, int unsigned nh, string what,
+                    ref longint unsigned worst);
+    hf_cmd c;
+    longint unsigned taken;
+    env.wait_idle();
+    env.cycles(100);
+    c = prepare(opcode, 0, v4(10, 0, 0, 0), 8, nh);
+    expect_status(c, hf_regs::S_OK, what);
+    timed(c, taken);
+    env.note($sformatf("%s of 10/8 took %0d cycles", what, taken));
+    if (taken > worst) worst = taken;
+  endtask
+
+  task meas_change8();
+    longint unsigned worst = 0;
+    int unsigned sixteens = env.reduced ? 120 : 256;
+    int unsigned per16 = env.reduced ? 2 : 14;
+    bit [31:0] value;
+    lookups_on();
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    steer_keys(0, v4(10, 0, 0, 0), 8, 50);
+    env.run(env.add(0, 0, 0, 1));
+    env.run(env.add(0, v4(10, 0, 0, 0), 8, 2));
+
+    // /32 hosts under distinct /24 paths, with no route between them and the /8
+    for (int k = 0; k < sixteens; k++) begin
+      bit [7:0] seconds[$];
+      while (seconds.size() < per16) begin
+        bit [7:0] third = 8'($urandom);
+        if (!(third inside {seconds})) seconds.push_back(third);
+      end
+      foreach (seconds[j]) begin
+        void'(env.add(0, v4(10, k, seconds[j], 1 + $urandom_range(253)), 32, 3 + (k + j) % 60));
+      end
+      // A few own /24 leaves that the change must leave alone
+      if (k % 16 == 5) void'(env.add(0, v4(10, k, 8'(seconds[0] + 1), 0), 24, 4));
+      if (bfm.beat_q.size() > 2000) env.cycles(400);
+    end
+    env.wait_idle();
+    check_pools_spec();
+    env.note($sformatf("%0d level-24 and %0d level-32 chunks under 10/8", model.live[1],
+                       model.live[2]));
+
+    // Modify, delete down to /0 and add back, twice
+    for (int trial = 0; trial < 2; trial++) begin
+      timed_change(hf_regs::OP_MODIFY, 5 + trial, "modify", worst);
+      timed_change(hf_regs::OP_DELETE, 0, "delete", worst);
+      timed_change(hf_regs::OP_ADD, 7 + trial, "add", worst);
+    end
+    env.wait_idle();
+    env.cycles(200);
+    check_pools_spec();
+    measure("change8_route", worst, "cycles", 20000);
+    env.check(env.sb.hits > 0, "no lookup matched a route longer than /0");
+  endtask
+
+  // ===========================================================================
+  // Random dependent commands, four in flight
+  // ===========================================================================
+
+  function bit [63:0] quad16(int unsigned p);
+    return v4(10, 76 + p, 0, 0);
+  endfunction
+
+  function bit [63:0] quad24(int unsigned p, int unsigned b);
+    return v4(10, 76 + p, b, 0);
+  endfunction
+
+  function bit [63:0] quad32(int unsigned p, int unsigned b, int unsigned h);
+    int unsigned hosts[4] = '{1, 2, 66, 200};
+    return v4(10, 76 + p, b, hosts[h%4]);
+  endfunction
+
+  // Present route of the quad, or 0 length when none was found
+  function hf_route_t present_route();
+    hf_route_t r;
+    for (int tries = 0; tries < 16; tries++) begin
+      int unsigned p = $urandom_range(3);
+      r.table_id = 0;
+      if ($urandom_range(1)) begin
+        r.prefix = quad24(p, $urandom_range(31));
+        r.length = 24;
+      end else begin
+        r.prefix = quad32(p, $urandom_range(15), $urandom_range(3));
+        r.length = 32;
+      end
+      if (model.present(0, r.length, r.prefix)) return r;
+    end
+    r.length = 0;
+    return r;
+  endfunction
+
+  task random_overlap();
+    int unsigned chunk24[4];
+    int unsigned groups = env.reduced ? 450 : 600;
+    int unsigned template_count[9];
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(48, 2);
+    for (int i = 0; i < 8; i++) begin
+      spare_nh.push_back(50 + i);
+      void'(env.nh_write(50 + i, hf_regs::NH_FORWARD, 18'h20000 + i));
+    end
+    hot(0, quad16(0), 14);
+    hot(0, quad24(0, 0), 19);
+    hot(0, quad24(1, 0), 19);
+    hot(0, quad24(2, 0), 20);
+    hot(0, quad24(3, 0), 20);
+
+    // An anchor /24 keeps the level-24 chunk of every /16 of the quad in place
+    for (int p = 0; p < 4; p++) begin
+      env.run(env.add(0, quad24(p, 255), 24, env.any_nh()));
+      chunk_of(0, quad16(p), chunk24[p]);
+    end
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
+
+    stream_bursts();
+    for (int g = 0; g < groups; g++) begin
+      int unsigned kind = $urandom_range(8);
+      int unsigned p = $urandom_range(3);
+      int unsigned b = $urandom_range(15);
+      template_count[kind]++;
+      case (kind)
+        0: begin
+          // Four lanes of one level-24 word
+          int unsigned w = $urandom_range(7);
+          repeat (4) void'(random_op(0, quad24(p, 4 * w + $urandom_range(3)), 24));
+        end
+        1: begin
+          // Parent and child
+          void'(random_op(0, quad24(p, b), 24));
+          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+          if ($urandom_range(1)) void'(random_op(0, quad16(p), 16));
+          else void'(random_op(0, quad16(0), 14));
+          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+        end
+        2: begin
+          // Split, then a modify under the new chunk
+          int unsigned h = $urandom_range(3);
+          for (int tries = 0; tries < 8 && model.chunk_live(0, 2, quad24(p, b)); tries++)
+            b = $urandom_range(15);
+          if (model.present(0, 32, quad32(p, b, h))) void'(env.delete_route(0, quad32(p, b, h), 32));
+          else void'(env.add(0, quad32(p, b, h), 32, env.any_nh()));
+          void'(random_op(0, quad32(p, b, h), 32));
+          void'(random_op(0, quad32(p, b, h + 1), 32));
+          void'(random_op(0, quad24(p, b), 24));
+        end
+        3: begin
+          // Modify then delete, and back
+          hf_route_t r = present_route();
+          if (r.length == 0) begin
+            r.prefix = quad24(p, b);
+            r.length = 24;
+            void'(env.add(0, r.prefix, 24, env.any_nh()));
+          end else begin
+            void'(env.modify(0, r.prefix, r.length, env.any_nh()));
+          end
+          void'(env.delete_route(0, r.prefix, r.length));
+          void'(env.add(0, r.prefix, r.length, env.any_nh()));
+          void'(env.modify(0, r.prefix, r.length, env.any_nh()));
+        end
+        4: begin
+          // Next-hop writes behind the modifies that move onto them
+          hf_route_t r = present_route();
+          int unsigned first = spare_nh[$urandom_range(spare_nh.size()-1)];
+          int unsigned second = spare_nh[$urandom_range(spare_nh.size()-1)];
+          if (r.length == 0) begin
+            r.prefix = quad16(p);
+            r.length = 16;
+          end
+          if (model.present(0, r.length, r.prefix)) void'(env.modify(0, r.prefix, r.length, first));
+          else void'(env.add(0, r.prefix, r.length, first));
+          void'(env.nh_write(first, $urandom_range(5) ? hf_regs::NH_FORWARD : hf_regs::NH_DROP,
+                             $urandom_range(18'h3ffff)));
+          void'(env.modify(0, r.prefix, r.length, second));
+          void'(env.nh_write(second, hf_regs::NH_FORWARD, $urandom_range(18'h3ffff)));
+        end
+        5: begin
+          // Failing commands behind one that succeeds
+          bit [63:0] x = quad24(p, b);
+          hf_cmd c;
+          if (model.present(0, 24, x)) void'(env.modify(0, x, 24, env.any_nh()));
+          else void'(env.add(0, x, 24, env.any_nh()));
+          void'(env.add(0, x, 24, env.any_nh()));
+          case ($urandom_range(3))
+            0: void'(env.add(0, x, 33, env.any_nh()));
+            1: void'(env.issue(env.make(8'h09, 0)));
+            2: void'(env.delete_route(0, quad32(p, 16 + $urandom_range(15), 3), 32));
+            default: begin
+              c = env.make(hf_regs::OP_DELETE, 0);
+              c.prefix = x;
+              c.length = 24;
+              c.repl_valid = 1;
+              c.repl_length = 24;
+              void'(env.issue(c));
+            end
+          endcase
+          void'(random_op(0, x, 24));
+        end
+        6: begin
+          // Readback behind a modify of the same word
+          void'(random_op(0, quad16(p), 16));
+          void'(env.readback(hf_regs::ARR_ENT[0], quad16(p) >> 48, 0));
+          void'(random_op(0, quad24(p, b), 24));
+          void'(readback_entry(0, 1, chunk24[p], quad24(p, b)));
+        end
+        7: begin
+          // Barrier in the middle
+          void'(random_op(0, quad24(p, b), 24));
+          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+          void'(env.barrier());
+          void'(random_op(0, quad24(p, b ^ 1), 24));
+        end
+        default: begin
+          // Range of several words ahead of single-entry commands in it
+          void'(random_op(0, quad24(p, b & 8'hf0), 20 + 2 * $urandom_range(1)));
+          void'(random_op(0, quad24(p, b), 24));
+          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+          void'(env.readback(hf_regs::ARR_ENT[0], quad16(p) >> 48, 0));
+        end
+      endcase
+      while (bfm.beat_q.size() > 256) @(posedge vif.clk);
+      if (g % 75 == 74) begin
+        hf_route_t r = present_route();
+        env.wait_idle();
+        if (r.length != 0) check_path(0, r.prefix, 2);
+        stream_bursts();
+      end
+    end
+    env.wait_idle();
+    env.cycles(300);
+    check_pools_spec();
+    note_restarts($sformatf("templates %p", template_count));
+  endtask
+
+  // ===========================================================================
+  // Directed restarts: an older command writes a word a younger one has read
+  // ===========================================================================
+
+  // A /16 pivot over 40 inheriting level-32 chunks, so its modify pushes 40 headers
+  task setup_delay();
+    env.run(env.add(0, delay16, 16, 1));
+    for (int i = 0; i < 40; i++) void'(env.add(0, v4(21, 1, 3 * i + 1, 7), 32, 2));
+    env.wait_idle();
+  endtask
+
+  task restart_case(int unsigned kind);
+    int unsigned rounds = 16;
+    int unsigned delayed = 0;
+    bit [31:0] restarts_start;
+    bit [31:0] restarts_end;
+    string names[5] = '{"walk word at level 16", "walk word at level 24", "range word",
+                        "split link", "collapse unlink"};
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    setup_delay();
+    restarts(restarts_start);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit delay = round % 2 == 0;
+      bit [63:0] a;
+      bit [63:0] b;
+      bit [63:0] p;
+      bit [63:0] q;
+      src.hot.delete();
+      hot(0, delay16, 16);
+
+      // Setup, one command at a time
+      default_bursts();
+      case (kind)
+        0: begin
+          a = v4(30, 4 * round, 0, 0);
+          p = v4(30, 4 * round + 1, 0, 0);
+          b = v4(30, 4 * round + 1, 5, 0);
+          env.run(env.add(0, a, 16, 1));
+          env.run(env.add(0, p, 16, 2));
+          env.run(env.add(0, b, 24, 3));
+          hot(0, a, 14);
+        end
+        1: begin
+          p = v4(31, round, 0, 0);
+          a = v4(31, round, 8, 0);
+          b = v4(31, round, 9, 77);
+          env.run(env.add(0, p, 16, 1));
+          env.run(env.add(0, a, 24, 2));
+          env.run(env.add(0, v4(31, round, 9, 0), 24, 3));
+          env.run(env.add(0, b, 32, 4));
+          hot(0, p, 16);
+        end
+        2: begin
+          p = v4(34, round, 0, 0);
+          a = v4(34, round, 12, 0);
+          b = v4(34, round, 13, 0);
+          env.run(env.add(0, p, 16, 1));
+          env.run(env.add(0, v4(34, round, 200, 0), 24, 2));
+          env.run(env.add(0, a, 24, 3));
+          env.run(env.add(0, b, 24, 4));
+          hot(0, p, 16);
+        end
+        3: begin
+          p = v4(32, round, 0, 0);
+          a = v4(32, round, 7, 0);
+          b = v4(32, round, 9, 0);
+          env.run(env.add(0, p, 16, 1));
+          hot(0, p, 16);
+        end
+        default: begin
+          p = v4(33, round, 0, 0);
+          a = v4(33, round, 7, 0);
+          b = v4(33, round, 9, 0);
+          env.run(env.add(0, p, 16, 1));
+          env.run(env.add(0, a, 24, 2));
+          hot(0, p, 16);
+        end
+      endcase
+      env.wait_idle();
+      env.cycles(50);
+
+      // Older and younger commands in one burst
+      bfm.min_burst_beats = 16;
+      bfm.max_burst_beats = 16;
+      bfm.max_gap = 0;
+      if (delay) begin
+        void'(env.modify(0, delay16, 16, 3 + round % 8));
+        delayed++;
+      end
+      case (kind)
+        0: begin
+          void'(env.modify(0, a, 16, 10 + round));
+          void'(env.modify(0, b, 24, 30 + round));
+          void'(env.modify(0, a, 16, 50 - round));
+        end
+        1: begin
+          void'(env.modify(0, a, 24, 10 + round));
+          void'(env.modify(0, b, 32, 30 + round));
+          void'(env.add(0, v4(31, round, 9, 78), 32, 50 - round));
+        end
+        2: begin
+          if (round % 4 < 2) begin
+            void'(env.modify(0, a, 24, 10 + round));
+            void'(env.modify(0, b, 24, 30 + round));
+            void'(env.modify(0, a, 24, 50 - round));
+          end else begin
+            void'(env.modify(0, a, 24, 10 + round));
+            void'(env.delete_route(0, b, 24));
+            void'(env.add(0, b, 24, 50 - round));
+          end
+        end
+        3: begin
+          void'(env.add(0, a, 24, 10 + round));
+          void'(env.modify(0, p, 16, 30 + round));
+          if (round % 4 < 2) void'(env.readback(hf_regs::ARR_ENT[0], p >> 48, 0));
+          else void'(env.add(0, b, 24, 50 - round));
+        end
+        default: begin
+          void'(env.delete_route(0, a, 24));
+          void'(env.modify(0, p, 16, 30 + round));
+          if (round % 4 < 2) void'(env.readback(hf_regs::ARR_ENT[0], p >> 48, 0));
+          else void'(env.add(0, b, 24, 50 - round));
+        end
+      endcase
+      env.wait_idle();
+      default_bursts();
+
+      // Entries along each path against the model
+      env.cycles(100);
+      check_path(0, a, 2);
+      check_path(0, b, 2);
+      if (kind >= 3) check_path(0, p, 2);
+    end
+    env.wait_idle();
+    check_pools_spec();
+    restarts(restarts_end);
+    env.note($sformatf("%s: %0d walk restarts over %0d rounds, %0d with the back held busy",
+                       names[kind], restarts_end - restarts_start, rounds, delayed));
+    env.check(restarts_end - restarts_start >= delayed, $sformatf(
+              "PLAN_RESTARTS rose by %0d over %0d rounds that force a restart (%s)",
+              restarts_end - restarts_start, delayed, names[kind]));
+  endtask
+
+  // ===========================================================================
+  // Stale-read tests with the commands streamed back to back
+  // ===========================================================================
+
+  task copy_behind_read_stream();
+    int unsigned rounds = 24;
+    bit [63:0] modified[$];
+    bit [63:0] split[$];
+    bit [63:0] host[$];
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    for (int round = 0; round < rounds; round++) begin
+      bit [63:0] parent = v4(40 + round, 1, 0, 0);
+      int unsigned word = $urandom_range(63);
+      int unsigned lane_mod = $urandom_range(3);
+      int unsigned lane_split = (lane_mod + 1 + $urandom_range(2)) % 4;
+      modified.push_back(v4(40 + round, 1, word * 4 + lane_mod, 0));
+      split.push_back(v4(40 + round, 1, word * 4 + lane_split, 0));
+      host.push_back(split[round] | {24'd0, 8'($urandom), 32'd0});
+      hot(0, modified[round], 24);
+      hot(0, split[round], 24);
+      void'(env.add(0, parent, 16, 1));
+      void'(env.add(0, modified[round], 24, 2));
+      void'(env.add(0, split[round], 24, 3));
+    end
+    env.wait_idle();
+
+    // Modify then split, split then modify, modify then collapse, each pass streamed
+    for (int pass = 0; pass < 3; pass++) begin
+      stream_bursts();
+      for (int round = 0; round < rounds; round++) begin
+        case (pass)
+          0: begin
+            void'(env.modify(0, modified[round], 24, 4 + round));
+            void'(env.add(0, host[round], 32, 30 + round));
+          end
+          1: begin
+            void'(env.modify(0, modified[round], 24, 5 + round));
+            void'(env.delete_route(0, host[round], 32));
+          end
+          default: begin
+            void'(env.add(0, host[round], 32, 31 + round));
+            void'(env.modify(0, modified[round], 24, 6 + round));
+          end
+        endcase
+      end
+      env.wait_idle();
+      default_bursts();
+      for (int round = 0; round < rounds; round++) begin
+        check_path(0, modified[round], 1);
+        check_path(0, host[round], 2);
+      end
+    end
+    env.cycles(200);
+    check_pools_spec();
+  endtask
+
+  task read_inside_window_stream();
+    hf_route_t r[3];
+    int unsigned first_nh[3] = '{1, 2, 4};
+    bit [63:0] hosts[$];
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    r[0] = '{0, v4(10, 50, 0, 0), 16};
+    r[1] = '{0, v4(10, 51, 3, 0), 24};
+    r[2] = '{0, v4(10, 52, 3, 9), 32};
+    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
+    foreach (r[i]) begin
+      env.run(env.add(0, r[i].prefix, r[i].length, first_nh[i]));
+      hot(0, r[i].prefix, r[i].length);
+    end
+    env.wait_idle();
+
+    // Away and back at three levels, every pair streamed behind the last
+    for (int pass = 0; pass < 2; pass++) begin
+      src.enabled = pass == 1;
+      stream_bursts();
+      for (int round = 0; round < 24; round++) begin
+        hf_route_t route = r[round%3];
+        void'(env.modify(0, route.prefix, route.length, 10 + $urandom_range(20)));
+        void'(env.modify(0, route.prefix, route.length, first_nh[round%3]));
+      end
+      env.wait_idle();
+      default_bursts();
+      foreach (r[i]) begin
+        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
+                  "model lost the original next hop");
+        check_path(0, r[i].prefix, 2);
+      end
+    end
+    src.enabled = 1;
+
+    // Add and delete of /32s streamed with the scrubber at its highest rate
+    env.run(env.add(0, v4(10, 60, 0, 0), 16, 5));
+    env.run(env.add(0, v4(10, 61, 0, 0), 16, 6));
+    env.run(env.add(0, v4(10, 60, 7, 200), 32, 7));
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    stream_bursts();
+    for (int round = 0; round < 24; round++) begin
+      bit [63:0] host = v4(10, 60 + round % 2, 7, $urandom_range(199));
+      hot(0, host, 32);
+      hosts.push_back(host);
+      void'(env.add(0, host, 32, 8 + $urandom_range(20)));
+      void'(env.delete_route(0, host, 32));
+    end
+    env.wait_idle();
+    default_bursts();
+    foreach (hosts[i]) begin
+      env.check(!model.present(0, 32, hosts[i]), "model still holds the /32");
+      check_path(0, hosts[i], 2);
+    end
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.cycles(200);
+    check_pools_spec();
+  endtask
+
+  // ===========================================================================
+  // NO_SPACE at level 56 with lookups through the same /16
+  // ===========================================================================
+
+  task no_space_inflight();
+    int unsigned level56 = model.pool[5];
+    bit [63:0] base40 = 64'h2001_0db8_0100_0000;
+    bit [63:0] filled[$];
+    hf_cmd c;
+    lookups_on(4'b0001);
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up(4'b0001);
+    env.setup_next_hops(16, 0);
+    steer_keys(0, 64'h2000_0000_0000_0000, 14, 60);
+    env.run(env.add(0, 64'h2001_0000_0000_0000, 16, 1));
+    env.run(env.add(0, 64'h2002_0000_0000_0000, 16, 2));
+    env.run(env.add(0, 64'h2003_0000_0000_0000, 16, 3));
+    env.run(env.add(0, 64'h2001_0db8_0000_0000, 32, 4));
+
+    // Every level-56 chunk held by a /56 under its own /48 path
+    for (int i = 0; i < level56; i++) begin
+      bit [63:0] p = base40 | {40'd0, 8'(i), 8'($urandom), 8'd0};
+      void'(env.add(0, p, 56, 1 + (i % 8)));
+      filled.push_back(p);
+    end
+    env.wait_idle();
+    check_pools_spec();
+    env.check(model.pool_free(5) == 0, $sformatf("%0d level-56 chunks left free",
+                                                   model.pool_free(5)));
+
+    // /64 adds that pop chunks down to level 48 and find level 56 empty
+    for (int round = 0; round < 8; round++) begin
+      bit [63:0] p64;
+      if (round % 2 == 0) p64 = {16'h2001, 16'($urandom_range(16'h0d00)), 32'($urandom)};
+      else p64 = {16'h2002 + 16'(round % 4 == 1), 48'($urandom)};
+      stream_bursts();
+      void'(env.modify(0, filled[$urandom_range(filled.size()-1)], 56, 1 + $urandom_range(7)));
+      c = env.add(0, p64, 64, 9);
+      expect_status(c, hf_regs::S_NO_SPACE, $sformatf("add of %s", prefix_text(p64, 64, 1)));
+      void'(env.modify(0, {p64[63:48], 48'd0}, 16, 1 + $urandom_range(7)));
+      void'(env.readback(hf_regs::ARR_ENT[0], p64[63:48], 0));
+      env.wait_idle();
+      default_bursts();
+      check_pools_spec();
+    end
+
+    // One /56 deleted, so the same kind of add succeeds
+    void'(env.delete_route(0, filled[3], 56));
+    c = env.add(0, 64'h2001_0abc_0102_0304, 64, 10);
+    expect_status(c, hf_regs::S_OK, "add after a level-56 chunk was freed");
+    hot(0, 64'h2001_0abc_0102_0304, 64);
+    env.wait_idle();
+    env.cycles(300);
+    check_pools_spec();
+  endtask
+
+  // ===========================================================================
+  // Double-bit upset in the only free level-64 chunk, taken right after a scrub
+  // ===========================================================================
+
+  task free_chunk_double_last();
+    int unsigned pool = model.pool[6];
+    int unsigned delays[4] = '{0, 3, 12, 40};
+    bit [63:0] p48 = 64'h2001_0db8_0102_0000;
+    int unsigned chunk;
+    int unsigned chunk56;
+    int unsigned free_chunk;
+    int unsigned bank;
+    int unsigned row;
+    bit used[int unsigned];
+    bit [21:0] lanes[4];
+    bit [31:0] value;
+    bit [31:0] records[$];
+    hf_cmd c;
+    bit ok;
+    lookups_on(4'b0001);
+    src.uniform_pct = 20;
+    env.bring_up(4'b0001);
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(32, 0);
+    hot(0, p48, 48);
+
+    // Every level-64 chunk but one held by a /64 under its own /56 path
+    for (int i = 0; i < pool - 1; i++) begin
+      void'(env.add(0, p48 | {48'd0, 8'(i), 8'(i * 7 + 3)}, 64, 1 + i));
+      hot(0, p48 | {48'd0, 8'(i), 8'(i * 7 + 3)}, 64);
+    end
+    env.wait_idle();
+    check_pools_spec();
+
+    // Chunk IDs from the readback of every pivot on the way down
+    c = env.readback(hf_regs::ARR_ENT[0], p48[63:48], 0);
+    expect_readback(c, "level-16 pivot");
+    chunk = c.cpl_hi[14:0];
+    for (int level = 1; level <= 4; level++) begin
+      c = readback_entry(0, level, chunk, p48);
+      expect_readback(c, $sformatf("level %0d pivot", level));
+      chunk = c.cpl_hi[14:0];
+    end
+    chunk56 = chunk;
+    for (int i = 0; i < pool - 1; i++) begin
+      c = readback_entry(0, 5, chunk56, p48 | {48'd0, 8'(i), 8'd0});
+      expect_readback(c, "level-56 pivot");
+      used[c.cpl_hi[14:0]] = 1;
+    end
+    free_chunk = pool;
+    for (int id = 0; id < pool; id++) if (!used.exists(id)) free_chunk = id;
+    env.check(used.size() == pool - 1 && free_chunk < pool, $sformatf(
+              "%0d distinct level-64 chunks in use, free chunk %0d", used.size(), free_chunk));
+    if (free_chunk >= pool) return;
+    env.note($sformatf("level-64 chunk %0d is the only free one", free_chunk));
+
+    // Word placement checked on a live chunk: word w sits in bank w[2:0], row {chunk, w[5:3]}.
+    // Word 4 of the chunk under path 2 holds its /64, so its lanes are found once.
+    c = readback_entry(0, 5, chunk56, p48 | {48'd0, 8'd2, 8'd0});
+    expect_readback(c, "level-56 pivot");
+    chunk = c.cpl_hi[14:0];
+    for (int i = 0; i < 4; i++) begin
+      c = readback_entry(0, 6, chunk, p48 | {48'd0, 8'd2, 8'(16 + i)});
+      expect_readback(c, "level-64 entry");
+      lanes[i] = c.cpl_hi[21:0];
+    end
+    ok = find_word(hf_pkg::ARR_ENT_L64, lanes, bank, row);
+    env.check(ok && bank == 4 && row == chunk * 8, $sformatf(
+              "word 4 of chunk %0d sits in bank %0d row %0d, expected bank 4 row %0d", chunk,
+              bank, row, chunk * 8));
+    if (!ok || bank != 4 || row != chunk * 8) return;
+
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    foreach (delays[round]) begin
+      int unsigned word = $urandom_range(63);
+      int unsigned leaf_word = (word + 1 + $urandom_range(62)) % 64;
+      bit [63:0] leaf = p48 | {48'd0, 8'(100 + round), 8'(4 * leaf_word + $urandom_range(3))};
+      bit [63:0] upset = {leaf[63:8], 8'(4 * word)};
+      int unsigned found = 0;
+      int unsigned waited = 0;
+      clear_errors();
+      bank = word % 8;
+      row  = free_chunk * 8 + word / 8;
+      hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L64, bank, row, 5, 61);
+      env.note($sformatf("double-bit upset in word %0d of free chunk %0d, add %0d cycles after the scrub",
+                         word, free_chunk, delays[round]));
+
+      // Scrubber on; the add goes out once the error record appears
+      bfm.wr(hf_regs::SCRUB_RATE, 1);
+      do begin
+        bfm.rd(hf_regs::STATUS, value);
+        waited++;
+      end while ((value & hf_regs::ST_ERRLOG_EMPTY) != 0 && waited < 20000);
+      env.check((value & hf_regs::ST_ERRLOG_EMPTY) == 0, "the scrubber logged no error");
+      env.cycles(delays[round]);
+      // The add writes another word of the chunk, so only a rewrite clears the upset one
+      hot(0, leaf, 64);
+      hot(0, upset, 62);
+      hot(0, upset, 56);
+      c = env.add(0, leaf, 64, 20 + round);
+      expect_status(c, hf_regs::S_OK, "add that takes the last level-64 chunk");
+      env.run(c);
+
+      // The chunk, its entries and the log
+      c = readback_entry(0, 5, chunk56, leaf);
+      expect_readback(c, "level-56 pivot to the new chunk");
+      env.check(c.cpl_hi[14:0] == free_chunk, $sformatf(
+                "the add took chunk %0d, the free one was %0d", c.cpl_hi[14:0], free_chunk));
+      for (int lane = 0; lane < 4; lane++) begin
+        c = readback_entry(0, 6, free_chunk, {upset[63:8], 8'(4 * word + lane)});
+        expect_readback(c, $sformatf("lane %0d of the upset word", lane));
+      end
+      env.cycles(3 * 64 * pool + 2000);
+      drain_records(records);
+      foreach (records[i]) begin
+        if (hf_dpi_errlog_array(records[i]) == hf_pkg::ARR_ENT_L64 &&
+            hf_dpi_errlog_bank(records[i]) == bank && hf_dpi_errlog_row(records[i]) == row) begin
+          found++;
+          env.check((records[i] & hf_regs::ERRLOG_DOUBLE) != 0 &&
+                    hf_dpi_errlog_source(records[i]) == 2, $sformatf(
+                    "record %h of the upset word is not a double-bit scrubber record",
+                    records[i]));
+        end
+      end
+      env.check(found == 1, $sformatf(
+                "%0d error records for the upset word after a full scrub pass, expected 1", found));
+      records.delete();
+      bfm.rd(hf_regs::ERR_DOUBLE, value);
+      env.check(value == 1, $sformatf("ERR_DOUBLE reads %0d after one double-bit upset", value));
+
+      // Free the chunk again for the next round
+      bfm.wr(hf_regs::SCRUB_RATE, 0);
+      env.run(env.delete_route(0, leaf, 64));
+      env.run(env.barrier());
+      env.cycles(500);
+      check_pools_spec();
+    end
+    env.check(env.sb.action_count[hf_regs::ACT_ERR] == 0, $sformatf(
+              "%0d lookups returned ERR", env.sb.action_count[hf_regs::ACT_ERR]));
+  endtask
+
+endclass
