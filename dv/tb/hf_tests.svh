@@ -2227,11 +2227,21 @@ class hf_tests;
     env.check(unlogged <= lost, $sformatf(
               "%0d quiet upsets without a record, ERR_OVFL %0d", unlogged, lost));
 
-    // A further pass finds nothing left to correct
+    // A further wait logs no repaired word again. It is shorter than a scrub pass of the
+    // largest array, so upsets that the walk has not reached yet may still be found.
     clear_errors();
     env.cycles(pass_cycles);
+    records.delete();
+    drain_errlog(records);
     bfm.rd(hf_regs::ERR_SINGLE, value);
-    env.check(value == 0, $sformatf("ERR_SINGLE reads %0d on a pass after the repairs", value));
+    foreach (records[i]) begin
+      bit [31:0] id = records[i] & 32'h7fff_ffff;
+      env.check(upset_count.exists(id) && !record_count.exists(id), $sformatf(
+                "record for word %h after its repair", id));
+    end
+    env.check(value <= upsets - record_count.size(), $sformatf(
+              "ERR_SINGLE reads %0d after the repairs, %0d upset words were not logged yet",
+              value, upsets - record_count.size()));
     bfm.wr(hf_regs::SCRUB_RATE, 0);
     env.check_pools();
   endtask
@@ -2484,10 +2494,40 @@ class hf_tests;
     // Two bits in the leaf's word and in another word of the next free chunk
     words[0] = entry / 4;
     words[1] = (words[0] + 1 + $urandom_range(62)) % 64;
+    clear_errors();
     foreach (words[i]) begin
       hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L24, words[i] % 8,
                                  next_chunk * 8 + words[i] / 8, 3, 40);
       env.note($sformatf("double-bit upset in word %0d of free chunk %0d", words[i], next_chunk));
+    end
+
+    // The scrubber rewrites both words on its pass, before the split takes the chunk
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    begin
+      int unsigned seen[2] = '{0, 0};
+      longint unsigned deadline = vif.cycle + 6 * 64 * model.pool[1] + 20000;
+      bit [31:0] lo;
+      bit [31:0] hi;
+      while ((seen[0] == 0 || seen[1] == 0) && vif.cycle < deadline) begin
+        bfm.rd(hf_regs::ERRLOG_LO, lo);
+        if ((lo & hf_regs::ERRLOG_VALID) == 0) begin
+          env.cycles(64);
+          continue;
+        end
+        bfm.rd(hf_regs::ERRLOG_HI, hi);
+        foreach (words[i]) begin
+          if (hf_dpi_errlog_array(lo) == hf_pkg::ARR_ENT_L24 &&
+              hf_dpi_errlog_bank(lo) == words[i] % 8 &&
+              hf_dpi_errlog_row(lo) == next_chunk * 8 + words[i] / 8) begin
+            seen[i]++;
+            env.check((lo & hf_regs::ERRLOG_DOUBLE) != 0 && hf_dpi_errlog_source(lo) == 2,
+                      $sformatf("record %h is not a double-bit scrubber record", lo));
+          end
+        end
+      end
+      env.check(seen[0] == 1 && seen[1] == 1, $sformatf(
+                "%0d and %0d scrubber records for the two upset words, expected one each",
+                seen[0], seen[1]));
     end
     env.run(env.add(0, parent, 16, 2));
     hot(0, parent, 16);

@@ -46,6 +46,15 @@ class hf_tests_overlap extends hf_tests;
       "read_inside_window_stream": read_inside_window_stream();
       "no_space_inflight": no_space_inflight();
       "free_chunk_double_last": free_chunk_double_last();
+      "restart_slot_reuse": restart_slot_reuse();
+      "collapse_after_cover_modify": cover_modify_then(0);
+      "split_after_cover_modify": cover_modify_then(1);
+      "push_fanout_deep": push_fanout_deep();
+      "root_readback_behind_change": root_readback_behind_change();
+      "meas_modify_rate_v6_sorted":
+      meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
+      "meas_modify_rate_v6_64_short":
+      meas_modify_rate_deep(1, 64, 4000, "modify_rate_v6_64_short", 1, 0);
       default: found = 0;
     endcase
   endtask
@@ -75,6 +84,16 @@ class hf_tests_overlap extends hf_tests;
     join_none
   endtask
 
+  // IPv4 keys carry zero below bit 96, written between the source's edges
+  task zero_low_key_bits();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        vif.lookup_key[95:0] = '0;
+      end
+    join_none
+  endtask
+
   // Command built and predicted, not yet sent; a delete takes the model's replacement
   function hf_cmd prepare(int unsigned opcode, int unsigned table_id, bit [63:0] prefix,
                           int unsigned length, int unsigned nh);
@@ -83,10 +102,10 @@ class hf_tests_overlap extends hf_tests;
     c.length = length;
     c.nh = nh;
     if (opcode == hf_regs::OP_DELETE) begin
-      int unsigned cover_length;
+      int unsigned wide_length;
       bit [14:0] cover_nh;
-      c.repl_valid = model.covering(table_id, length, prefix, cover_length, cover_nh);
-      c.repl_length = cover_length;
+      c.repl_valid = model.covering(table_id, length, prefix, wide_length, cover_nh);
+      c.repl_length = wide_length;
       c.nh = cover_nh;
     end
     model.apply(c);
@@ -103,6 +122,15 @@ class hf_tests_overlap extends hf_tests;
     model.predict_entry(table_id, level, key, value, mask);
     c.exp_data  = value;
     c.data_mask = mask;
+    return c;
+  endfunction
+
+  // Header readback of a chunk whose ID is known, every bit predicted
+  function hf_cmd readback_header(int unsigned table_id, int unsigned level, int unsigned chunk,
+                                  bit [63:0] key);
+    hf_cmd c = env.readback(hf_regs::ARR_HDR[level], chunk, table_id);
+    c.exp_data  = model.predict_header(table_id, level, key);
+    c.data_mask = '1;
     return c;
   endfunction
 
@@ -183,7 +211,10 @@ class hf_tests_overlap extends hf_tests;
   endfunction
 
   // Uniform lookups at one per clock in the measured table, one idle slot in 128
-  task meas_modify_rate_deep(bit ipv6, int unsigned length, int unsigned count, string name);
+  // With v4_lookups the lookups are uniform IPv4 keys in table 0 instead, and with sorted
+  // the modifies walk the /48s in key order, four neighbours to a level-48 word.
+  task meas_modify_rate_deep(bit ipv6, int unsigned length, int unsigned count, string name,
+                             bit v4_lookups = 0, bit sorted = 0);
     hf_route_t leaves[$];
     int unsigned table_id = ipv6 ? 2 : 0;
     int unsigned done_before;
@@ -191,14 +222,21 @@ class hf_tests_overlap extends hf_tests;
     longint unsigned start;
     longint unsigned cycles_total;
     longint unsigned budget = 2_400_000;
-    lookups_on(4'(1 << table_id));
+    lookups_on(v4_lookups ? 4'b0001 : 4'(1 << table_id));
     src.key_mode  = KEYS_UNIFORM;
     src.idle_mode = IDLE_MINIMUM;
     env.bring_up(ipv6 ? 4'b0100 : 4'b0000);
     env.setup_next_hops(256, 0);
+    if (v4_lookups) begin
+      hf_route_gen gen4 = new(0, 0, env.reduced);
+      load(gen4, 300);
+      zero_low_key_bits();
+    end
 
     // About 400 leaves spread over words and banks of their level
-    if (!ipv6) begin
+    if (sorted) begin
+      for (int i = 0; i < 512; i++) add_leaf(leaves, 2, {48'h2001_0db8_0000 | 48'(i), 16'd0}, 48);
+    end else if (!ipv6) begin
       for (int i = 0; i < 50; i++) begin
         bit [63:0] p16 = {8'(1 + $urandom_range(222)), 8'($urandom), 48'd0};
         for (int j = 0; j < 2; j++) begin
@@ -236,7 +274,7 @@ class hf_tests_overlap extends hf_tests;
     done_before = bfm.completions;
     start = vif.cycle;
     for (int i = 0; i < count; i++) begin
-      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
+      hf_route_t r = sorted ? leaves[i%leaves.size()] : leaves[$urandom_range(leaves.size()-1)];
       void'(env.modify(table_id, r.prefix, length, 1 + $urandom_range(250)));
       while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
       if (vif.cycle - start > budget) begin
@@ -251,6 +289,7 @@ class hf_tests_overlap extends hf_tests;
     $display("modify rate /%0d: %0d commands in %0d cycles", length, completed, cycles_total);
     $display("MEASURE %s %0d.%02d cycles_per_command", name, cycles_total / completed,
              (cycles_total * 100 / completed) % 100);
+    if (sorted) note_restarts("key-ordered modifies");
     env.check(completed == count, $sformatf("%0d of %0d modifies completed", completed, count));
     env.check(cycles_total <= 16 * completed, $sformatf(
               "%0d modifies of /%0d routes took %0d cycles, the limit is 16 each", completed,
@@ -937,7 +976,8 @@ class hf_tests_overlap extends hf_tests;
         c = readback_entry(0, 6, free_chunk, {upset[63:8], 8'(4 * word + lane)});
         expect_readback(c, $sformatf("lane %0d of the upset word", lane));
       end
-      env.cycles(3 * 64 * pool + 2000);
+      // Two scrub passes of the level-64 entries, each at least four cycles a word
+      env.cycles(2 * 4 * 64 * pool + 2000);
       drain_records(records);
       foreach (records[i]) begin
         if (hf_dpi_errlog_array(records[i]) == hf_pkg::ARR_ENT_L64 &&
@@ -964,6 +1004,229 @@ class hf_tests_overlap extends hf_tests;
     end
     env.check(env.sb.action_count[hf_regs::ACT_ERR] == 0, $sformatf(
               "%0d lookups returned ERR", env.sb.action_count[hf_regs::ACT_ERR]));
+  endtask
+
+  // ===========================================================================
+  // Cases from the review of overlapped planning and the push engine
+  // ===========================================================================
+
+  // A hit on the first read of one walk while later commands take the freed walk slot
+  task restart_slot_reuse();
+    bit [63:0] wide = v4(10, 0, 0, 0);
+    bit [63:0] c5 = v4(10, 1, 5, 0);
+    bit [63:0] c6 = v4(10, 1, 6, 0);
+    bit [63:0] d7 = v4(10, 4, 7, 0);
+    bit [63:0] d9 = v4(10, 4, 9, 0);
+    bit [31:0] restarts_start;
+    bit [31:0] restarts_end;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, c5, 24, 2));
+    env.run(env.add(0, c6, 24, 3));
+    env.run(env.add(0, d7, 24, 4));
+    env.run(env.add(0, d9, 24, 5));
+    hot(0, v4(10, 0, 0, 0), 13);
+    hot(0, c6, 24);
+    hot(0, d7, 24);
+    hot(0, d9, 24);
+    restarts(restarts_start);
+    for (int round = 0; round < 200; round++) begin
+      src.enabled = round >= 100;
+      bfm.min_burst_beats = 24;
+      bfm.max_burst_beats = 24;
+      bfm.max_gap = 0;
+      void'(env.add(0, wide, 16, 9));
+      void'(env.modify(0, c6, 24, round % 2 ? 6 : 3));
+      for (int i = 0; i < 4; i++) void'(env.modify(0, d7, 24, i % 2 ? 8 : 7));
+      env.wait_idle();
+      default_bursts();
+      env.run(env.delete_route(0, wide, 16));
+      if (round % 50 == 49) begin
+        check_path(0, c5, 1);
+        check_path(0, c6, 1);
+        check_path(0, d7, 1);
+        check_path(0, d9, 1);
+        env.check(model.route_nh(0, 24, d9) == 5 && model.route_nh(0, 24, c5) == 2,
+                  "model changed a bystander route");
+      end
+    end
+    src.enabled = 1;
+    env.wait_idle();
+    check_pools_spec();
+    restarts(restarts_end);
+    env.note($sformatf("%0d walk restarts over 200 rounds", restarts_end - restarts_start));
+    env.check(restarts_end != restarts_start, "PLAN_RESTARTS did not rise, the case was not reached");
+  endtask
+
+  // Cover modified, then a delete that collapses (0) or an add that splits (1) under it
+  task cover_modify_then(bit split);
+    bit [63:0] p24 = v4(10, 1, 5, 0);
+    bit [63:0] host = v4(10, 1, 6, 7);
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    hot(0, v4(10, 1, 9, 9), 32);
+    hot(0, v4(10, 1, 5, 1), 32);
+    hot(0, v4(10, 1, 6, 9), 32);
+    hot(0, host, 32);
+    hot(0, v4(10, 1, 0, 0), 16);
+    for (int round = 0; round < 6; round++) begin
+      int unsigned wide_length = round % 2 ? 0 : 8;
+      bit [63:0] wide = wide_length == 0 ? 64'd0 : v4(10, 0, 0, 0);
+      int unsigned first = 1 + round % 4;
+      int unsigned changed = 9 + round % 4;
+      hf_cmd rb;
+
+      // One burst, no gap
+      bfm.min_burst_beats = 20;
+      bfm.max_burst_beats = 20;
+      bfm.max_gap = 0;
+      void'(env.add(0, wide, wide_length, first));
+      void'(env.add(0, p24, 24, 2));
+      void'(env.modify(0, wide, wide_length, changed));
+      if (split) void'(env.add(0, host, 32, 4));
+      else void'(env.delete_route(0, p24, 24));
+      void'(env.barrier());
+      env.wait_idle();
+      default_bursts();
+      env.cycles(100);
+
+      // Level-16 entry, root header and, after a split, the new level-32 header
+      check_path(0, v4(10, 1, 9, 9), 1);
+      rb = env.readback(hf_regs::ARR_HDR[0], 0, 0);
+      expect_readback(rb, "root header");
+      if (split) begin
+        int unsigned chunk24;
+        hf_cmd c;
+        chunk_of(0, v4(10, 1, 0, 0), chunk24);
+        c = readback_entry(0, 1, chunk24, host);
+        expect_readback(c, "level-24 pivot of the new chunk");
+        expect_readback(readback_header(0, 2, c.cpl_hi[14:0], host),
+                        "header of the new level-32 chunk");
+        check_path(0, host, 2);
+      end
+
+      // Back to an empty table
+      if (model.present(0, 32, host)) void'(env.delete_route(0, host, 32));
+      if (model.present(0, 24, p24)) void'(env.delete_route(0, p24, 24));
+      void'(env.delete_route(0, wide, wide_length));
+      env.wait_idle();
+      env.cycles(100);
+    end
+    check_pools_spec();
+  endtask
+
+  // Header push through 64 inheriting level-40 and 64 level-48 chunks
+  task push_fanout_deep();
+    bit [63:0] route = 64'h2001_0d00_0000_0000;
+    bit [7:0] own40[64];
+    bit [7:0] pivot40[64];
+    bit [63:0] deep48[64];
+    int unsigned nh = 1;
+    lookups_on(4'b0001);
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up(4'b0001);
+    env.setup_next_hops(32, 0);
+    steer_keys(0, route, 24, 60);
+    env.run(env.add(0, route, 24, nh));
+
+    // Sixteen level-32 words of four inheriting pivots each
+    for (int b = 0; b < 64; b++) begin
+      bit [63:0] path32 = route | {24'd0, 8'(b), 32'd0};
+      own40[b] = 8'($urandom);
+      pivot40[b] = 8'(own40[b] + 1 + $urandom_range(253));
+      deep48[b] = path32 | {32'd0, pivot40[b], 8'($urandom), 16'd0};
+      void'(env.add(0, path32 | {32'd0, own40[b], 24'd0}, 40, 10 + b % 8));
+      void'(env.add(0, deep48[b], 48, 20 + b % 8));
+    end
+    env.wait_idle();
+    check_pools_spec();
+    check_fanout_headers(deep48);
+
+    // Route changes under uniform lookups, then with one bank per level hammered
+    for (int pass = 0; pass < 4; pass++) begin
+      bit [63:0] changed = pass < 2 ? route : 64'd0;
+      int unsigned changed_length = pass < 2 ? 24 : 0;
+      hf_cmd c;
+      if (pass == 2) begin
+        // The subtree then inherits the /0 route
+        env.run(env.add(0, 0, 0, 3));
+        env.run(env.delete_route(0, route, 24));
+        check_fanout_headers(deep48);
+      end
+      if (pass % 2 == 1) begin
+        src.key_mode = KEYS_HAMMER;
+        foreach (src.hammer_bank[i]) src.hammer_bank[i] = 3'($urandom);
+      end else begin
+        src.key_mode = KEYS_UNIFORM;
+      end
+      c = env.modify(0, changed, changed_length, 4 + pass);
+      expect_status(c, hf_regs::S_OK, "modify over the subtree");
+      env.wait_done(c, 100000);
+      src.key_mode = KEYS_UNIFORM;
+      env.wait_idle();
+      check_fanout_headers(deep48);
+    end
+    check_pools_spec();
+  endtask
+
+  // Every header on the paths of the /48s, against the model
+  task check_fanout_headers(ref bit [63:0] deep48[64]);
+    hf_cmd c;
+    int unsigned chunk;
+    int unsigned chunk32;
+    c = env.readback(hf_regs::ARR_ENT[0], deep48[0][63:48], 0);
+    expect_readback(c, "level-16 pivot");
+    chunk = c.cpl_hi[14:0];
+    c = readback_entry(0, 1, chunk, deep48[0]);
+    expect_readback(c, "level-24 entry over the subtree");
+    chunk32 = c.cpl_hi[14:0];
+    expect_readback(readback_header(0, 2, chunk32, deep48[0]), "level-32 header");
+    foreach (deep48[b]) begin
+      c = readback_entry(0, 2, chunk32, deep48[b]);
+      expect_readback(c, "level-32 pivot");
+      chunk = c.cpl_hi[14:0];
+      expect_readback(readback_header(0, 3, chunk, deep48[b]), "level-40 header");
+      c = readback_entry(0, 3, chunk, deep48[b]);
+      expect_readback(c, "level-40 pivot");
+      chunk = c.cpl_hi[14:0];
+      expect_readback(readback_header(0, 4, chunk, deep48[b]), "level-48 header");
+    end
+  endtask
+
+  // Root header read back right behind a change of /0, with modifies between
+  task root_readback_behind_change();
+    bit [63:0] leaves[3] = '{v4(10, 9, 1, 0), v4(10, 9, 2, 0), v4(10, 77, 3, 0)};
+    lookups_on();
+    src.uniform_pct = 20;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, 0, 0, 1));
+    foreach (leaves[i]) begin
+      env.run(env.add(0, leaves[i], 24, 2 + i));
+      hot(0, leaves[i], 24);
+    end
+    for (int round = 0; round < 24; round++) begin
+      int unsigned between = round % 4;
+      bfm.min_burst_beats = 4 * (2 + between);
+      bfm.max_burst_beats = 4 * (2 + between);
+      bfm.max_gap = 0;
+      case (round % 3)
+        0: void'(env.modify(0, 0, 0, 7 + round % 5));
+        1: void'(env.delete_route(0, 0, 0));
+        default: void'(env.add(0, 0, 0, 7 + round % 5));
+      endcase
+      for (int i = 0; i < between; i++) void'(env.modify(0, leaves[i], 24, 12 + round % 4));
+      void'(env.readback(hf_regs::ARR_HDR[0], 0, 0));
+      env.wait_idle();
+      default_bursts();
+      env.cycles(50);
+    end
+    check_pools_spec();
   endtask
 
 endclass
