@@ -37,6 +37,9 @@ Scoreboard              ``hf_scoreboard.svh``    Results against the versions in
                                                  lookup's flight window
 Assertions              ``hf_top_sva.sv``        Handshakes, reset, latency and idle slots
 Tests                   ``hf_tests.svh``         Directed, random, reset and measurement tests
+Overlap tests           ``hf_tests_overlap.svh`` Dependent commands in flight together, walk
+                                                 restarts, modify rates below /24, /8 change,
+                                                 pool and free-chunk cases
 ======================= ======================== ===============================================
 
 Running
@@ -205,16 +208,17 @@ Test                       Checks                                       Cover po
                            of that word, bank hammered on odd rounds
 ``scrub_churn``            2,000 mixed commands on loaded IPv4 and      One record per upset word,
                            IPv6 tables with ``SCRUB_RATE`` 1 and a      ERR_SINGLE bounded by the upsets,
-                           single-bit upset every 20 commands in the    every quiet word repaired, a
-                           entry, header and resolver arrays            later pass finds nothing
+                           single-bit upset every 20 commands in the    every quiet word repaired, no
+                           entry, header and resolver arrays            repaired word logged again
 ``hammered_upset``         Single-bit upset in a level-16 word, then    One record and ERR_SINGLE of 1,
                            in a level-24 word, that every lookup reads  word repaired, no record from a
                                                                         later readback or scrub
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
-``free_chunk_double``      Double-bit upsets in two entry words of the  No ERR result, clean readback of
-                           next free level-24 chunk, then a split that  the chunk's words
-                           takes it, scrubber stopped
+``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record
+                           next free level-24 chunk, ``SCRUB_RATE`` 1,  per word, no ERR result, clean
+                           and a split that takes the chunk once the    readback of the chunk's words
+                           scrubber has logged both words
 ``random_mixed``           Loaded IPv4 and IPv6 tables, 3,000 mixed     Every opcode under load
                            commands, random keys with idle bursts
 ``random_hammer``          1,000 mixed commands with one bank per       Updates in hammered banks
@@ -233,36 +237,137 @@ Test                       Checks                                       Cover po
 ``meas_*``                 Budgets of section 6                         MEASURE lines
 ========================== ============================================ ===============================
 
+Overlapped commands
+===================
+
+The planner keeps up to four commands in flight, so the tests below send
+dependent commands back to back, in one burst or in a continuous stream, and
+check every lookup against its flight window and every status and readback
+against the model. They are kept in ``hf_tests_overlap.svh``.
+
+Each directed restart test repeats its case in 12 rounds. In every second
+round a modify of a /16 pivot over 40 inheriting level-32 chunks goes first,
+so that the plan of the oldest command is held by its header push while the
+younger commands are walked. The older command writes the entry lane that the
+younger one decides from, so the case forces a restart whether read records
+are kept per word or per lane, and the test fails when ``PLAN_RESTARTS``
+rises by less than the number of such rounds. The tests are listed below.
+
+================================ ============================================ ===============================
+Test                             Commands                                     Checks
+================================ ============================================ ===============================
+``random_overlap``               450 groups of four dependent commands under  Every status and readback,
+                                 four /16s of one level-16 word, streamed:    lookups, pool counts against
+                                 lanes of one word, parent and child, a split the specification's pools
+                                 then a modify under the new chunk, modify
+                                 then delete, next-hop writes behind
+                                 modifies, failing commands behind one that
+                                 succeeds, readback behind a modify of the
+                                 same word, a barrier in the middle, a multi-
+                                 word range ahead of commands inside it
+``restart_walk16``               /16 route added over, or deleted from, a     Restart on the level-16 walk
+                                 pivot, then a modify and an add that walk    word, paths read back
+                                 through that pivot
+``restart_walk24``               The same one level down, a /24 over a        Restart on a deeper walk word
+                                 level-32 pivot and /32 commands below it
+``restart_range``                Three commands on one /24 entry (modify,     Restart on the range word, last
+                                 modify, modify or modify, delete, add), then next hop kept
+                                 a neighbour in the word
+``restart_split_link``           An add that splits under a /16 leaf, then a  Restart on the link write, one
+                                 modify of the /16 and a readback of its      chunk linked
+                                 entry or a second add under it
+``restart_collapse_unlink``      A delete that collapses the only chunk under Restart on the unlink write,
+                                 a /16, then a modify of the /16 and a        leaf with the new next hop
+                                 readback of its entry or an add under it
+``restart_slot_reuse``           Add of 10.1/16 ahead of a modify that walks  Bystander routes unchanged,
+                                 through it and four modifies under another   ``PLAN_RESTARTS`` rises
+                                 /16, 200 rounds, lookup port idle then busy
+``copy_behind_read_stream``      The modify and split pairs of                Modified lanes kept, paths read
+                                 ``copy_behind_read`` on 24 /16s streamed,    back
+                                 then modifies with collapses, then splits
+                                 ahead of modifies
+``read_inside_window_stream``    The away-and-back modifies and the /32 add   Original next hops, no /32 left
+                                 and delete pairs of ``read_inside_window``,
+                                 streamed
+``collapse_after_cover_modify``  Cover (/8 or /0) added, a /24 added under    Level-16 entry and root header
+                                 it, the cover modified and the /24 deleted,  against the model
+                                 then a barrier, in one burst
+``split_after_cover_modify``     The same with a /32 add that splits instead  Header of the new level-32
+                                 of the delete                                chunk
+``root_readback_behind_change``  Modify, delete or add of /0, up to three     Root header data
+                                 single-entry modifies and a root header
+                                 readback in one burst
+``push_fanout_deep``             /24 over 64 inheriting level-40 chunks, each Every level-32, 40 and 48
+                                 over an inheriting level-48 chunk, changed   header on the paths
+                                 under uniform then hammered lookups, then
+                                 the same under /0
+``no_space_inflight``            Level-56 pool exhausted, then /64 adds that  NO_SPACE, pool counts after
+                                 need chunks at levels 32 or 24 to 56,        each add, retry OK after a
+                                 between modifies, with half the lookups      delete
+                                 under the same /16s
+``free_chunk_double_last``       Double-bit upset in a word of the only free  No ERR result, clean readback,
+                                 level-64 chunk, ``SCRUB_RATE`` 1, and an add one double-bit scrubber record
+                                 that takes the chunk 0, 5 or 30 cycles after per upset, none on a later pass
+                                 the scrubber's record, its route in another
+                                 word
+================================ ============================================ ===============================
+
 Measured targets
 ================
 
 The measurements are printed as ``MEASURE name value unit`` and fail their
 test when the limit of the Henna-FIB interface specification, section
-"Timing budgets", is missed. They are listed below.
+"Timing budgets", is missed. Unless the method says otherwise, the lookups
+are uniformly random keys in the measured table at one per clock with one
+idle slot in every 128 cycles, and the commands are sent back to back. The
+measurements are listed below.
 
-================================ ============================= =============== ==========================
-Measurement                      Test                          Limit           Method
-================================ ============================= =============== ==========================
-``lookup_latency_min``, _max     every test                    32 cycles       Result edge minus lookup
-                                                                               edge
-``insert24_new_chunk``           ``meas_insert24``             400 cycles      Last beat accepted to
-                                                                               ``irq_o``, worst of 20,
-                                                                               uniform lookups
-``insert24_new_chunk_hammered``  ``meas_insert24_hammer``      1,200 cycles    The same with the banks of
-                                                                               the insert hammered, one
-                                                                               idle slot in 128
-``default_route_change``         ``meas_default_change``       20,000 cycles   Delete, add and modify of
-                                                                               /0 over 496 level-24 and
-                                                                               240 level-32 chunks
-``modify_rate_short``            ``meas_modify_rate_short``    16 cycles       5,000 single-entry
-                                                                               modifies, mean
-``modify_rate``                  ``meas_modify_rate``          16 cycles       100,000 single-entry
-                                                                               modifies, mean (long list)
-``modify_rate_v6_short``         ``meas_modify_rate_v6_short`` 16 cycles       4,000 single-entry modifies
-                                                                               of IPv6 /48 routes, mean,
-                                                                               uniform IPv4 lookups in
-                                                                               another table
-================================ ============================= =============== ==========================
+================================ ================================= =============== ==================================
+Measurement                      Test                              Limit           Method
+================================ ================================= =============== ==================================
+``lookup_latency_min``, _max     every test                        32 cycles       Result edge minus lookup edge
+``insert24_new_chunk``           ``meas_insert24``                 400 cycles      Last beat accepted to ``irq_o``,
+                                                                                   worst of 20, uniform lookups
+``insert24_new_chunk_hammered``  ``meas_insert24_hammer``          1,200 cycles    The same with the banks of the
+                                                                                   insert hammered, one idle slot in
+                                                                                   128
+``default_route_change``         ``meas_default_change``           20,000 cycles   Delete, add and modify of /0 over
+                                                                                   496 level-24 and 240 level-32
+                                                                                   chunks
+``change8_route``                ``meas_change8``                  20,000 cycles   Modify, delete down to /0 and add
+                                                                                   of a /8, worst of six, over 120
+                                                                                   inheriting level-24 and 240
+                                                                                   level-32 chunks, half the uniform
+                                                                                   lookups under the /8 (``.full``:
+                                                                                   256 and 3,584 chunks, long list)
+``modify_rate_short``            ``meas_modify_rate_short``        16 cycles       5,000 single-entry modifies of
+                                                                                   IPv4 /24 routes, mean
+``modify_rate``                  ``meas_modify_rate``              16 cycles       100,000 single-entry modifies of
+                                                                                   IPv4 /24 routes, mean (long list)
+``modify_rate32_short``          ``meas_modify_rate32_short``      16 cycles       2,000 single-entry modifies of
+                                                                                   IPv4 /32 routes, mean
+``modify_rate32``                ``meas_modify_rate32``            16 cycles       100,000 of the same (long list)
+``modify_rate48_short``          ``meas_modify_rate48_short``      16 cycles       2,000 single-entry modifies of
+                                                                                   IPv6 /48 routes, mean, uniform
+                                                                                   lookups in the IPv6 table
+``modify_rate48``                ``meas_modify_rate48``            16 cycles       100,000 of the same (long list)
+``modify_rate64_short``          ``meas_modify_rate64_short``      16 cycles       2,000 single-entry modifies of
+                                                                                   IPv6 /64 routes, mean, uniform
+                                                                                   lookups in the IPv6 table
+``modify_rate64``                ``meas_modify_rate64``            16 cycles       100,000 of the same (long list)
+``modify_rate_v6_short``         ``meas_modify_rate_v6_short``     16 cycles       4,000 single-entry modifies of
+                                                                                   IPv6 /48 routes, mean, uniform
+                                                                                   IPv4 lookups in another table
+``modify_rate_v6``               ``meas_modify_rate_v6``           16 cycles       100,000 of the same (long list)
+``modify_rate_v6_64_short``      ``meas_modify_rate_v6_64_short``  16 cycles       4,000 single-entry modifies of
+                                                                                   IPv6 /64 routes, mean, uniform
+                                                                                   IPv4 lookups in another table
+``modify_rate_v6_sorted``        ``meas_modify_rate_v6_sorted``    16 cycles       4,000 single-entry modifies of
+                                                                                   IPv6 /48 routes in key order, four
+                                                                                   neighbours to a level-48 word,
+                                                                                   uniform IPv4 lookups in another
+                                                                                   table
+================================ ================================= =============== ==================================
 
 The insert times are measured to the interrupt rather than to the
 completion's entry into the FIFO, so they include the registered interrupt

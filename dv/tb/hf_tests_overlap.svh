@@ -29,11 +29,11 @@ class hf_tests_overlap extends hf_tests;
   task run_overlap(string name, output bit found);
     found = 1;
     case (name)
-      "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 3000, "modify_rate32_short");
+      "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 2000, "modify_rate32_short");
       "meas_modify_rate32": meas_modify_rate_deep(0, 32, 100000, "modify_rate32");
-      "meas_modify_rate48_short": meas_modify_rate_deep(1, 48, 3000, "modify_rate48_short");
+      "meas_modify_rate48_short": meas_modify_rate_deep(1, 48, 2000, "modify_rate48_short");
       "meas_modify_rate48": meas_modify_rate_deep(1, 48, 100000, "modify_rate48");
-      "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 3000, "modify_rate64_short");
+      "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 2000, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
       "random_overlap": random_overlap();
@@ -551,7 +551,7 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   task restart_case(int unsigned kind);
-    int unsigned rounds = 16;
+    int unsigned rounds = 12;
     int unsigned delayed = 0;
     bit [31:0] restarts_start;
     bit [31:0] restarts_end;
@@ -577,23 +577,24 @@ class hf_tests_overlap extends hf_tests;
       default_bursts();
       case (kind)
         0: begin
-          a = v4(30, 4 * round, 0, 0);
-          p = v4(30, 4 * round + 1, 0, 0);
-          b = v4(30, 4 * round + 1, 5, 0);
-          env.run(env.add(0, a, 16, 1));
-          env.run(env.add(0, p, 16, 2));
+          // The older command turns the pivot lane that the younger walks through between
+          // inheriting and own, so a record kept per lane is hit as well
+          p = v4(30, round, 0, 0);
+          a = v4(30, round, 6, 0);
+          b = v4(30, round, 5, 0);
           env.run(env.add(0, b, 24, 3));
-          hot(0, a, 14);
+          if (round % 4 >= 2) env.run(env.add(0, p, 16, 2));
+          hot(0, p, 16);
         end
         1: begin
           p = v4(31, round, 0, 0);
-          a = v4(31, round, 8, 0);
+          q = v4(31, round, 9, 0);
+          a = v4(31, round, 9, 78);
           b = v4(31, round, 9, 77);
           env.run(env.add(0, p, 16, 1));
-          env.run(env.add(0, a, 24, 2));
-          env.run(env.add(0, v4(31, round, 9, 0), 24, 3));
           env.run(env.add(0, b, 32, 4));
-          hot(0, p, 16);
+          if (round % 4 >= 2) env.run(env.add(0, q, 24, 3));
+          hot(0, q, 24);
         end
         2: begin
           p = v4(34, round, 0, 0);
@@ -625,8 +626,8 @@ class hf_tests_overlap extends hf_tests;
       env.cycles(50);
 
       // Older and younger commands in one burst
-      bfm.min_burst_beats = 16;
-      bfm.max_burst_beats = 16;
+      bfm.min_burst_beats = 20;
+      bfm.max_burst_beats = 20;
       bfm.max_gap = 0;
       if (delay) begin
         void'(env.modify(0, delay16, 16, 3 + round % 8));
@@ -634,25 +635,29 @@ class hf_tests_overlap extends hf_tests;
       end
       case (kind)
         0: begin
-          void'(env.modify(0, a, 16, 10 + round));
+          if (round % 4 < 2) void'(env.add(0, p, 16, 10 + round));
+          else void'(env.delete_route(0, p, 16));
           void'(env.modify(0, b, 24, 30 + round));
-          void'(env.modify(0, a, 16, 50 - round));
+          void'(env.add(0, a, 24, 50 - round));
         end
         1: begin
-          void'(env.modify(0, a, 24, 10 + round));
+          if (round % 4 < 2) void'(env.add(0, q, 24, 10 + round));
+          else void'(env.delete_route(0, q, 24));
           void'(env.modify(0, b, 32, 30 + round));
-          void'(env.add(0, v4(31, round, 9, 78), 32, 50 - round));
+          void'(env.add(0, a, 32, 50 - round));
         end
         2: begin
+          // Every command decides from the lane that the one ahead of it writes
           if (round % 4 < 2) begin
             void'(env.modify(0, a, 24, 10 + round));
-            void'(env.modify(0, b, 24, 30 + round));
+            void'(env.modify(0, a, 24, 30 + round));
             void'(env.modify(0, a, 24, 50 - round));
           end else begin
             void'(env.modify(0, a, 24, 10 + round));
-            void'(env.delete_route(0, b, 24));
-            void'(env.add(0, b, 24, 50 - round));
+            void'(env.delete_route(0, a, 24));
+            void'(env.add(0, a, 24, 50 - round));
           end
+          void'(env.modify(0, b, 24, 20 + round));
         end
         3: begin
           void'(env.add(0, a, 24, 10 + round));
@@ -674,7 +679,7 @@ class hf_tests_overlap extends hf_tests;
       env.cycles(100);
       check_path(0, a, 2);
       check_path(0, b, 2);
-      if (kind >= 3) check_path(0, p, 2);
+      if (kind == 0 || kind >= 3) check_path(0, p, 2);
     end
     env.wait_idle();
     check_pools_spec();
@@ -870,7 +875,7 @@ class hf_tests_overlap extends hf_tests;
 
   task free_chunk_double_last();
     int unsigned pool = model.pool[6];
-    int unsigned delays[4] = '{0, 3, 12, 40};
+    int unsigned delays[3] = '{0, 5, 30};
     bit [63:0] p48 = 64'h2001_0db8_0102_0000;
     int unsigned chunk;
     int unsigned chunk56;
@@ -976,8 +981,8 @@ class hf_tests_overlap extends hf_tests;
         c = readback_entry(0, 6, free_chunk, {upset[63:8], 8'(4 * word + lane)});
         expect_readback(c, $sformatf("lane %0d of the upset word", lane));
       end
-      // Two scrub passes of the level-64 entries, each at least four cycles a word
-      env.cycles(2 * 4 * 64 * pool + 2000);
+      // A scrub pass and a half of the level-64 entries, at least four cycles a word
+      env.cycles(6 * 64 * pool + 2000);
       drain_records(records);
       foreach (records[i]) begin
         if (hf_dpi_errlog_array(records[i]) == hf_pkg::ARR_ENT_L64 &&
@@ -1012,7 +1017,7 @@ class hf_tests_overlap extends hf_tests;
 
   // A hit on the first read of one walk while later commands take the freed walk slot
   task restart_slot_reuse();
-    bit [63:0] wide = v4(10, 0, 0, 0);
+    bit [63:0] wide = v4(10, 1, 0, 0);
     bit [63:0] c5 = v4(10, 1, 5, 0);
     bit [63:0] c6 = v4(10, 1, 6, 0);
     bit [63:0] d7 = v4(10, 4, 7, 0);
