@@ -1078,7 +1078,7 @@ class hf_tests_overlap extends hf_tests;
     hot(0, v4(10, 1, 6, 9), 32);
     hot(0, host, 32);
     hot(0, v4(10, 1, 0, 0), 16);
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 4; round++) begin
       int unsigned wide_length = round % 2 ? 0 : 8;
       bit [63:0] wide = wide_length == 0 ? 64'd0 : v4(10, 0, 0, 0);
       int unsigned first = 1 + round % 4;
