@@ -265,6 +265,8 @@ Test                             Commands                                     Ch
                                  succeeds, readback behind a modify of the
                                  same word, a barrier in the middle, a multi-
                                  word range ahead of commands inside it
+``random_overlap6``              The same in an IPv6 table, with /40, /48 and Header pushes under overlapped
+                                 /56 in place of /16, /24 and /32             commands
 ``restart_walk16``               /16 route added over, or deleted from, a     Restart on the level-16 walk
                                  pivot, then a modify and an add that walk    word, paths read back
                                  through that pivot

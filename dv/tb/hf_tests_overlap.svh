@@ -18,6 +18,16 @@ class hf_tests_overlap extends hf_tests;
   // Next hops kept out of any_nh, rewritten behind modifies
   int unsigned spare_nh[$];
 
+  // Family of random_overlap
+  bit          ro_ipv6;
+  int unsigned ro_table;
+  int unsigned ro_len[3];
+  int unsigned ro_wide_len;
+  int unsigned ro_leaf_paths;
+  int unsigned ro_mid_level;
+  int unsigned ro_leaf_level;
+  int unsigned ro_top_chunk;
+
   // Route whose modify keeps the planner back busy with a header push
   bit   [63:0] delay16 = v4(21, 1, 0, 0);
 
@@ -36,7 +46,8 @@ class hf_tests_overlap extends hf_tests;
       "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 2000, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
-      "random_overlap": random_overlap();
+      "random_overlap": random_overlap(0);
+      "random_overlap6": random_overlap(1);
       "restart_walk16": restart_case(0);
       "restart_walk24": restart_case(1);
       "restart_range": restart_case(2);
@@ -363,107 +374,148 @@ class hf_tests_overlap extends hf_tests;
   // Random dependent commands, four in flight
   // ===========================================================================
 
-  function bit [63:0] quad16(int unsigned p);
-    return v4(10, 76 + p, 0, 0);
-  endfunction
-
-  function bit [63:0] quad24(int unsigned p, int unsigned b);
-    return v4(10, 76 + p, b, 0);
-  endfunction
-
-  function bit [63:0] quad32(int unsigned p, int unsigned b, int unsigned h);
+  // Three tiers of prefixes under four neighbouring top prefixes: /16, /24 and /32 in an
+  // IPv4 table, or /40, /48 and /56 in an IPv6 table
+  function bit [63:0] tier(int unsigned level, int unsigned p, int unsigned b = 0,
+                           int unsigned h = 0);
     int unsigned hosts[4] = '{1, 2, 66, 200};
-    return v4(10, 76 + p, b, hosts[h%4]);
+    bit [63:0] prefix = ro_ipv6 ? {16'h2001, 16'h0db8, 8'(p), 24'd0} : v4(10, 76 + p, 0, 0);
+    if (level >= 1) prefix |= 64'(b & 255) << (64 - ro_len[1]);
+    if (level >= 2) prefix |= 64'(hosts[h%4]) << (64 - ro_len[2]);
+    return prefix;
   endfunction
 
-  // Present route of the quad, or 0 length when none was found
+  function hf_cmd op_tier(int unsigned level, int unsigned p, int unsigned b = 0,
+                          int unsigned h = 0);
+    return random_op(ro_table, tier(level, p, b, h), ro_len[level]);
+  endfunction
+
+  // Present mid or leaf route, or 0 length when none was found
   function hf_route_t present_route();
     hf_route_t r;
     for (int tries = 0; tries < 16; tries++) begin
       int unsigned p = $urandom_range(3);
-      r.table_id = 0;
+      r.table_id = ro_table;
       if ($urandom_range(1)) begin
-        r.prefix = quad24(p, $urandom_range(31));
-        r.length = 24;
+        r.prefix = tier(1, p, $urandom_range(31));
+        r.length = ro_len[1];
       end else begin
-        r.prefix = quad32(p, $urandom_range(15), $urandom_range(3));
-        r.length = 32;
+        r.prefix = tier(2, p, $urandom_range(ro_leaf_paths - 1), $urandom_range(3));
+        r.length = ro_len[2];
       end
-      if (model.present(0, r.length, r.prefix)) return r;
+      if (model.present(ro_table, r.length, r.prefix)) return r;
     end
     r.length = 0;
     return r;
   endfunction
 
-  task random_overlap();
-    int unsigned chunk24[4];
+  // Readback of the top tier's entry, behind the commands already issued
+  function hf_cmd readback_top(int unsigned p);
+    if (!ro_ipv6) return env.readback(hf_regs::ARR_ENT[0], tier(0, p) >> 48, ro_table);
+    return readback_entry(ro_table, 3, ro_top_chunk, tier(0, p));
+  endfunction
+
+  // Chunk IDs of the top tier's chunk (IPv6) and of each mid-tier chunk
+  task learn_chunks(ref int unsigned chunk_mid[4]);
+    hf_cmd c;
+    int unsigned chunk;
+    if (!ro_ipv6) begin
+      for (int p = 0; p < 4; p++) chunk_of(ro_table, tier(0, p), chunk_mid[p]);
+      return;
+    end
+    c = env.readback(hf_regs::ARR_ENT[0], tier(0, 0) >> 48, ro_table);
+    expect_readback(c, "level-16 pivot");
+    chunk = c.cpl_hi[14:0];
+    for (int level = 1; level <= 2; level++) begin
+      c = readback_entry(ro_table, level, chunk, tier(0, 0));
+      expect_readback(c, $sformatf("level %0d pivot", level));
+      chunk = c.cpl_hi[14:0];
+    end
+    ro_top_chunk = chunk;
+    for (int p = 0; p < 4; p++) begin
+      c = readback_entry(ro_table, 3, ro_top_chunk, tier(0, p));
+      expect_readback(c, "level-40 pivot");
+      env.check(c.cpl_hi[21], $sformatf("level-40 entry %0d is no pivot: %h", p, c.cpl_hi));
+      chunk_mid[p] = c.cpl_hi[14:0];
+    end
+  endtask
+
+  task random_overlap(bit ipv6);
+    int unsigned chunk_mid[4];
     int unsigned groups = env.reduced ? 450 : 600;
     int unsigned template_count[9];
-    lookups_on();
+    ro_ipv6 = ipv6;
+    ro_table = ipv6 ? 2 : 0;
+    ro_len = ipv6 ? '{40, 48, 56} : '{16, 24, 32};
+    ro_wide_len = ro_len[0] - 2;
+    ro_leaf_paths = ipv6 ? 6 : 16;
+    ro_mid_level = ipv6 ? 4 : 1;
+    ro_leaf_level = ipv6 ? 5 : 2;
+    lookups_on(4'(1 << ro_table));
     src.uniform_pct = 10;
-    env.bring_up();
+    env.bring_up(ipv6 ? 4'b0100 : 4'b0000);
     env.setup_next_hops(48, 2);
     for (int i = 0; i < 8; i++) begin
       spare_nh.push_back(50 + i);
       void'(env.nh_write(50 + i, hf_regs::NH_FORWARD, 18'h20000 + i));
     end
-    hot(0, quad16(0), 14);
-    hot(0, quad24(0, 0), 19);
-    hot(0, quad24(1, 0), 19);
-    hot(0, quad24(2, 0), 20);
-    hot(0, quad24(3, 0), 20);
+    hot(ro_table, tier(0, 0), ro_wide_len);
+    for (int p = 0; p < 4; p++) hot(ro_table, tier(1, p, 0), ro_len[1] - 5);
 
-    // An anchor /24 keeps the level-24 chunk of every /16 of the quad in place
-    for (int p = 0; p < 4; p++) begin
-      env.run(env.add(0, quad24(p, 255), 24, env.any_nh()));
-      chunk_of(0, quad16(p), chunk24[p]);
-    end
+    // An anchor keeps the mid-tier chunk of every top prefix in place
+    for (int p = 0; p < 4; p++) env.run(env.add(ro_table, tier(1, p, 255), ro_len[1], env.any_nh()));
+    learn_chunks(chunk_mid);
     bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
 
     stream_bursts();
     for (int g = 0; g < groups; g++) begin
       int unsigned kind = $urandom_range(8);
       int unsigned p = $urandom_range(3);
-      int unsigned b = $urandom_range(15);
+      int unsigned b = $urandom_range(ro_leaf_paths - 1);
       template_count[kind]++;
       case (kind)
         0: begin
-          // Four lanes of one level-24 word
+          // Four lanes of one mid-tier word
           int unsigned w = $urandom_range(7);
-          repeat (4) void'(random_op(0, quad24(p, 4 * w + $urandom_range(3)), 24));
+          repeat (4) void'(op_tier(1, p, 4 * w + $urandom_range(3)));
         end
         1: begin
           // Parent and child
-          void'(random_op(0, quad24(p, b), 24));
-          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
-          if ($urandom_range(1)) void'(random_op(0, quad16(p), 16));
-          else void'(random_op(0, quad16(0), 14));
-          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+          void'(op_tier(1, p, b));
+          void'(op_tier(2, p, b, $urandom_range(3)));
+          if ($urandom_range(1)) void'(op_tier(0, p));
+          else void'(random_op(ro_table, tier(0, 0), ro_wide_len));
+          void'(op_tier(2, p, b, $urandom_range(3)));
         end
         2: begin
           // Split, then a modify under the new chunk
           int unsigned h = $urandom_range(3);
-          for (int tries = 0; tries < 8 && model.chunk_live(0, 2, quad24(p, b)); tries++)
-            b = $urandom_range(15);
-          if (model.present(0, 32, quad32(p, b, h))) void'(env.delete_route(0, quad32(p, b, h), 32));
-          else void'(env.add(0, quad32(p, b, h), 32, env.any_nh()));
-          void'(random_op(0, quad32(p, b, h), 32));
-          void'(random_op(0, quad32(p, b, h + 1), 32));
-          void'(random_op(0, quad24(p, b), 24));
+          bit [63:0] leaf;
+          for (int tries = 0;
+               tries < 8 && model.chunk_live(ro_table, ro_leaf_level, tier(1, p, b));
+               tries++)
+          b = $urandom_range(ro_leaf_paths - 1);
+          leaf = tier(2, p, b, h);
+          if (model.present(ro_table, ro_len[2], leaf))
+            void'(env.delete_route(ro_table, leaf, ro_len[2]));
+          else void'(env.add(ro_table, leaf, ro_len[2], env.any_nh()));
+          void'(op_tier(2, p, b, h));
+          void'(op_tier(2, p, b, h + 1));
+          void'(op_tier(1, p, b));
         end
         3: begin
           // Modify then delete, and back
           hf_route_t r = present_route();
           if (r.length == 0) begin
-            r.prefix = quad24(p, b);
-            r.length = 24;
-            void'(env.add(0, r.prefix, 24, env.any_nh()));
+            r.prefix = tier(1, p, b);
+            r.length = ro_len[1];
+            void'(env.add(ro_table, r.prefix, r.length, env.any_nh()));
           end else begin
-            void'(env.modify(0, r.prefix, r.length, env.any_nh()));
+            void'(env.modify(ro_table, r.prefix, r.length, env.any_nh()));
           end
-          void'(env.delete_route(0, r.prefix, r.length));
-          void'(env.add(0, r.prefix, r.length, env.any_nh()));
-          void'(env.modify(0, r.prefix, r.length, env.any_nh()));
+          void'(env.delete_route(ro_table, r.prefix, r.length));
+          void'(env.add(ro_table, r.prefix, r.length, env.any_nh()));
+          void'(env.modify(ro_table, r.prefix, r.length, env.any_nh()));
         end
         4: begin
           // Next-hop writes behind the modifies that move onto them
@@ -471,65 +523,69 @@ class hf_tests_overlap extends hf_tests;
           int unsigned first = spare_nh[$urandom_range(spare_nh.size()-1)];
           int unsigned second = spare_nh[$urandom_range(spare_nh.size()-1)];
           if (r.length == 0) begin
-            r.prefix = quad16(p);
-            r.length = 16;
+            r.prefix = tier(0, p);
+            r.length = ro_len[0];
           end
-          if (model.present(0, r.length, r.prefix)) void'(env.modify(0, r.prefix, r.length, first));
-          else void'(env.add(0, r.prefix, r.length, first));
+          if (model.present(ro_table, r.length, r.prefix))
+            void'(env.modify(ro_table, r.prefix, r.length, first));
+          else void'(env.add(ro_table, r.prefix, r.length, first));
           void'(env.nh_write(first, $urandom_range(5) ? hf_regs::NH_FORWARD : hf_regs::NH_DROP,
                              $urandom_range(18'h3ffff)));
-          void'(env.modify(0, r.prefix, r.length, second));
+          void'(env.modify(ro_table, r.prefix, r.length, second));
           void'(env.nh_write(second, hf_regs::NH_FORWARD, $urandom_range(18'h3ffff)));
         end
         5: begin
           // Failing commands behind one that succeeds
-          bit [63:0] x = quad24(p, b);
+          bit [63:0] x = tier(1, p, b);
           hf_cmd c;
-          if (model.present(0, 24, x)) void'(env.modify(0, x, 24, env.any_nh()));
-          else void'(env.add(0, x, 24, env.any_nh()));
-          void'(env.add(0, x, 24, env.any_nh()));
+          if (model.present(ro_table, ro_len[1], x)) void'(env.modify(ro_table, x, ro_len[1], env.any_nh()));
+          else void'(env.add(ro_table, x, ro_len[1], env.any_nh()));
+          void'(env.add(ro_table, x, ro_len[1], env.any_nh()));
           case ($urandom_range(3))
-            0: void'(env.add(0, x, 33, env.any_nh()));
-            1: void'(env.issue(env.make(8'h09, 0)));
-            2: void'(env.delete_route(0, quad32(p, 16 + $urandom_range(15), 3), 32));
+            0: void'(env.add(ro_table, x, ipv6 ? 65 : 33, env.any_nh()));
+            1: void'(env.issue(env.make(8'h09, ro_table)));
+            2: begin
+              bit [63:0] absent = tier(2, p, ro_leaf_paths + $urandom_range(9), 3);
+              void'(env.delete_route(ro_table, absent, ro_len[2]));
+            end
             default: begin
-              c = env.make(hf_regs::OP_DELETE, 0);
+              c = env.make(hf_regs::OP_DELETE, ro_table);
               c.prefix = x;
-              c.length = 24;
+              c.length = ro_len[1];
               c.repl_valid = 1;
-              c.repl_length = 24;
+              c.repl_length = ro_len[1];
               void'(env.issue(c));
             end
           endcase
-          void'(random_op(0, x, 24));
+          void'(op_tier(1, p, b));
         end
         6: begin
           // Readback behind a modify of the same word
-          void'(random_op(0, quad16(p), 16));
-          void'(env.readback(hf_regs::ARR_ENT[0], quad16(p) >> 48, 0));
-          void'(random_op(0, quad24(p, b), 24));
-          void'(readback_entry(0, 1, chunk24[p], quad24(p, b)));
+          void'(op_tier(0, p));
+          void'(readback_top(p));
+          void'(op_tier(1, p, b));
+          void'(readback_entry(ro_table, ro_mid_level, chunk_mid[p], tier(1, p, b)));
         end
         7: begin
           // Barrier in the middle
-          void'(random_op(0, quad24(p, b), 24));
-          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
+          void'(op_tier(1, p, b));
+          void'(op_tier(2, p, b, $urandom_range(3)));
           void'(env.barrier());
-          void'(random_op(0, quad24(p, b ^ 1), 24));
+          void'(op_tier(1, p, b ^ 1));
         end
         default: begin
           // Range of several words ahead of single-entry commands in it
-          void'(random_op(0, quad24(p, b & 8'hf0), 20 + 2 * $urandom_range(1)));
-          void'(random_op(0, quad24(p, b), 24));
-          void'(random_op(0, quad32(p, b, $urandom_range(3)), 32));
-          void'(env.readback(hf_regs::ARR_ENT[0], quad16(p) >> 48, 0));
+          void'(random_op(ro_table, tier(1, p, b & 8'hf0), ro_len[1] - 4 + 2 * $urandom_range(1)));
+          void'(op_tier(1, p, b));
+          void'(op_tier(2, p, b, $urandom_range(3)));
+          void'(readback_top(p));
         end
       endcase
       while (bfm.beat_q.size() > 256) @(posedge vif.clk);
       if (g % 75 == 74) begin
         hf_route_t r = present_route();
         env.wait_idle();
-        if (r.length != 0) check_path(0, r.prefix, 2);
+        if (r.length != 0) check_path(ro_table, r.prefix, 6);
         stream_bursts();
       end
     end
