@@ -18,15 +18,15 @@ class hf_tests_overlap extends hf_tests;
   // Next hops kept out of any_nh, rewritten behind modifies
   int unsigned spare_nh[$];
 
-  // Family of random_overlap
-  bit          ro_ipv6;
-  int unsigned ro_table;
-  int unsigned ro_len[3];
-  int unsigned ro_wide_len;
-  int unsigned ro_leaf_paths;
-  int unsigned ro_mid_level;
-  int unsigned ro_leaf_level;
-  int unsigned ro_top_chunk;
+  // Table and tier lengths of random_overlap
+  bit          tier_ipv6;
+  int unsigned tier_table;
+  int unsigned tier_length[3];
+  int unsigned tier_wide_length;
+  int unsigned tier_leaf_paths;
+  int unsigned tier_mid_level;
+  int unsigned tier_leaf_level;
+  int unsigned tier_top_chunk;
 
   // Route whose modify keeps the planner back busy with a header push
   bit   [63:0] delay16 = v4(21, 1, 0, 0);
@@ -35,7 +35,7 @@ class hf_tests_overlap extends hf_tests;
     super.new(env);
   endfunction
 
-  // Returns 0 for a name this file does not hold
+  // found is 0 for a name that this file does not hold
   task run_overlap(string name, output bit found);
     found = 1;
     case (name)
@@ -262,7 +262,8 @@ class hf_tests_overlap extends hf_tests;
         for (int j = 0; j < 2; j++) begin
           bit [63:0] p48 = p40 | {40'd0, 8'($urandom), 16'd0};
           if (length == 48) begin
-            for (int k = 0; k < 50; k++) add_leaf(leaves, 2, p40 | {40'd0, 8'($urandom), 16'd0}, 48);
+            for (int k = 0; k < 50; k++)
+              add_leaf(leaves, 2, p40 | {40'd0, 8'($urandom), 16'd0}, 48);
           end else begin
             for (int k = 0; k < 3; k++) begin
               bit [63:0] p56 = p48 | {48'd0, 8'($urandom), 8'd0};
@@ -379,15 +380,15 @@ class hf_tests_overlap extends hf_tests;
   function bit [63:0] tier(int unsigned level, int unsigned p, int unsigned b = 0,
                            int unsigned h = 0);
     int unsigned hosts[4] = '{1, 2, 66, 200};
-    bit [63:0] prefix = ro_ipv6 ? {16'h2001, 16'h0db8, 8'(p), 24'd0} : v4(10, 76 + p, 0, 0);
-    if (level >= 1) prefix |= 64'(b & 255) << (64 - ro_len[1]);
-    if (level >= 2) prefix |= 64'(hosts[h%4]) << (64 - ro_len[2]);
+    bit [63:0] prefix = tier_ipv6 ? {16'h2001, 16'h0db8, 8'(p), 24'd0} : v4(10, 76 + p, 0, 0);
+    if (level >= 1) prefix |= 64'(b & 255) << (64 - tier_length[1]);
+    if (level >= 2) prefix |= 64'(hosts[h%4]) << (64 - tier_length[2]);
     return prefix;
   endfunction
 
   function hf_cmd op_tier(int unsigned level, int unsigned p, int unsigned b = 0,
                           int unsigned h = 0);
-    return random_op(ro_table, tier(level, p, b, h), ro_len[level]);
+    return random_op(tier_table, tier(level, p, b, h), tier_length[level]);
   endfunction
 
   // Present mid or leaf route, or 0 length when none was found
@@ -395,15 +396,15 @@ class hf_tests_overlap extends hf_tests;
     hf_route_t r;
     for (int tries = 0; tries < 16; tries++) begin
       int unsigned p = $urandom_range(3);
-      r.table_id = ro_table;
+      r.table_id = tier_table;
       if ($urandom_range(1)) begin
         r.prefix = tier(1, p, $urandom_range(31));
-        r.length = ro_len[1];
+        r.length = tier_length[1];
       end else begin
-        r.prefix = tier(2, p, $urandom_range(ro_leaf_paths - 1), $urandom_range(3));
-        r.length = ro_len[2];
+        r.prefix = tier(2, p, $urandom_range(tier_leaf_paths - 1), $urandom_range(3));
+        r.length = tier_length[2];
       end
-      if (model.present(ro_table, r.length, r.prefix)) return r;
+      if (model.present(tier_table, r.length, r.prefix)) return r;
     end
     r.length = 0;
     return r;
@@ -411,29 +412,29 @@ class hf_tests_overlap extends hf_tests;
 
   // Readback of the top tier's entry, behind the commands already issued
   function hf_cmd readback_top(int unsigned p);
-    if (!ro_ipv6) return env.readback(hf_regs::ARR_ENT[0], tier(0, p) >> 48, ro_table);
-    return readback_entry(ro_table, 3, ro_top_chunk, tier(0, p));
+    if (!tier_ipv6) return env.readback(hf_regs::ARR_ENT[0], tier(0, p) >> 48, tier_table);
+    return readback_entry(tier_table, 3, tier_top_chunk, tier(0, p));
   endfunction
 
   // Chunk IDs of the top tier's chunk (IPv6) and of each mid-tier chunk
   task learn_chunks(ref int unsigned chunk_mid[4]);
     hf_cmd c;
     int unsigned chunk;
-    if (!ro_ipv6) begin
-      for (int p = 0; p < 4; p++) chunk_of(ro_table, tier(0, p), chunk_mid[p]);
+    if (!tier_ipv6) begin
+      for (int p = 0; p < 4; p++) chunk_of(tier_table, tier(0, p), chunk_mid[p]);
       return;
     end
-    c = env.readback(hf_regs::ARR_ENT[0], tier(0, 0) >> 48, ro_table);
+    c = env.readback(hf_regs::ARR_ENT[0], tier(0, 0) >> 48, tier_table);
     expect_readback(c, "level-16 pivot");
     chunk = c.cpl_hi[14:0];
     for (int level = 1; level <= 2; level++) begin
-      c = readback_entry(ro_table, level, chunk, tier(0, 0));
+      c = readback_entry(tier_table, level, chunk, tier(0, 0));
       expect_readback(c, $sformatf("level %0d pivot", level));
       chunk = c.cpl_hi[14:0];
     end
-    ro_top_chunk = chunk;
+    tier_top_chunk = chunk;
     for (int p = 0; p < 4; p++) begin
-      c = readback_entry(ro_table, 3, ro_top_chunk, tier(0, p));
+      c = readback_entry(tier_table, 3, tier_top_chunk, tier(0, p));
       expect_readback(c, "level-40 pivot");
       env.check(c.cpl_hi[21], $sformatf("level-40 entry %0d is no pivot: %h", p, c.cpl_hi));
       chunk_mid[p] = c.cpl_hi[14:0];
@@ -444,14 +445,14 @@ class hf_tests_overlap extends hf_tests;
     int unsigned chunk_mid[4];
     int unsigned groups = env.reduced ? 450 : 600;
     int unsigned template_count[9];
-    ro_ipv6 = ipv6;
-    ro_table = ipv6 ? 2 : 0;
-    ro_len = ipv6 ? '{40, 48, 56} : '{16, 24, 32};
-    ro_wide_len = ro_len[0] - 2;
-    ro_leaf_paths = ipv6 ? 6 : 16;
-    ro_mid_level = ipv6 ? 4 : 1;
-    ro_leaf_level = ipv6 ? 5 : 2;
-    lookups_on(4'(1 << ro_table));
+    tier_ipv6 = ipv6;
+    tier_table = ipv6 ? 2 : 0;
+    tier_length = ipv6 ? '{40, 48, 56} : '{16, 24, 32};
+    tier_wide_length = tier_length[0] - 2;
+    tier_leaf_paths = ipv6 ? 6 : 16;
+    tier_mid_level = ipv6 ? 4 : 1;
+    tier_leaf_level = ipv6 ? 5 : 2;
+    lookups_on(4'(1 << tier_table));
     src.uniform_pct = 10;
     env.bring_up(ipv6 ? 4'b0100 : 4'b0000);
     env.setup_next_hops(48, 2);
@@ -459,11 +460,12 @@ class hf_tests_overlap extends hf_tests;
       spare_nh.push_back(50 + i);
       void'(env.nh_write(50 + i, hf_regs::NH_FORWARD, 18'h20000 + i));
     end
-    hot(ro_table, tier(0, 0), ro_wide_len);
-    for (int p = 0; p < 4; p++) hot(ro_table, tier(1, p, 0), ro_len[1] - 5);
+    hot(tier_table, tier(0, 0), tier_wide_length);
+    for (int p = 0; p < 4; p++) hot(tier_table, tier(1, p, 0), tier_length[1] - 5);
 
     // An anchor keeps the mid-tier chunk of every top prefix in place
-    for (int p = 0; p < 4; p++) env.run(env.add(ro_table, tier(1, p, 255), ro_len[1], env.any_nh()));
+    for (int p = 0; p < 4; p++)
+      env.run(env.add(tier_table, tier(1, p, 255), tier_length[1], env.any_nh()));
     learn_chunks(chunk_mid);
     bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
 
@@ -471,7 +473,7 @@ class hf_tests_overlap extends hf_tests;
     for (int g = 0; g < groups; g++) begin
       int unsigned kind = $urandom_range(8);
       int unsigned p = $urandom_range(3);
-      int unsigned b = $urandom_range(ro_leaf_paths - 1);
+      int unsigned b = $urandom_range(tier_leaf_paths - 1);
       template_count[kind]++;
       case (kind)
         0: begin
@@ -484,7 +486,7 @@ class hf_tests_overlap extends hf_tests;
           void'(op_tier(1, p, b));
           void'(op_tier(2, p, b, $urandom_range(3)));
           if ($urandom_range(1)) void'(op_tier(0, p));
-          else void'(random_op(ro_table, tier(0, 0), ro_wide_len));
+          else void'(random_op(tier_table, tier(0, 0), tier_wide_length));
           void'(op_tier(2, p, b, $urandom_range(3)));
         end
         2: begin
@@ -492,13 +494,13 @@ class hf_tests_overlap extends hf_tests;
           int unsigned h = $urandom_range(3);
           bit [63:0] leaf;
           for (int tries = 0;
-               tries < 8 && model.chunk_live(ro_table, ro_leaf_level, tier(1, p, b));
+               tries < 8 && model.chunk_live(tier_table, tier_leaf_level, tier(1, p, b));
                tries++)
-          b = $urandom_range(ro_leaf_paths - 1);
+          b = $urandom_range(tier_leaf_paths - 1);
           leaf = tier(2, p, b, h);
-          if (model.present(ro_table, ro_len[2], leaf))
-            void'(env.delete_route(ro_table, leaf, ro_len[2]));
-          else void'(env.add(ro_table, leaf, ro_len[2], env.any_nh()));
+          if (model.present(tier_table, tier_length[2], leaf))
+            void'(env.delete_route(tier_table, leaf, tier_length[2]));
+          else void'(env.add(tier_table, leaf, tier_length[2], env.any_nh()));
           void'(op_tier(2, p, b, h));
           void'(op_tier(2, p, b, h + 1));
           void'(op_tier(1, p, b));
@@ -508,14 +510,14 @@ class hf_tests_overlap extends hf_tests;
           hf_route_t r = present_route();
           if (r.length == 0) begin
             r.prefix = tier(1, p, b);
-            r.length = ro_len[1];
-            void'(env.add(ro_table, r.prefix, r.length, env.any_nh()));
+            r.length = tier_length[1];
+            void'(env.add(tier_table, r.prefix, r.length, env.any_nh()));
           end else begin
-            void'(env.modify(ro_table, r.prefix, r.length, env.any_nh()));
+            void'(env.modify(tier_table, r.prefix, r.length, env.any_nh()));
           end
-          void'(env.delete_route(ro_table, r.prefix, r.length));
-          void'(env.add(ro_table, r.prefix, r.length, env.any_nh()));
-          void'(env.modify(ro_table, r.prefix, r.length, env.any_nh()));
+          void'(env.delete_route(tier_table, r.prefix, r.length));
+          void'(env.add(tier_table, r.prefix, r.length, env.any_nh()));
+          void'(env.modify(tier_table, r.prefix, r.length, env.any_nh()));
         end
         4: begin
           // Next-hop writes behind the modifies that move onto them
@@ -524,36 +526,37 @@ class hf_tests_overlap extends hf_tests;
           int unsigned second = spare_nh[$urandom_range(spare_nh.size()-1)];
           if (r.length == 0) begin
             r.prefix = tier(0, p);
-            r.length = ro_len[0];
+            r.length = tier_length[0];
           end
-          if (model.present(ro_table, r.length, r.prefix))
-            void'(env.modify(ro_table, r.prefix, r.length, first));
-          else void'(env.add(ro_table, r.prefix, r.length, first));
+          if (model.present(tier_table, r.length, r.prefix))
+            void'(env.modify(tier_table, r.prefix, r.length, first));
+          else void'(env.add(tier_table, r.prefix, r.length, first));
           void'(env.nh_write(first, $urandom_range(5) ? hf_regs::NH_FORWARD : hf_regs::NH_DROP,
                              $urandom_range(18'h3ffff)));
-          void'(env.modify(ro_table, r.prefix, r.length, second));
+          void'(env.modify(tier_table, r.prefix, r.length, second));
           void'(env.nh_write(second, hf_regs::NH_FORWARD, $urandom_range(18'h3ffff)));
         end
         5: begin
           // Failing commands behind one that succeeds
           bit [63:0] x = tier(1, p, b);
           hf_cmd c;
-          if (model.present(ro_table, ro_len[1], x)) void'(env.modify(ro_table, x, ro_len[1], env.any_nh()));
-          else void'(env.add(ro_table, x, ro_len[1], env.any_nh()));
-          void'(env.add(ro_table, x, ro_len[1], env.any_nh()));
+          if (model.present(tier_table, tier_length[1], x))
+            void'(env.modify(tier_table, x, tier_length[1], env.any_nh()));
+          else void'(env.add(tier_table, x, tier_length[1], env.any_nh()));
+          void'(env.add(tier_table, x, tier_length[1], env.any_nh()));
           case ($urandom_range(3))
-            0: void'(env.add(ro_table, x, ipv6 ? 65 : 33, env.any_nh()));
-            1: void'(env.issue(env.make(8'h09, ro_table)));
+            0: void'(env.add(tier_table, x, ipv6 ? 65 : 33, env.any_nh()));
+            1: void'(env.issue(env.make(8'h09, tier_table)));
             2: begin
-              bit [63:0] absent = tier(2, p, ro_leaf_paths + $urandom_range(9), 3);
-              void'(env.delete_route(ro_table, absent, ro_len[2]));
+              bit [63:0] absent = tier(2, p, tier_leaf_paths + $urandom_range(9), 3);
+              void'(env.delete_route(tier_table, absent, tier_length[2]));
             end
             default: begin
-              c = env.make(hf_regs::OP_DELETE, ro_table);
+              c = env.make(hf_regs::OP_DELETE, tier_table);
               c.prefix = x;
-              c.length = ro_len[1];
+              c.length = tier_length[1];
               c.repl_valid = 1;
-              c.repl_length = ro_len[1];
+              c.repl_length = tier_length[1];
               void'(env.issue(c));
             end
           endcase
@@ -564,7 +567,7 @@ class hf_tests_overlap extends hf_tests;
           void'(op_tier(0, p));
           void'(readback_top(p));
           void'(op_tier(1, p, b));
-          void'(readback_entry(ro_table, ro_mid_level, chunk_mid[p], tier(1, p, b)));
+          void'(readback_entry(tier_table, tier_mid_level, chunk_mid[p], tier(1, p, b)));
         end
         7: begin
           // Barrier in the middle
@@ -575,7 +578,8 @@ class hf_tests_overlap extends hf_tests;
         end
         default: begin
           // Range of several words ahead of single-entry commands in it
-          void'(random_op(ro_table, tier(1, p, b & 8'hf0), ro_len[1] - 4 + 2 * $urandom_range(1)));
+          void'(random_op(tier_table, tier(1, p, b & 8'hf0),
+                          tier_length[1] - 4 + 2 * $urandom_range(1)));
           void'(op_tier(1, p, b));
           void'(op_tier(2, p, b, $urandom_range(3)));
           void'(readback_top(p));
@@ -585,7 +589,7 @@ class hf_tests_overlap extends hf_tests;
       if (g % 75 == 74) begin
         hf_route_t r = present_route();
         env.wait_idle();
-        if (r.length != 0) check_path(ro_table, r.prefix, 6);
+        if (r.length != 0) check_path(tier_table, r.prefix, 6);
         stream_bursts();
       end
     end
@@ -1009,7 +1013,7 @@ class hf_tests_overlap extends hf_tests;
       bank = word % 8;
       row  = free_chunk * 8 + word / 8;
       hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L64, bank, row, 5, 61);
-      env.note($sformatf("double-bit upset in word %0d of free chunk %0d, add %0d cycles after the scrub",
+      env.note($sformatf("double-bit upset in word %0d of free chunk %0d, add %0d cycles later",
                          word, free_chunk, delays[round]));
 
       // Scrubber on; the add goes out once the error record appears
@@ -1118,7 +1122,8 @@ class hf_tests_overlap extends hf_tests;
     check_pools_spec();
     restarts(restarts_end);
     env.note($sformatf("%0d walk restarts over 200 rounds", restarts_end - restarts_start));
-    env.check(restarts_end != restarts_start, "PLAN_RESTARTS did not rise, the case was not reached");
+    env.check(restarts_end != restarts_start,
+              "PLAN_RESTARTS did not rise, the case was not reached");
   endtask
 
   // Cover modified, then a delete that collapses (0) or an add that splits (1) under it
