@@ -371,6 +371,11 @@ Measurement                      Test                              Limit        
                                                                                    table
 ================================ ================================= =============== ==================================
 
+A modify-rate run of 100,000 commands stops sending after 2,400,000 cycles,
+so that it ends before the testbench watchdog. It then prints the rate over
+the commands completed and fails, because a design that meets the limit needs
+no more than 1,600,000 cycles.
+
 The insert times are measured to the interrupt rather than to the
 completion's entry into the FIFO, so they include the registered interrupt
 delay and are an upper bound.
