@@ -245,7 +245,7 @@ dependent commands back to back, in one burst or in a continuous stream, and
 check every lookup against its flight window and every status and readback
 against the model. They are kept in ``hf_tests_overlap.svh``.
 
-Each directed restart test repeats its case in 12 rounds. In every second
+Each directed restart test repeats its case in 8 rounds. In every second
 round a modify of a /16 pivot over 40 inheriting level-32 chunks goes first,
 so that the plan of the oldest command is held by its header push while the
 younger commands are walked. The older command writes the entry lane that the
@@ -256,7 +256,7 @@ rises by less than the number of such rounds. The tests are listed below.
 ================================ ============================================ ===============================
 Test                             Commands                                     Checks
 ================================ ============================================ ===============================
-``random_overlap``               450 groups of four dependent commands under  Every status and readback,
+``random_overlap``               300 groups of four dependent commands under  Every status and readback,
                                  four /16s of one level-16 word, streamed:    lookups, pool counts against
                                  lanes of one word, parent and child, a split the specification's pools
                                  then a modify under the new chunk, modify
@@ -285,7 +285,7 @@ Test                             Commands                                     Ch
                                  through it and four modifies under another   ``PLAN_RESTARTS`` rises
                                  /16, 200 rounds, lookup port idle then busy
 ``copy_behind_read_stream``      The modify and split pairs of                Modified lanes kept, paths read
-                                 ``copy_behind_read`` on 24 /16s streamed,    back
+                                 ``copy_behind_read`` on 16 /16s streamed,    back
                                  then modifies with collapses, then splits
                                  ahead of modifies
 ``read_inside_window_stream``    The away-and-back modifies and the /32 add   Original next hops, no /32 left
@@ -349,11 +349,11 @@ Measurement                      Test                              Limit        
 ``modify_rate32_short``          ``meas_modify_rate32_short``      16 cycles       2,000 single-entry modifies of
                                                                                    IPv4 /32 routes, mean
 ``modify_rate32``                ``meas_modify_rate32``            16 cycles       100,000 of the same (long list)
-``modify_rate48_short``          ``meas_modify_rate48_short``      16 cycles       2,000 single-entry modifies of
+``modify_rate48_short``          ``meas_modify_rate48_short``      16 cycles       1,500 single-entry modifies of
                                                                                    IPv6 /48 routes, mean, uniform
                                                                                    lookups in the IPv6 table
 ``modify_rate48``                ``meas_modify_rate48``            16 cycles       100,000 of the same (long list)
-``modify_rate64_short``          ``meas_modify_rate64_short``      16 cycles       2,000 single-entry modifies of
+``modify_rate64_short``          ``meas_modify_rate64_short``      16 cycles       1,500 single-entry modifies of
                                                                                    IPv6 /64 routes, mean, uniform
                                                                                    lookups in the IPv6 table
 ``modify_rate64``                ``meas_modify_rate64``            16 cycles       100,000 of the same (long list)

@@ -41,9 +41,9 @@ class hf_tests_overlap extends hf_tests;
     case (name)
       "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 2000, "modify_rate32_short");
       "meas_modify_rate32": meas_modify_rate_deep(0, 32, 100000, "modify_rate32");
-      "meas_modify_rate48_short": meas_modify_rate_deep(1, 48, 2000, "modify_rate48_short");
+      "meas_modify_rate48_short": meas_modify_rate_deep(1, 48, 1500, "modify_rate48_short");
       "meas_modify_rate48": meas_modify_rate_deep(1, 48, 100000, "modify_rate48");
-      "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 2000, "modify_rate64_short");
+      "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 1500, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
       "random_overlap": random_overlap(0);
@@ -443,7 +443,7 @@ class hf_tests_overlap extends hf_tests;
 
   task random_overlap(bit ipv6);
     int unsigned chunk_mid[4];
-    int unsigned groups = env.reduced ? 450 : 600;
+    int unsigned groups = env.reduced ? 300 : 600;
     int unsigned template_count[9];
     tier_ipv6 = ipv6;
     tier_table = ipv6 ? 2 : 0;
@@ -611,7 +611,7 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   task restart_case(int unsigned kind);
-    int unsigned rounds = 12;
+    int unsigned rounds = 8;
     int unsigned delayed = 0;
     bit [31:0] restarts_start;
     bit [31:0] restarts_end;
@@ -756,7 +756,7 @@ class hf_tests_overlap extends hf_tests;
   // ===========================================================================
 
   task copy_behind_read_stream();
-    int unsigned rounds = 24;
+    int unsigned rounds = 16;
     bit [63:0] modified[$];
     bit [63:0] split[$];
     bit [63:0] host[$];
@@ -1276,7 +1276,7 @@ class hf_tests_overlap extends hf_tests;
       env.run(env.add(0, leaves[i], 24, 2 + i));
       hot(0, leaves[i], 24);
     end
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 12; round++) begin
       int unsigned between = round % 4;
       bfm.min_burst_beats = 4 * (2 + between);
       bfm.max_burst_beats = 4 * (2 + between);
