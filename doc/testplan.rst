@@ -303,6 +303,24 @@ Test                             Commands                                     Ch
                                  over an inheriting level-48 chunk, changed   header on the paths
                                  under uniform then hammered lookups, then
                                  the same under /0
+``add_delete_rmw_window``        Add and delete of one /24 in one burst, 200  Entry inherited after every
+                                 rounds, the bank of its word hammered on odd round
+                                 rounds
+``read_inside_window_restart``   The away-and-back modifies of                Original next hops,
+                                 ``read_inside_window`` at levels 16, 24 and  ``PLAN_RESTARTS`` rises
+                                 32
+``same_cycle_restart``           Modify away and back of a /16, a /24 and a   Final next hop every round
+                                 /32 with 0 to 40 dropped window beats
+                                 between the two, three times each, lookup
+                                 port idle then busy
+``readback_behind_push``         Modify of a /8 (then /0) over an inheriting  Header data of the pushed chunk
+                                 level-32 chunk, up to two modifies elsewhere
+                                 and a readback of that chunk's header, in
+                                 one burst
+``split_behind_push``            Modify of an IPv6 /24 over chunks at levels  Routes through the new chunks,
+                                 32 to 48 and a /56 add that splits under an  paths read back
+                                 inheriting level-40 leaf, then the IPv4 form
+                                 with /0 and a /32
 ``no_space_inflight``            Level-56 pool exhausted, then /64 adds that  NO_SPACE, pool counts after
                                  need chunks at levels 32 or 24 to 56,        each add, retry OK after a
                                  between modifies, with half the lookups      delete

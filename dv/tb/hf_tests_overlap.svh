@@ -62,6 +62,11 @@ class hf_tests_overlap extends hf_tests;
       "split_after_cover_modify": cover_modify_then(1);
       "push_fanout_deep": push_fanout_deep();
       "root_readback_behind_change": root_readback_behind_change();
+      "add_delete_rmw_window": add_delete_rmw_window();
+      "read_inside_window_restart": read_inside_window_restart();
+      "same_cycle_restart": same_cycle_restart();
+      "readback_behind_push": readback_behind_push();
+      "split_behind_push": split_behind_push();
       "meas_modify_rate_v6_sorted":
       meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
       "meas_modify_rate_v6_64_short":
@@ -1293,6 +1298,230 @@ class hf_tests_overlap extends hf_tests;
       env.cycles(50);
     end
     check_pools_spec();
+  endtask
+
+  // ===========================================================================
+  // Cases from the planner pipeline model
+  // ===========================================================================
+
+  // Add and delete of one /24 in one burst, the bank of its word hammered on odd rounds
+  task add_delete_rmw_window();
+    bit [63:0] c5 = v4(10, 1, 5, 0);
+    bit [63:0] c6 = v4(10, 1, 6, 0);
+    int unsigned chunk24;
+    lookups_on();
+    src.uniform_pct = 10;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, c5, 24, 1));
+    chunk_of(0, c5, chunk24);
+    hot(0, c5, 24);
+    hot(0, c6, 24);
+    src.hammer_bank[0] = c6[52:50];
+    src.hammer_bank[1] = c6[44:42];
+    for (int round = 0; round < 200; round++) begin
+      hf_cmd c;
+      src.key_mode = round % 2 ? KEYS_HAMMER : KEYS_MIXED;
+      for (int level = 2; level < 7; level++) src.hammer_bank[level] = 3'($urandom);
+      bfm.min_burst_beats = 8;
+      bfm.max_burst_beats = 8;
+      bfm.max_gap = 0;
+      void'(env.add(0, c6, 24, 2));
+      void'(env.delete_route(0, c6, 24));
+      env.wait_idle();
+      default_bursts();
+      c = readback_entry(0, 1, chunk24, c6);
+      expect_readback(c, "entry of the deleted /24");
+    end
+    src.key_mode = KEYS_MIXED;
+    check_path(0, c5, 1);
+    check_pools_spec();
+    note_restarts("add and delete in one burst");
+  endtask
+
+  // The away-and-back modifies of read_inside_window, which must restart a walk
+  task read_inside_window_restart();
+    hf_route_t r[3];
+    int unsigned first_nh[3] = '{1, 2, 4};
+    bit [31:0] restarts_start;
+    bit [31:0] restarts_end;
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    r[0] = '{0, v4(10, 50, 0, 0), 16};
+    r[1] = '{0, v4(10, 51, 3, 0), 24};
+    r[2] = '{0, v4(10, 52, 3, 9), 32};
+    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
+    foreach (r[i]) begin
+      env.run(env.add(0, r[i].prefix, r[i].length, first_nh[i]));
+      hot(0, r[i].prefix, r[i].length);
+    end
+    env.wait_idle();
+    restarts(restarts_start);
+    for (int pass = 0; pass < 2; pass++) begin
+      src.enabled = pass == 1;
+      for (int round = 0; round < 24; round++) begin
+        hf_route_t route = r[round%3];
+        bfm.min_burst_beats = 8;
+        bfm.max_burst_beats = 8;
+        void'(env.modify(0, route.prefix, route.length, 10 + $urandom_range(20)));
+        void'(env.modify(0, route.prefix, route.length, first_nh[round%3]));
+        if (round % 2) env.wait_idle();
+        else env.cycles($urandom_range(20));
+      end
+      env.wait_idle();
+      default_bursts();
+      foreach (r[i]) begin
+        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
+                  "model lost the original next hop");
+        check_path(0, r[i].prefix, 2);
+      end
+    end
+    src.enabled = 1;
+    restarts(restarts_end);
+    env.note($sformatf("%0d walk restarts", restarts_end - restarts_start));
+    env.check(restarts_end != restarts_start,
+              "PLAN_RESTARTS did not rise over the away-and-back modifies");
+  endtask
+
+  // Modify away and back with 0 to 40 unused window beats between the two commands
+  task same_cycle_restart();
+    hf_route_t r[3];
+    lookups_on();
+    src.uniform_pct = 5;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    r[0] = '{0, v4(10, 50, 0, 0), 16};
+    r[1] = '{0, v4(10, 51, 3, 0), 24};
+    r[2] = '{0, v4(10, 52, 3, 9), 32};
+    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
+    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
+    foreach (r[i]) begin
+      env.run(env.add(0, r[i].prefix, r[i].length, 5));
+      hot(0, r[i].prefix, r[i].length);
+    end
+    env.wait_idle();
+
+    // A beat with its strobes low is accepted and dropped, so it spaces the commands
+    for (int pass = 0; pass < 2; pass++) begin
+      src.enabled = pass == 1;
+      for (int gap = 0; gap <= 40; gap++) begin
+        for (int rep = 0; rep < 3; rep++) begin
+          foreach (r[i]) begin
+            bfm.min_burst_beats = 8 + gap;
+            bfm.max_burst_beats = 8 + gap;
+            bfm.max_gap = 0;
+            void'(env.modify(0, r[i].prefix, r[i].length, 1));
+            repeat (gap) bfm.push_junk(8'h00);
+            void'(env.modify(0, r[i].prefix, r[i].length, 5));
+            env.wait_idle();
+          end
+        end
+        if (gap % 10 == 0) foreach (r[i]) check_path(0, r[i].prefix, 2);
+      end
+    end
+    default_bursts();
+    src.enabled = 1;
+    foreach (r[i]) begin
+      env.check(model.route_nh(0, r[i].length, r[i].prefix) == 5, "model lost the next hop");
+      check_path(0, r[i].prefix, 2);
+    end
+    note_restarts("gap sweep");
+  endtask
+
+  // Header readback of a level-32 chunk right behind a change that pushes into it
+  task readback_behind_push();
+    bit [63:0] host = v4(10, 1, 6, 7);
+    bit [63:0] others[2] = '{v4(10, 9, 1, 0), v4(10, 9, 2, 0)};
+    int unsigned chunk24;
+    int unsigned chunk32;
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, v4(10, 0, 0, 0), 8, 1));
+    env.run(env.add(0, host, 32, 5));
+    foreach (others[i]) env.run(env.add(0, others[i], 24, 6));
+    hot(0, v4(10, 1, 6, 0), 24);
+    chunk_of(0, host, chunk24);
+    c = readback_entry(0, 1, chunk24, host);
+    expect_readback(c, "level-24 pivot");
+    chunk32 = c.cpl_hi[14:0];
+
+    // The /8 over the chunk, then the /0 once the /8 is gone
+    for (int round = 0; round < 12; round++) begin
+      int unsigned between = round % 3;
+      int unsigned length = round < 9 ? 8 : 0;
+      bit [63:0] wide = round < 9 ? v4(10, 0, 0, 0) : 64'd0;
+      if (round == 9) begin
+        env.run(env.add(0, 0, 0, 1));
+        env.run(env.delete_route(0, v4(10, 0, 0, 0), 8));
+      end
+      bfm.min_burst_beats = 4 * (2 + between);
+      bfm.max_burst_beats = 4 * (2 + between);
+      bfm.max_gap = 0;
+      void'(env.modify(0, wide, length, 2 + round % 8));
+      for (int i = 0; i < between; i++) void'(env.modify(0, others[i], 24, 7 + round % 4));
+      void'(readback_header(0, 2, chunk32, host));
+      env.wait_idle();
+      default_bursts();
+    end
+    check_pools_spec();
+    note_restarts("readback behind a push");
+  endtask
+
+  // A split under a leaf whose header a push of the command ahead rewrites
+  task split_behind_push();
+    bit [63:0] route = 64'h2001_0d00_0000_0000;
+    bit [63:0] deep = 64'h2001_0db8_0001_0000;
+    bit [63:0] leaf56 = 64'h2001_0db8_0200_0100;
+    bit [63:0] host = v4(10, 1, 6, 7);
+    lookups_on(4'b0101);
+    src.uniform_pct = 10;
+    env.bring_up(4'b0100);
+    env.setup_next_hops(16, 0);
+    hot(2, 64'h2001_0db8_0200_0200, 64);
+    hot(2, 64'h2001_0db8_0200_0100, 64);
+    hot(2, 64'h2001_0db8_0200_0000, 40);
+    hot(0, v4(10, 1, 6, 9), 32);
+    hot(0, host, 32);
+
+    // IPv6: the /24 over chunks at levels 32 to 48, a /56 split under level 40
+    env.run(env.add(2, route, 24, 1));
+    env.run(env.add(2, deep, 48, 3));
+    for (int round = 0; round < 8; round++) begin
+      bfm.min_burst_beats = 8;
+      bfm.max_burst_beats = 8;
+      bfm.max_gap = 0;
+      void'(env.modify(2, route, 24, 2 + round % 4));
+      void'(env.add(2, leaf56, 56, 4));
+      env.wait_idle();
+      default_bursts();
+      check_path(2, 64'h2001_0db8_0200_0200, 6);
+      check_path(2, leaf56, 6);
+      env.run(env.delete_route(2, leaf56, 56));
+    end
+
+    // IPv4: the /0 over a level-24 chunk of inheriting entries, a /32 split under it
+    env.run(env.add(0, 0, 0, 1));
+    env.run(env.add(0, v4(10, 1, 5, 0), 24, 6));
+    for (int round = 0; round < 3; round++) begin
+      bfm.min_burst_beats = 8;
+      bfm.max_burst_beats = 8;
+      bfm.max_gap = 0;
+      void'(env.modify(0, 0, 0, 2 + round));
+      void'(env.add(0, host, 32, 4));
+      env.wait_idle();
+      default_bursts();
+      check_path(0, v4(10, 1, 6, 9), 2);
+      env.run(env.delete_route(0, host, 32));
+    end
+    check_pools_spec();
+    note_restarts("splits behind pushes");
   endtask
 
 endclass
