@@ -815,10 +815,10 @@ module tb_array;
   endtask
 
   task automatic idle_planner();
-    wq_push <= '0;
-    seq_commit <= 1'b0;
-    seq_abort <= 1'b0;
-    cmd_end <= 1'b0;
+    wq_push = '0;
+    seq_commit = 1'b0;
+    seq_abort = 1'b0;
+    cmd_end = 1'b0;
   endtask
 
   task automatic push_op(int unsigned seq, hf_wq_op_t op);
@@ -829,19 +829,19 @@ module tb_array;
       idle_planner();
       tick();
     end
-    wq_push <= NUM_WQ'(1) << q;
-    wq_op   <= op;
+    wq_push = NUM_WQ'(1) << q;
+    wq_op   = op;
     tick();
-    wq_push <= '0;
+    wq_push = '0;
   endtask
 
   task automatic lifecycle(int unsigned seq, bit commit, bit abort);
-    seq_commit <= commit;
-    seq_abort <= abort;
-    seq_id <= SEQ_W'(seq);
+    seq_commit = commit;
+    seq_abort = abort;
+    seq_id = SEQ_W'(seq);
     tick();
-    seq_commit <= 1'b0;
-    seq_abort  <= 1'b0;
+    seq_commit = 1'b0;
+    seq_abort  = 1'b0;
   endtask
 
   task automatic end_command(int unsigned seq, hf_status_e status);
@@ -851,11 +851,11 @@ module tb_array;
     record.opcode = 8'(OP_MODIFY);
     record.status = status;
     expected_cpl[seq] = record;
-    cmd_end <= 1'b1;
-    cmd_end_seq <= SEQ_W'(seq);
-    cmd_end_cpl <= record;
+    cmd_end = 1'b1;
+    cmd_end_seq = SEQ_W'(seq);
+    cmd_end_cpl = record;
     tick();
-    cmd_end <= 1'b0;
+    cmd_end = 1'b0;
   endtask
 
   function automatic hf_wq_op_t random_op(int unsigned seq, hf_wq_class_e cls, bit nh_command);

@@ -197,6 +197,11 @@ module tb_cmd_axi;
   int unsigned                   full_stall_cycles;
   int unsigned                   win_err_count;
 
+  // Handshakes seen by the monitor, which the drivers wait on
+  int unsigned                   aw_handshakes;
+  int unsigned                   w_handshakes;
+  int unsigned                   ar_handshakes;
+
   logic                          cmd_valid_prev;
   logic                          cmd_ready_prev;
   hf_cmd_t                       cmd_prev;
@@ -370,16 +375,19 @@ module tb_cmd_axi;
       end
 
       if (awvalid && awready) begin
+        aw_handshakes++;
         aw_model.push_back('{id: awid, beats: int'(awlen) + 1, size_bad: awsize != 3'd3});
         total_bursts++;
       end
       if (wvalid && wready) begin
+        w_handshakes++;
         w_data_model.push_back(wdata);
         w_strb_model.push_back(wstrb);
       end
       apply_beats();
 
       if (arvalid && arready) begin
+        ar_handshakes++;
         r_model.push_back('{id: arid, beats: int'(arlen) + 1});
         total_reads++;
       end
@@ -429,6 +437,17 @@ module tb_cmd_axi;
     arburst = 2'd1;
   endtask
 
+  // Waits for the monitor to count the handshake, then for the falling edge.
+  // Ready is not sampled here at the rising edge, because the simulators
+  // differ in whether a process resumed at that edge sees the design's new
+  // register values.
+  task automatic wait_handshake(ref int unsigned count);
+    int unsigned start;
+    start = count;
+    wait (count != start);
+    @(negedge clk);
+  endtask
+
   task automatic drive_aw(burst_c plan[$]);
     foreach (plan[i]) begin
       repeat (plan[i].aw_gap) @(negedge clk);
@@ -438,8 +457,7 @@ module tb_cmd_axi;
       awlen   = plan[i].len;
       awsize  = plan[i].size;
       awburst = plan[i].kind;
-      do @(posedge clk); while (!awready);
-      @(negedge clk);
+      wait_handshake(aw_handshakes);
       awvalid = 1'b0;
     end
   endtask
@@ -452,8 +470,7 @@ module tb_cmd_axi;
         wdata  = plan[i].data[j];
         wstrb  = plan[i].strb[j];
         wlast  = (j == plan[i].data.size() - 1);
-        do @(posedge clk); while (!wready);
-        @(negedge clk);
+        wait_handshake(w_handshakes);
         wvalid = 1'b0;
       end
     end
@@ -468,8 +485,7 @@ module tb_cmd_axi;
       arlen   = ($urandom_range(3) == 0) ? 8'($urandom) : 8'($urandom_range(7));
       arsize  = 3'($urandom);
       arburst = 2'($urandom_range(2));
-      do @(posedge clk); while (!arready);
-      @(negedge clk);
+      wait_handshake(ar_handshakes);
       arvalid = 1'b0;
     end
   endtask
