@@ -6,6 +6,9 @@
 HF_SIM          := poppy sim
 HF_SIM_FLAGS    :=
 
+# Random start state of the design in two states; {seed} takes the run's seed
+HF_SIM_RANDOM_START := --two-state=random:{seed} --two-state-module hf_top
+
 # Elaboration check: latches, loops, undriven and multiply driven nets
 HF_ELAB_CMD      = gatesyn lint --top hf_top --rules chip --no-latches \
                      $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_LIST)
@@ -20,3 +23,4 @@ HF_EQ_CMD        = eqcheck --config
 HF_PNR_ENV       = OPENROAD_EXE=$(shell command -v laypnr)
 
 export HF_SIM
+export HF_SIM_RANDOM_START
