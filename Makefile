@@ -22,7 +22,7 @@ define_reduced := -DHF_CFG_REDUCED
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # ==============================================================================
 # Lint
@@ -57,8 +57,14 @@ lint-slang:
 # Simulation
 # ==============================================================================
 
+# Every test in the regression simulator, then the runs from a random start
+# state in both simulators
 test:
 	python3 dv/run_tests.py --jobs $(shell nproc)
+	python3 dv/run_tests.py --jobs $(shell nproc) --no-unit --random-start \
+	  --list dv/tests/random_start.list
+	python3 dv/run_tests.py --jobs $(shell nproc) --no-unit --random-start \
+	  --list dv/tests/random_start.list --sim verilator
 
 # ==============================================================================
 # Elaboration by the synthesis front end

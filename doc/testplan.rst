@@ -36,6 +36,8 @@ Reference model         ``hf_ref_model.svh``     Per-length prefix sets with one
 Scoreboard              ``hf_scoreboard.svh``    Results against the versions inside each
                                                  lookup's flight window
 Assertions              ``hf_top_sva.sv``        Handshakes, reset, latency and idle slots
+Cover points            ``hf_coverage.svh``      Covergroups of the test plan, sampled from
+                                                 monitored transactions
 Tests                   ``hf_tests.svh``         Directed, random, reset and measurement tests
 ======================= ======================== ===============================================
 
@@ -59,6 +61,22 @@ Failing tests that are understood are listed in ``dv/known_issues.list``,
 one per line with the reason. They do not fail the run, and a listed test
 that passes is reported so that the list can be trimmed. Any other failure
 makes the runner exit with 1.
+
+The same lists run in Verilator with ``--sim verilator``. The runner builds
+one model per testbench and configuration under
+``build/dv/verilator/models/`` and runs each test from it in
+``build/dv/verilator/<name>/``. A failure there that is understood is listed
+as ``verilator.<name>``. Verilator simulates in two states, with every
+register and memory starting at 0.
+
+The runs of ``dv/tests/random_start.list`` start every register and memory of
+the design at random values instead, with ``--random-start``. The regression
+simulator then runs ``hf_top`` in two states from a random state drawn from
+the seed (``HF_SIM_RANDOM_START`` in ``tools/``), and Verilator runs with
+``+verilator+rand+reset+2`` and the seed. The testbench asserts ``rst_ni``
+with a falling edge before the first clock edge, so these runs check that no
+output and no result depends on a value that reset does not set. ``make
+test`` runs this list in both simulators.
 
 ``dv/tests/unit.list`` gives the name, top module and file list of each unit
 test, and optionally its configuration. ``dv/tests/tests_long.list`` holds
@@ -232,6 +250,47 @@ Test                       Checks                                       Cover po
                            release, and raised for edge R+3             handshakes at R+3
 ``meas_*``                 Budgets of section 6                         MEASURE lines
 ========================== ============================================ ===============================
+
+Coverage
+========
+
+``make coverage`` runs the test list and the unit tests in Verilator and
+reports the line and branch coverage of ``rtl/`` and the bins of the cover
+points. Line and branch coverage must each reach 90%. The method, the
+exclusions and the outputs are described in ``dv/coverage/README.rst``.
+
+The cover points of the tests above are the covergroups of
+``dv/tb/hf_coverage.svh``, sampled from monitored transactions. They are
+listed below.
+
+=================== =========================================== ===================
+Covergroup          Bins                                        Sampled from
+=================== =========================================== ===================
+``cg_command``      Every opcode, every status, and the         Completion matched
+                    outcomes each opcode can have (for example  to its command
+                    ADD with EXISTS, NO_SPACE, BAD_ARG)
+``cg_route_ipv4``   ADD, DELETE and MODIFY crossed with every   Completion, OK or
+                    length 0 to 32, and length 33               BAD_ARG
+``cg_route_ipv6``   The same with lengths 0 to 64, and 65       Completion, OK or
+                                                                BAD_ARG
+``cg_route_table``  ADD, DELETE and MODIFY crossed with each     Completion, OK
+                    table
+``cg_readback``     Every array code                            READBACK with OK
+``cg_result``       Action crossed with the table family,       Lookup result that
+                    matched length by level crossed with the    matched the model
+                    family, one or several candidate versions
+``cg_register``     Every register offset and an unmapped one,  Register transfer
+                    crossed with read and write, OKAY and
+                    SLVERR
+``cg_interrupt``    Every interrupt cause                       INT_STATUS read
+``cg_window``       Burst length, write and read crossed with   Window burst
+                    the response, ``cmd_wready_o`` low in a
+                    burst
+``cg_errlog``       Record source crossed with single and       ERRLOG_LO read
+                    double, array group
+``cg_reset``        Reset during initialization and with        Reset assertion
+                    commands pending
+=================== =========================================== ===================
 
 Measured targets
 ================

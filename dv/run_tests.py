@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import hashlib
 import os
 import re
 import shlex
@@ -19,6 +20,7 @@ DEFAULT_LIST = ROOT / "dv" / "tests" / "tests.list"
 UNIT_LIST = ROOT / "dv" / "tests" / "unit.list"
 KNOWN = ROOT / "dv" / "known_issues.list"
 DEFAULT_LIMIT = 600
+BUILD_LIMIT = 3600
 
 FAIL_PATTERNS = re.compile(r"ERROR:|FATAL|\bError\b|%Error|[Aa]ssertion failed|TEST FAILED")
 MEASURE = re.compile(r"^MEASURE\s+(\S+)\s+(\S+)\s+(\S+)\s*$")
@@ -58,21 +60,119 @@ def simulator():
     return shlex.split(command)
 
 
-def run_one(name, sources, top, seed, reduced, plusargs, limit, pass_lines):
-    folder = BUILD / name
-    folder.mkdir(parents=True, exist_ok=True)
+def random_start_flags(seed):
+    flags = os.environ.get("HF_SIM_RANDOM_START", "").strip()
+    if not flags:
+        sys.exit("HF_SIM_RANDOM_START is not set; it holds the simulator's options for a "
+                 "random start state (see tools/)")
+    return shlex.split(flags.replace("{seed}", str(seed)))
+
+
+# =============================================================================
+# Verilator
+# =============================================================================
+
+VERILATOR = shlex.split(os.environ.get("HF_VERILATOR", "verilator").strip() or "verilator")
+VERILATOR_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
+
+# Every model is instrumented for line, branch and covergroup coverage, so one
+# build serves the regression and the coverage report. X values are random
+# where the design allows it, and the start state comes from the run's options.
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-DHF_TWO_STATE",
+]
+
+
+class Model:
+    def __init__(self, top, sources, reduced):
+        self.top = top
+        self.sources = sources
+        self.reduced = reduced
+        name = f"{top}.{'reduced' if reduced else 'full'}"
+        digest = hashlib.sha1(" ".join(map(str, sources)).encode()).hexdigest()[:6]
+        self.folder = BUILD / "verilator" / "models" / f"{name}.{digest}"
+        self.binary = self.folder / "obj" / f"V{top}"
+        self.state = "not built"
+
+    def build(self, threads):
+        self.folder.mkdir(parents=True, exist_ok=True)
+        command = VERILATOR + VERILATOR_FLAGS + [
+            "--top-module", self.top, "-Mdir", "obj", "-j", str(threads), str(VERILATOR_CONFIG),
+        ] + (["-DHF_CFG_REDUCED"] if self.reduced else []) + self.sources
+        log = self.folder / "build.log"
+        start = time.time()
+        with log.open("w") as out:
+            out.write("# " + " ".join(shlex.quote(c) for c in command) + "\n")
+            out.flush()
+            try:
+                code = subprocess.run(command, cwd=self.folder, stdout=out,
+                                      stderr=subprocess.STDOUT, timeout=BUILD_LIMIT).returncode
+            except subprocess.TimeoutExpired:
+                code = None
+            except FileNotFoundError as error:
+                out.write(f"cannot run: {error}\n")
+                code = 127
+        if code is None:
+            self.state = f"build time-out after {BUILD_LIMIT} s"
+        elif code != 0 or not self.binary.exists():
+            self.state = f"build failed (exit {code})"
+        else:
+            self.state = "built"
+        print(f"{'build ' + self.folder.name:48} {self.state:24} {time.time() - start:8.1f} s",
+              flush=True)
+
+
+# =============================================================================
+# Runs
+# =============================================================================
+
+
+class Job:
+    def __init__(self, name, sources, top, seed, reduced, plusargs, limit, pass_lines,
+                 random_start):
+        self.name = name
+        self.sources = sources
+        self.top = top
+        self.seed = seed
+        self.reduced = reduced
+        self.plusargs = plusargs
+        self.limit = limit
+        self.pass_lines = pass_lines
+        self.random_start = random_start
+        self.model = None
+
+
+def run_one(job, sim):
+    if sim == "verilator":
+        folder = BUILD / "verilator" / job.name
+        folder.mkdir(parents=True, exist_ok=True)
+        data = folder / "coverage.dat"
+        if data.exists():
+            data.unlink()
+        if job.model.state != "built":
+            return "not run, " + job.model.state, 0.0, [], folder / "sim.log"
+        command = [str(job.model.binary), f"+verilator+seed+{job.seed}",
+                   f"+verilator+rand+reset+{2 if job.random_start else 0}",
+                   f"+verilator+coverage+file+{data}"]
+    else:
+        folder = BUILD / job.name
+        folder.mkdir(parents=True, exist_ok=True)
+        command = simulator() + job.sources + ["--top", job.top, "--seed", str(job.seed)]
+        if job.reduced:
+            command += ["-D", "HF_CFG_REDUCED"]
+        if job.random_start:
+            command += random_start_flags(job.seed)
+    command += job.plusargs
     log = folder / "sim.log"
-    command = simulator() + sources + ["--top", top, "--seed", str(seed)]
-    if reduced:
-        command += ["-D", "HF_CFG_REDUCED"]
-    command += plusargs
     start = time.time()
     with log.open("w") as out:
         out.write("# " + " ".join(shlex.quote(c) for c in command) + "\n")
         out.flush()
         try:
             code = subprocess.run(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=limit).returncode
+                                  timeout=job.limit).returncode
             timed_out = False
         except subprocess.TimeoutExpired:
             code, timed_out = None, True
@@ -80,15 +180,21 @@ def run_one(name, sources, top, seed, reduced, plusargs, limit, pass_lines):
     text = log.read_text(errors="replace")
     measures = [m.groups() for m in (MEASURE.match(l) for l in text.splitlines()) if m]
     if timed_out:
-        verdict = f"time-out after {limit} s"
+        verdict = f"time-out after {job.limit} s"
     elif code != 0:
         verdict = f"exit {code}"
     elif FAIL_PATTERNS.search(text.split("\n", 1)[1] if "\n" in text else ""):
         verdict = "failure in log"
-    elif not any(re.search(p, text, re.M) for p in pass_lines):
+    elif not any(re.search(p, text, re.M) for p in job.pass_lines):
         verdict = "no pass line"
+    elif sim == "verilator" and not (folder / "coverage.dat").exists():
+        verdict = "no coverage data"
     else:
         verdict = "pass"
+
+    # Only passing runs count towards coverage
+    if sim == "verilator" and verdict != "pass" and (folder / "coverage.dat").exists():
+        (folder / "coverage.dat").replace(folder / "coverage.failed.dat")
     return verdict, elapsed, measures, log
 
 
@@ -98,9 +204,14 @@ def main():
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit tests")
     parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
+    parser.add_argument("--sim", choices=("default", "verilator"), default="default",
+                        help="the simulator of HF_SIM, or Verilator")
+    parser.add_argument("--random-start", action="store_true",
+                        help="start every register and memory of the design at random values")
     args = parser.parse_args()
 
     known = read_known()
+    prefix = "verilator." if args.sim == "verilator" else ""
     jobs = []
     for fields in read_rows(args.list, (3, 4)):
         name, config, seed = fields[:3]
@@ -111,8 +222,8 @@ def main():
         sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                    "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
         plusargs = [f"+TEST={test}", f"+SEED={seed}"]
-        jobs.append((name, sources, "tb_top", int(seed), config == "reduced", plusargs, limit,
-                     [r"^TEST PASSED"]))
+        jobs.append(Job(name, sources, "tb_top", int(seed), config == "reduced", plusargs, limit,
+                        [r"^TEST PASSED"], args.random_start))
     if not args.no_unit and UNIT_LIST.exists():
         for fields in read_rows(UNIT_LIST, (3, 4)):
             name, top, listfile = fields[:3]
@@ -121,20 +232,34 @@ def main():
                 sys.exit(f"{UNIT_LIST.name}: configuration '{config}' of {name} is not full or reduced")
             sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                        "-F", str(ROOT / listfile)]
-            jobs.append((name, sources, top, 1, config == "reduced", [], DEFAULT_LIMIT,
-                         [r"^TEST PASSED", r"^PASS\s*$"]))
+            jobs.append(Job(name, sources, top, 1, config == "reduced", [], DEFAULT_LIMIT,
+                            [r"^TEST PASSED", r"^PASS\s*$"], args.random_start))
     if args.only:
-        jobs = [j for j in jobs if j[0] in args.only]
+        jobs = [j for j in jobs if j.name in args.only]
         if not jobs:
             sys.exit("no test matches --only")
+
+    # Verilator: one model per top, configuration and source list, built
+    # before the runs, several at a time with a few threads each
+    if args.sim == "verilator":
+        models = {}
+        for job in jobs:
+            key = (job.top, job.reduced, tuple(job.sources))
+            if key not in models:
+                models[key] = Model(job.top, job.sources, job.reduced)
+            job.model = models[key]
+        threads = 3 if args.jobs >= 3 else max(1, args.jobs)
+        builds = max(1, args.jobs // threads)
+        with ThreadPoolExecutor(max_workers=builds) as pool:
+            list(pool.map(lambda model: model.build(threads), models.values()))
 
     rows = []
     all_measures = []
     failed = False
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda job: run_one(*job), jobs))
+        results = list(pool.map(lambda job: run_one(job, args.sim), jobs))
     for job, (verdict, elapsed, measures, log) in zip(jobs, results):
-        name = job[0]
+        name = prefix + job.name
         if verdict == "pass":
             state = "PASS (listed, can be removed)" if name in known else "PASS"
         elif name in known:
@@ -144,14 +269,14 @@ def main():
             failed = True
         rows.append((name, state, elapsed, log))
         all_measures += [(name,) + m for m in measures]
-        print(f"{name:32} {state:40} {elapsed:8.1f} s", flush=True)
+        print(f"{name:40} {state:40} {elapsed:8.1f} s", flush=True)
 
     print()
-    print(f"{'test':32} {'result':40} {'time':>10}")
-    print("-" * 84)
+    print(f"{'test':40} {'result':40} {'time':>10}")
+    print("-" * 92)
     for name, state, elapsed, log in rows:
-        print(f"{name:32} {state:40} {elapsed:8.1f} s")
-    print("-" * 84)
+        print(f"{name:40} {state:40} {elapsed:8.1f} s")
+    print("-" * 92)
     for name, measure, value, unit in all_measures:
         print(f"MEASURE {measure} {value} {unit} ({name})")
     passed = sum(1 for r in rows if r[1].startswith("PASS"))

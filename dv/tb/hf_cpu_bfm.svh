@@ -17,6 +17,7 @@ class hf_cpu_bfm;
 
   virtual hf_dut_if vif;
   hf_ref_model model;
+  hf_coverage cov;
   semaphore csr_lock;
 
   // Window traffic
@@ -130,6 +131,7 @@ class hf_cpu_bfm;
     bresp_t expect_b;
     bit aw_done = 0;
     int unsigned sent = 0;
+    bit stalled = 0;
     bit bad = awsize != 3;
     expect_b.id = next_id;
     for (int i = 0; i < count; i++) if (beat_q[i].strb != 8'hff) bad = 1;
@@ -157,6 +159,7 @@ class hf_cpu_bfm;
         vif.cmd_awvalid <= 0;
         if (bresp_q.size() > 1) report("write address accepted before the previous write response");
       end
+      if (vif.cmd_wvalid && !vif.cmd_wready && vif.up_edges > 3) stalled = 1;
       if (vif.cmd_wvalid && vif.cmd_wready) begin
         beat_t b = beat_q.pop_front();
         if (b.cmd != null && awsize == 3) begin
@@ -175,6 +178,7 @@ class hf_cpu_bfm;
       end
     end
     bursts_sent++;
+    if (cov != null) cov.window_burst(count, bad, stalled, 0);
   endtask
 
   task b_run();
@@ -242,6 +246,7 @@ class hf_cpu_bfm;
     vif.cmd_rready <= 0;
     if (beats != length + 1)
       report($sformatf("read burst gave %0d of %0d beats", beats, length + 1));
+    else if (cov != null) cov.window_burst(beats, 1, 0, 1);
   endtask
 
   // ===========================================================================
@@ -294,6 +299,7 @@ class hf_cpu_bfm;
         end
         resp = vif.csr_bresp;
         resp_time = vif.cycle;
+        if (cov != null) cov.register_access(addr, 1, resp, data);
         break;
       end
       if (++guard > 2000) begin
@@ -334,6 +340,7 @@ class hf_cpu_bfm;
         data = vif.csr_rdata;
         resp = vif.csr_rresp;
         resp_time = vif.cycle;
+        if (cov != null) cov.register_access(addr, 0, resp, data);
         break;
       end
       if (++guard > 2000) begin
@@ -422,6 +429,9 @@ class hf_cpu_bfm;
              ),
              cmd.describe()
              ));
+    end
+    if (cov != null) begin
+      cov.command_done(cmd, status, (model.table_cfg & hf_dpi_cfg_ipv6(cmd.table_id)) != 0);
     end
     if (((hi ^ cmd.exp_data) & cmd.data_mask) != 0) begin
       report(

@@ -15,6 +15,7 @@ class hf_env;
   hf_scoreboard sb;
   hf_cpu_bfm bfm;
   hf_lookup_src src;
+  hf_coverage cov;
 
   bit [15:0] next_tag;
   int unsigned errors;
@@ -36,6 +37,9 @@ class hf_env;
     sb = new(vif, model);
     bfm = new(vif, model);
     src = new(vif, model);
+    cov = new();
+    sb.cov = cov;
+    bfm.cov = cov;
     reduced = hf_pkg::IS_REDUCED;
     trace = $test$plusargs("TRACE_CMDS");
   endfunction
@@ -94,6 +98,7 @@ class hf_env;
   // Asserts rst_ni between edges, so every in-flight transfer is cut
   task reset_dut(int unsigned length = 8);
     @(negedge vif.clk);
+    if (vif.rst_n === 1'b1) cov.reset(!sb.init_seen, bfm.outstanding.size() != 0);
     vif.rst_n = 0;
     model.reset();
     sb.reset();

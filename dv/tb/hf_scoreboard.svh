@@ -12,6 +12,7 @@ class hf_scoreboard;
 
   virtual hf_dut_if vif;
   hf_ref_model model;
+  hf_coverage cov;
 
   tb_lookup_t pending[$];
   cfg_event_t cfg_hist[$];
@@ -126,6 +127,10 @@ class hf_scoreboard;
     check_outcome(l, r.outcome);
   endfunction
 
+  function bit ipv6_table(bit [1:0] table_id);
+    return (model.table_cfg & hf_dpi_cfg_ipv6(table_id)) != 0;
+  endfunction
+
   function bit same(tb_outcome_t a, tb_outcome_t b);
     return a.action == b.action && a.adj == b.adj && a.length == b.length;
   endfunction
@@ -166,8 +171,10 @@ class hf_scoreboard;
       err.length = 0;
       expect_q.push_back(err);
       if (l.cycle > poison_time[word]) begin
-        if (same(got, err)) match = 1;
-        else
+        if (same(got, err)) begin
+          match = 1;
+          if (cov != null) cov.result(got.action, ipv6_table(l.table_id), got.length, 0);
+        end else
           report($sformatf(
                  "t%0d key %h tag %h got %s, expected ERR on an uncorrectable word",
                  l.table_id,
@@ -193,6 +200,9 @@ class hf_scoreboard;
 
     foreach (expect_q[i]) if (same(expect_q[i], got)) match = 1;
     if (expect_q.size() > 1) multi_version++;
+    if (match && cov != null) begin
+      cov.result(got.action, ipv6_table(l.table_id), got.length, expect_q.size() > 1);
+    end
     checked++;
     action_count[got.action]++;
     if (got.length <= 64) length_hits[got.length]++;

@@ -8,6 +8,7 @@ package hf_tb_pkg;
   `include "hf_tb_regs.svh"
   `include "hf_tb_types.svh"
   `include "hf_ref_model.svh"
+  `include "hf_coverage.svh"
   `include "hf_route_gen.svh"
   `include "hf_lookup_src.svh"
   `include "hf_cpu_bfm.svh"

@@ -7,7 +7,14 @@ module tb_top;
   import hf_tb_pkg::*;
 
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+
+  // The clock starts once reset has been asserted by an edge, so that a
+  // design started from random register values is reset before its first
+  // clock edge
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   hf_dut_if dif (.clk(clk));
 
@@ -80,7 +87,7 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    dif.rst_n = 1'b0;
+    dif.rst_n = 1'b1;
     dif.lookup_valid = 1'b0;
     dif.lookup_table = '0;
     dif.lookup_key = '0;
@@ -113,6 +120,7 @@ module tb_top;
     dif.csr_araddr = '0;
     dif.csr_arvalid = 1'b0;
     dif.csr_rready = 1'b0;
+    #1 dif.rst_n = 1'b0;
   end
 
   // ===========================================================================
