@@ -74,6 +74,7 @@ def random_start_flags(seed):
 
 VERILATOR = shlex.split(os.environ.get("HF_VERILATOR", "verilator").strip() or "verilator")
 VERILATOR_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 
 # Every model is instrumented for line, branch and covergroup coverage, so one
 # build serves the regression and the coverage report. X values are random
@@ -98,9 +99,20 @@ class Model:
 
     def build(self, threads):
         self.folder.mkdir(parents=True, exist_ok=True)
+        # Verilator reads a configuration file by its extension, so the
+        # exclusions are copied to one
+        exclusions = self.folder / "exclusions.vlt"
+        if not exclusions.exists() or exclusions.read_text() != EXCLUSIONS.read_text():
+            exclusions.write_text(EXCLUSIONS.read_text())
         command = VERILATOR + VERILATOR_FLAGS + [
-            "--top-module", self.top, "-Mdir", "obj", "-j", str(threads), str(VERILATOR_CONFIG),
-        ] + (["-DHF_CFG_REDUCED"] if self.reduced else []) + self.sources
+            "--top-module", self.top, "-Mdir", "obj", "-j", str(threads),
+            str(VERILATOR_CONFIG), str(exclusions),
+        ]
+        # Unit benches run for seconds, so they are compiled without
+        # optimization, which builds several times faster
+        if self.top != "tb_top":
+            command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+        command += (["-DHF_CFG_REDUCED"] if self.reduced else []) + self.sources
         log = self.folder / "build.log"
         start = time.time()
         with log.open("w") as out:
@@ -249,15 +261,20 @@ def main():
                 models[key] = Model(job.top, job.sources, job.reduced)
             job.model = models[key]
         threads = 3 if args.jobs >= 3 else max(1, args.jobs)
-        builds = max(1, args.jobs // threads)
-        with ThreadPoolExecutor(max_workers=builds) as pool:
-            list(pool.map(lambda model: model.build(threads), models.values()))
+        builder = ThreadPoolExecutor(max_workers=max(1, args.jobs // threads))
+        built = {id(model): builder.submit(model.build, threads) for model in models.values()}
+
+    # A run starts as soon as its model is built
+    def start(job):
+        if args.sim == "verilator":
+            built[id(job.model)].result()
+        return run_one(job, args.sim)
 
     rows = []
     all_measures = []
     failed = False
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda job: run_one(job, args.sim), jobs))
+        results = list(pool.map(start, jobs))
     for job, (verdict, elapsed, measures, log) in zip(jobs, results):
         name = prefix + job.name
         if verdict == "pass":

@@ -55,17 +55,13 @@ def known_names():
     return known
 
 
-def exclusions():
-    rules = []
-    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
-        text = line.strip()
-        if not text or text.startswith("#"):
-            continue
-        fields = text.split(None, 1)
-        if len(fields) < 2:
-            sys.exit(f"{EXCLUSIONS.name}:{number}: an exclusion needs a pattern and a reason")
-        rules.append(fields[0])
-    return rules
+# Every coverage_off entry of the exclusions must follow its reason
+def check_exclusions():
+    lines = EXCLUSIONS.read_text().splitlines()
+    for number, line in enumerate(lines, 1):
+        if line.strip().startswith("coverage_off") and \
+                (number < 2 or not lines[number - 2].strip().startswith("//")):
+            sys.exit(f"FAIL {EXCLUSIONS.name}:{number}: an exclusion without a reason above it")
 
 
 def summary(text, what):
@@ -88,6 +84,7 @@ def main():
                         help="report from the data of the last regression")
     args = parser.parse_args()
     BUILD.mkdir(parents=True, exist_ok=True)
+    check_exclusions()
     failed = False
 
     # The regression in Verilator writes one data file per passing run
@@ -118,8 +115,7 @@ def main():
     lcov = tool("HF_LCOV", "lcov") + ["--branch-coverage", "--quiet"]
     run(verilator_coverage + ["--write", "merged.dat"] + data, BUILD / "merge.log")
     run(verilator_coverage + ["--write-info", "merged.info", "merged.dat"], BUILD / "info.log")
-    omit = [item for rule in exclusions() for item in ("--omit-lines", rule)]
-    run(lcov + ["--extract", "merged.info", "*/rtl/*", "--output-file", "rtl.info"] + omit,
+    run(lcov + ["--extract", "merged.info", "*/rtl/*", "--output-file", "rtl.info"],
         BUILD / "rtl.log")
     run(lcov + ["--extract", "merged.info", COVERGROUPS, "--output-file", "plan.info"],
         BUILD / "plan.log")

@@ -18,7 +18,7 @@ class hf_cpu_bfm;
   virtual hf_dut_if vif;
   hf_ref_model model;
   hf_coverage cov;
-  semaphore csr_lock;
+  std::semaphore csr_lock;
 
   // Window traffic
   beat_t beat_q[$];

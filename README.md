@@ -56,13 +56,16 @@ make ci
 ```
 
 which runs `make lint` (Verilator and slang on the full and reduced
-configurations), `make test` (unit and top-level tests in the simulator),
+configurations), `make test` (unit and top-level tests in the simulator, and
+runs from a random start state in the simulator and in Verilator),
 `make elab` (the synthesis front end checks for latches, loops, undriven and
 multiply driven nets), `make formal` (proofs of the write queue, sequencer,
-reclaim wait and allocator counts) and `make mutants` (30 deliberate one-line
-faults, each applied to a copy of the RTL and run against its test). Outside
+reclaim wait and allocator counts), `make mutants` (30 deliberate one-line
+faults, each applied to a copy of the RTL and run against its test) and
+`make coverage` (every unit and top-level test in Verilator, with line and
+branch coverage of the RTL and the test plan's cover points). Outside
 CI, `make model` runs the ordering models (it needs the `rumur` package),
-`make coverage` measures line and branch coverage in Verilator, `make synth`
+`make synth`
 synthesizes the full-size design, and
 `python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
 tests. The tools behind each step and their versions are listed in
