@@ -1,20 +1,39 @@
 # ==============================================================================
-# synth.tcl : full-size synthesis of hf_top to ASAP7 cells
+# synth.tcl : synthesis of hf_top to ASAP7 slow-corner cells
 # ==============================================================================
 
+# Arguments: configuration (full or reduced), output folder, top module
 set root     [file normalize [file join [file dirname [info script]] ..]]
-set out      [expr {[info exists ::env(HF_SYN_OUT)] ? $::env(HF_SYN_OUT) : "$root/build/syn"}]
-set platform $::env(FLOW_HOME)/platforms/asap7
+set config   [expr {[llength $argv] > 0 ? [lindex $argv 0] : "full"}]
+set out      [expr {[llength $argv] > 1 ? [file normalize [lindex $argv 1]] \
+                                        : "$root/build/syn/$config"}]
+set top      [expr {[llength $argv] > 2 ? [lindex $argv 2] : "hf_top"}]
+set threads  [expr {[info exists ::env(HF_THREADS)] ? $::env(HF_THREADS) : 3}]
+set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file delete -force $out
 file mkdir $out
+set_thread_count $threads
 
-# Slow-corner cells, then the macros
-set libs [concat \
-  [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
-  [glob $platform/lib/NLDM/fakeram7_*.lib] \
-  [glob $platform/lib/NLDM/fakeregfile_*.lib]]
+# ------------------------------------------------------------------------------
+# Libraries: the layout flow's slow-corner RVT set, then the macros
+# ------------------------------------------------------------------------------
+
+set libs {}
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  lappend libs $lib_dir/asap7sc7p5t_$group
+}
+set libs [concat $libs [lsort [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib]]]
 read_liberty $libs
 
+# The cells that the layout flow bars on this platform
+set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# ------------------------------------------------------------------------------
 # Design
+# ------------------------------------------------------------------------------
+
 set files {}
 set list [open $root/rtl/hf.f]
 foreach line [split [read $list] "\n"] {
@@ -23,17 +42,31 @@ foreach line [split [read $list] "\n"] {
   lappend files $root/rtl/$line
 }
 close $list
-read_rtl -top hf_top -include $root/rtl {*}$files
-link_design hf_top
+if {$config eq "reduced"} {
+  read_rtl -top $top -include $root/rtl -define HF_CFG_REDUCED {*}$files
+} else {
+  read_rtl -top $top -include $root/rtl {*}$files
+}
+
+# Registers hold their own polarity, so that the equivalence check pairs them
+set_design_rules -same_polarity
+
+# Buffer trees are built into the netlist, so that it can be timed as written
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
+
+link_design $top
 
 read_sdc $root/syn/hf_top.sdc
-synthesize
+synthesize -stages $out/stages
 
-# Reports
-set report [open $out/timing.rpt w]
-puts $report [report_checks -path_count 20 -path_delay min_max]
-close $report
-set report [open $out/area.rpt w]
-puts $report [report_cell_usage]
-close $report
-write_verilog $out/hf_top.v
+# ------------------------------------------------------------------------------
+# Netlist and reports
+# ------------------------------------------------------------------------------
+
+write_verilog -noattr $out/$top.v
+
+report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_checks -path_count 20 > $out/timing.rpt
+report_check_types -max_fanout -max_capacitance -max_slew -violators > $out/drv.rpt
+report_cell_usage > $out/area.rpt

@@ -10,13 +10,21 @@ HF_SIM_FLAGS    :=
 HF_ELAB_CMD      = gatesyn lint --top hf_top --rules chip --no-latches \
                      $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_LIST)
 
-# Full-size synthesis
+# Synthesis: tools/synth.tcl CONFIG OUT_DIR
 HF_SYNTH_CMD     = gatesyn tools/synth.tcl
 
-# Equivalence of a netlist against its RTL
-HF_EQ_CMD        = eqcheck --config
+# Timing of a written netlist
+HF_STA_CMD       = sta -no_splash -exit
+
+# Equivalence of a netlist against its RTL: CONFIG NETLIST STAGES WORK_DIR
+HF_EQ_CMD        = sh tools/eqcheck.sh
 
 # Layout: the stock flow runs on the router binary
 HF_PNR_ENV       = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Gate-level simulation: the platform's cell models, without timing
+HF_GLS_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+HF_GLS_FLAGS     = -nospecify
 
 export HF_SIM
