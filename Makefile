@@ -1,5 +1,5 @@
 # ==============================================================================
-# Makefile : lint, test, elaboration, model checking, synthesis
+# Makefile : lint, test, elaboration, model checking, synthesis, layout
 # ==============================================================================
 
 .DEFAULT_GOAL := all
@@ -18,7 +18,8 @@ CONFIGS      := full reduced
 define_full    :=
 define_reduced := -DHF_CFG_REDUCED
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-reduced pnr \
+        eqcheck gls clean pnr-% eqcheck-%
 
 all: ci
 
@@ -69,12 +70,74 @@ elab:
 	$(HF_ELAB_CMD)
 
 # ==============================================================================
-# Full-size synthesis (outside CI)
+# Synthesis and netlist timing (outside CI)
 # ==============================================================================
 
+SYN_FULL    := $(BUILD)/syn/full
+SYN_REDUCED := $(BUILD)/syn/reduced
+
+# Full size: slow-corner timing of the written netlist must meet the clock
 synth:
-	@mkdir -p $(BUILD)/syn
-	$(HF_SYNTH_CMD)
+	@mkdir -p $(BUILD)
+	$(HF_SYNTH_CMD) full $(SYN_FULL) > $(BUILD)/syn-full.log 2>&1 || { tail -20 $(BUILD)/syn-full.log; exit 1; }
+	HF_STA_NETLIST=$(SYN_FULL)/hf_top.v HF_STA_REPORT=$(SYN_FULL)/sta.rpt \
+	  $(HF_STA_CMD) syn/sta.tcl > $(SYN_FULL)/sta.log 2>&1 || { tail -20 $(SYN_FULL)/sta.log; exit 1; }
+	python3 syn/check_sta.py $(SYN_FULL)/sta.rpt
+
+synth-reduced: $(SYN_REDUCED)/hf_top.v
+
+$(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/hf_top.sdc tools/synth.tcl
+	@mkdir -p $(BUILD)
+	$(HF_SYNTH_CMD) reduced $(SYN_REDUCED) > $(BUILD)/syn-reduced.log 2>&1 || { tail -20 $(BUILD)/syn-reduced.log; exit 1; }
+
+# ==============================================================================
+# Layout of the reduced configuration, unit by unit (outside CI)
+# ==============================================================================
+
+# Past some 150,000 cells the flow takes too long, and the reduced block has
+# over 500,000, so each unit is laid out on its own from the same config and
+# constraints, with its default parameters.
+PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_resolver hf_ecmp hf_cmd_axi
+PNR_WORK  := $(BUILD)/pnr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) gls
+
+pnr-%:
+	@mkdir -p $(PNR_WORK)/$*
+	$(HF_SYNTH_CMD) reduced $(BUILD)/syn/reduced-$* $* > $(BUILD)/syn-reduced-$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/syn-reduced-$*.log; exit 1; }
+	$(HF_PNR_ENV) $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk HF_UNIT=$* \
+	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -30 $(PNR_WORK)/$*/flow.log; exit 1; }
+	python3 pnr/check_pnr.py $(PNR_WORK)/$*/reports/asap7/$*/base
+	$(MAKE) eqcheck-$*
+
+# ==============================================================================
+# Netlist checks (outside CI)
+# ==============================================================================
+
+# A routed unit against its RTL
+eqcheck-%:
+	$(HF_EQ_CMD) reduced $(PNR_WORK)/$*/results/asap7/$*/base/6_final.v \
+	  $(BUILD)/syn/reduced-$*/stages $(BUILD)/eqcheck/$* $*
+
+eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
+
+# The synthesized netlist in the simulator: one top-level test, and reset
+# from an unknown state
+GLS_NETLIST ?= $(CURDIR)/$(SYN_REDUCED)/hf_top.v
+GLS_SOURCES  = -D HF_CFG_REDUCED $(HF_GLS_FLAGS) -F $(CURDIR)/dv/gls/gls.f $(HF_GLS_CELLS) $(GLS_NETLIST)
+
+gls: synth-reduced
+	@rm -rf $(BUILD)/gls && mkdir -p $(BUILD)/gls/smoke $(BUILD)/gls/reset
+	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/tb/tb.f \
+	  $(CURDIR)/dv/tb/hf_regs_dpi.c --top tb_top --seed 1 +TEST=smoke +SEED=1 > sim.log 2>&1; \
+	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls smoke"; exit 1; }
+	cd $(BUILD)/gls/reset && $(HF_SIM) $(GLS_SOURCES) $(CURDIR)/dv/tb/hf_dut_if.sv \
+	  $(CURDIR)/dv/gls/tb_gls_reset.sv --top tb_gls_reset --seed 1 > sim.log 2>&1; \
+	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls reset"; exit 1; }
+	@echo "PASS gls: smoke and reset from unknown state on the synthesized netlist"
 
 clean:
 	rm -rf $(BUILD)

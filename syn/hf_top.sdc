@@ -12,13 +12,17 @@ set output_min    50
 create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Data ports only: the reset is not buffered before placement
-set data_inputs [get_ports {lookup_*_i cmd_*_i csr_*_i}]
+# Every port but the clock has a late and an early delay
+set inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
+set_input_delay  -clock clk -max $input_max  $inputs
+set_input_delay  -clock clk -min $input_min  $inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# The reset release is synchronized inside, so its input timing is relaxed
+# Buffer trees for wide nets
+set_max_fanout 24 [current_design]
+
+# The reset input only clears and releases the two-stage synchronizer, whose
+# first register may go metastable by design, so no path from it is timed.
 set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,50 @@
+# ==============================================================================
+# config.mk : layout of the reduced configuration on ASAP7
+# ==============================================================================
+
+HF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# One unit of the reduced configuration at a time, or the whole block
+export HF_UNIT         ?= hf_top
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(HF_UNIT)
+export DESIGN_NICKNAME = $(HF_UNIT)
+
+# The netlist comes from synthesis of the unit in the reduced configuration
+export HF_NETLIST          ?= $(HF_ROOT)/build/syn/reduced-$(HF_UNIT)/$(HF_UNIT).v
+export VERILOG_FILES        = $(HF_NETLIST)
+export SYNTH_NETLIST_FILES  = $(HF_NETLIST)
+export SDC_FILE             = $(HF_ROOT)/syn/hf_top.sdc
+
+# ------------------------------------------------------------------------------
+# Memory macros
+# ------------------------------------------------------------------------------
+
+HF_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ------------------------------------------------------------------------------
+# Corners
+# ------------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ------------------------------------------------------------------------------
+# Floorplan, placement, repair
+# ------------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 45
+export PLACE_DENSITY     ?= 0.60
+export HOLD_SLACK_MARGIN ?= 5
+export NUM_CORES         ?= 3
+
+# Per-corner slack and unrouted nets for the report check
+export POST_FINAL_REPORT_TCL = $(HF_ROOT)/pnr/signoff.tcl
