@@ -44,8 +44,12 @@ module hf_write_queue
 
   logic      [ DEPTH-1:0] occupied;
   logic      [ DEPTH-1:0] abort_match;
-  logic      [FILL_W-1:0] abort_count;
+  logic      [ DEPTH-1:0] abort_first;
+  logic      [ PTR_W-1:0] first_ptr;
   logic      [ PTR_W-1:0] tail_ptr;
+  logic      [ DEPTH-1:0] tail_slot;
+  logic      [ PTR_W-1:0] kept_span;
+  logic      [FILL_W-1:0] kept_count;
   logic                   do_push;
 
   // Slot i holds an op when its distance from the read pointer is below count
@@ -57,22 +61,36 @@ module hf_write_queue
     end
   end
 
-  // Aborted ops sit at the tail, so dropping them rewinds the write pointer
+  // Aborted ops sit at the tail, so dropping them rewinds the write pointer to
+  // the first aborted slot. That slot is found from the matches of each slot
+  // and its neighbour, not by counting the matches, which keeps the compare
+  // short of the pointers and of the write enables of every entry.
   always_comb begin
-    abort_count = '0;
     for (int i = 0; i < DEPTH; i++) begin
       abort_match[i] = abort_i && occupied[i] && (entry_q[i].seq == abort_seq_i);
-      abort_count    = abort_count + FILL_W'(abort_match[i]);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      abort_first[i] = abort_match[i] && !abort_match[PTR_W'(i+DEPTH-1)];
     end
   end
 
-  assign tail_ptr = wr_ptr_q - PTR_W'(abort_count);
-  assign do_push  = push_i && !(abort_i && (push_op_i.seq == abort_seq_i));
+  always_comb begin
+    first_ptr = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      first_ptr = first_ptr | (abort_first[i] ? PTR_W'(i) : '0);
+    end
+  end
+
+  // A full queue of one aborted command has no first slot, and empties
+  assign tail_ptr   = (|abort_first) ? first_ptr : wr_ptr_q;
+  assign tail_slot  = (|abort_first) ? abort_first : (DEPTH'(1) << wr_ptr_q);
+  assign kept_span  = tail_ptr - rd_ptr_q;
+  assign kept_count = (|abort_match) ? FILL_W'(kept_span) : count_q;
+  assign do_push    = push_i && !(abort_i && (push_op_i.seq == abort_seq_i));
 
   always_comb begin
     rd_ptr_d = rd_ptr_q;
     wr_ptr_d = tail_ptr;
-    count_d  = count_q - abort_count;
 
     if (pop_i) begin
       rd_ptr_d = rd_ptr_q + 1'b1;
@@ -80,7 +98,7 @@ module hf_write_queue
     if (do_push) begin
       wr_ptr_d = tail_ptr + 1'b1;
     end
-    count_d = count_d + FILL_W'(do_push) - FILL_W'(pop_i);
+    count_d = kept_count + FILL_W'(do_push) - FILL_W'(pop_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,8 +115,10 @@ module hf_write_queue
 
   // Op payloads are datapath and need no reset
   always_ff @(posedge clk_i) begin
-    if (do_push) begin
-      entry_q[tail_ptr] <= push_op_i;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (do_push && tail_slot[i]) begin
+        entry_q[i] <= push_op_i;
+      end
     end
   end
 
@@ -129,7 +149,15 @@ module hf_write_queue
 
 `ifndef SYNTHESIS
   // Every aborted op lies within the last abort_count slots before the tail
-  logic abort_is_tail;
+  logic [FILL_W-1:0] abort_count;
+  logic              abort_is_tail;
+
+  always_comb begin
+    abort_count = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      abort_count = abort_count + FILL_W'(abort_match[i]);
+    end
+  end
 
   always_comb begin
     abort_is_tail = 1'b1;
@@ -150,6 +178,9 @@ module hf_write_queue
   `HF_ASSERT(a_abort_keeps_popped, (abort_i && pop_i) |-> (head_o.seq != abort_seq_i))
   `HF_ASSERT(a_no_push_aborted, (abort_i && push_i) |-> (push_op_i.seq != abort_seq_i))
   `HF_ASSERT(a_count_range, count_q <= FILL_W'(DEPTH))
+  `HF_ASSERT(a_tail_slot, tail_slot == (DEPTH'(1) << tail_ptr))
+  `HF_ASSERT(a_tail_rewind, tail_ptr == (wr_ptr_q - PTR_W'(abort_count)))
+  `HF_ASSERT(a_kept_count, kept_count == (count_q - abort_count))
   `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
 
 endmodule
