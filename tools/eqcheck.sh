@@ -11,6 +11,7 @@
 set -eu
 
 root=$(cd "$(dirname "$0")/.." && pwd -P)
+rtl=${HF_RTL_DIR:-$root/rtl}
 config=$1
 netlist=$2
 stages=$3
@@ -48,12 +49,12 @@ done
 # Reference from the RTL
 defines=""
 [ "$config" = reduced ] && defines="-D HF_CFG_REDUCED"
-sources=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/^+/d' "$root/rtl/hf.f" \
-          | sed "s|^|$root/rtl/|")
+sources=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/^+/d' "$rtl/hf.f" \
+          | sed "s|^|$rtl/|")
 cd "$work"
 # shellcheck disable=SC2086
 gatesyn ref --top "$top" --threads "$threads" $(for l in $macro_libs; do echo --lib "$l"; done) \
-  $defines -I "$root/rtl" --findings in/ref.found -o in/ref.v $sources > ref.log 2>&1 || {
+  $defines -I "$rtl" --findings in/ref.found -o in/ref.v $sources > ref.log 2>&1 || {
   tail -20 ref.log
   echo "FAIL eqcheck: reference not written"
   exit 1
@@ -68,7 +69,9 @@ fi
 
 lib_list=$(echo $libs | sed -e "s/ /', '/g" -e "s/^/'/" -e "s/\$/'/")
 cat > job.yaml <<JOB
-input_paths: [['in/ref.v', 'in/ref.v.boxes'], ['in/net.v', 'in/ref.v.boxes']]
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
