@@ -4,6 +4,7 @@
 [tasks]
 prove
 progress
+rule7
 cover
 
 [options]
@@ -11,17 +12,21 @@ prove: mode prove
 prove: depth 3
 progress: mode bmc
 progress: depth 68
+rule7: mode prove
+rule7: depth 3
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: smtbmc bitwuzla
 progress: abc bmc3
+rule7: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
-progress: read_slang -DSYNTHESIS -DFORMAL -DHF_FORMAL_PROGRESS -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
+progress: read_slang -DSYNTHESIS -DFORMAL -DHF_FORMAL_ASSUME_SAFE -DHF_FORMAL_PROGRESS -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
+rule7: read_slang -DSYNTHESIS -DFORMAL -DHF_FORMAL_ASSUME_SAFE -DHF_FORMAL_RULE7 -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
 cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_sequencer_formal hf_pkg.sv hf_write_queue.sv hf_sequencer.sv hf_root_hdr.sv hf_sequencer_formal.sv
 prep -top hf_sequencer_formal
 

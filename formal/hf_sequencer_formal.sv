@@ -361,6 +361,152 @@ module hf_sequencer_formal
   end
 
   // ===========================================================================
+  // Rule 7 reference: LIVE write ages by command and array rank
+  // ===========================================================================
+
+  // Lookups read the level arrays first, then the next-hop, group and bucket
+  // arrays. Ages count cycles since a command's last LIVE write to a rank and
+  // stop at the lookup latency. A completed command's ages merge into one
+  // age per rank for all completed commands.
+  localparam int unsigned RANKS = 3;
+
+  localparam logic [LAT_W-1:0] DRAINED = LAT_W'(LOOKUP_LATENCY);
+
+  function automatic logic [1:0] ref_rank(hf_array_e array);
+    case (array)
+      ARR_NH:     return 2'd1;
+      ARR_GROUP:  return 2'd2;
+      ARR_BUCKET: return 2'd3;
+      default:    return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [LAT_W-1:0] ref_step(logic [LAT_W-1:0] age);
+    return (age >= DRAINED) ? DRAINED : age + 1'b1;
+  endfunction
+
+  logic [SLOTS-1:0][RANKS-1:0][LAT_W-1:0] r7_age_q;
+  logic [SLOTS-1:0][RANKS-1:0][LAT_W-1:0] r7_age_d;
+  logic [RANKS-1:0][LAT_W-1:0]            r7_done_age_q;
+  logic [RANKS-1:0][LAT_W-1:0]            r7_done_age_d;
+
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      r7_done_age_d[r] = ref_step(r7_done_age_q[r]);
+      for (int s = 0; s < SLOTS; s++) begin
+        r7_age_d[s][r] = ref_step(r7_age_q[s][r]);
+      end
+    end
+    for (int q = 0; q < NUM_WQ; q++) begin
+      if (head_pop[q] && (head[q].cls == WQ_LIVE) && (ref_rank(head[q].array) < 2'(RANKS))) begin
+        r7_age_d[head[q].seq[SLOT_W-1:0]][ref_rank(head[q].array)] = LAT_W'(1);
+      end
+    end
+    if (done_valid) begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (r7_age_d[oldest_slot][r] < r7_done_age_d[r]) begin
+          r7_done_age_d[r] = r7_age_d[oldest_slot][r];
+        end
+        r7_age_d[oldest_slot][r] = DRAINED;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r7_age_q      <= {(SLOTS * RANKS) {DRAINED}};
+      r7_done_age_q <= {RANKS{DRAINED}};
+    end else begin
+      r7_age_q      <= r7_age_d;
+      r7_done_age_q <= r7_done_age_d;
+    end
+  end
+
+  // The earlier command's level write turned 32 cycles old in this cycle
+  logic r7_level_drained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r7_level_drained_q <= 1'b0;
+    end else begin
+      r7_level_drained_q <= (r7_done_age_d[0] == DRAINED) &&
+          (r7_age_q[oldest_slot][0] == LAT_W'(LOOKUP_LATENCY - 1)) &&
+          (r7_age_d[oldest_slot][0] == DRAINED) && (head[2].seq != expect_done_q);
+    end
+  end
+
+  // A LIVE write to a later rank may be performed only once every earlier
+  // command's LIVE writes to the ranks before it are 32 cycles old
+  logic [NUM_WQ-1:0] r7_clear;
+
+  always_comb begin
+    for (int q = 0; q < NUM_WQ; q++) begin
+      logic [SEQ_W-1:0] ahead;
+      logic [1:0] rank;
+      ahead       = head[q].seq - expect_done_q;
+      rank        = ref_rank(head[q].array);
+      r7_clear[q] = 1'b1;
+      for (int r = 0; r < RANKS; r++) begin
+        if (2'(r) < rank) begin
+          r7_clear[q] &= (r7_done_age_q[r] >= DRAINED);
+          for (int d = 0; d < SLOTS; d++) begin
+            if (SEQ_W'(d) < ahead) begin
+              r7_clear[q] &= (r7_age_q[SLOT_W'(oldest_slot + SLOT_W'(d))][r] >= DRAINED);
+            end
+          end
+        end
+      end
+      if (head[q].cls != WQ_LIVE) begin
+        r7_clear[q] = 1'b1;
+      end
+    end
+  end
+
+  // The sequencer's ages agree with the reference. Its newest age per rank
+  // is the least reference age. While its last writer is in flight, its
+  // older age is at most every other command's age, and a writer that has
+  // completed lies no further back than its age.
+  logic [RANKS-1:0] r7_ages_ok;
+
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      logic [LAT_W-1:0] least;
+      logic [SEQ_W-1:0] writer;
+      logic [SEQ_W-1:0] behind;
+      logic [SLOT_W-1:0] writer_slot;
+      logic writer_in;
+      logic [LAT_W-1:0] age;
+      logic [LAT_W-1:0] older;
+      age         = u_sequencer.age_q[r];
+      older       = u_sequencer.older_age_q[r];
+      writer      = u_sequencer.writer_q[r];
+      writer_slot = writer[SLOT_W-1:0];
+      behind      = expect_done_q - writer;
+      writer_in   = (SEQ_W'(writer - expect_done_q) < SEQ_W'(SLOTS)) &&
+          h_started_q[writer_slot] && (h_seq_q[writer_slot] == writer);
+      least       = r7_done_age_q[r];
+      for (int t = 0; t < SLOTS; t++) begin
+        if (r7_age_q[t][r] < least) begin
+          least = r7_age_q[t][r];
+        end
+      end
+      r7_ages_ok[r] = (age == least) && (age >= LAT_W'(1)) && (older >= age) &&
+          (older <= DRAINED);
+      if (writer_in) begin
+        r7_ages_ok[r] &= (older <= r7_done_age_q[r]);
+        for (int t = 0; t < SLOTS; t++) begin
+          if (SLOT_W'(t) != writer_slot) begin
+            r7_ages_ok[r] &= (older <= r7_age_q[t][r]);
+          end
+        end
+      end else begin
+        r7_ages_ok[r] &= (age == DRAINED) ||
+            ((behind >= SEQ_W'(1)) && (behind <= SEQ_W'(age)));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Inductive invariants
   // ===========================================================================
 
@@ -495,7 +641,7 @@ module hf_sequencer_formal
 `ifdef FORMAL
   // The progress run takes the safety properties, proved on their own, as
   // assumptions
-`ifdef HF_FORMAL_PROGRESS
+`ifdef HF_FORMAL_ASSUME_SAFE
 `define HF_FV_SAFE(name, expr) name : assume (expr);
 `else
 `define HF_FV_SAFE(name, expr) name : assert (expr);
@@ -528,6 +674,12 @@ module hf_sequencer_formal
 `ifdef HF_FORMAL_PROGRESS
       p_progress : assert (wait_q < WAIT_W'(BOUND));
 `endif
+`ifdef HF_FORMAL_RULE7
+      p_rule7 : assert (&(~head_eligible | r7_clear));
+      p_rule7_ages : assert (&r7_ages_ok);
+      c_rule7_tight : cover (head_eligible[2] && (head[2].cls == WQ_LIVE) &&
+                             (head[2].array == ARR_NH) && r7_level_drained_q);
+`endif
 
       c_live_eligible : cover (head_eligible[2] && head[2].cls == WQ_LIVE && head[2].seq == 8'd1);
       c_done_two : cover (done_valid && (done_seq == 8'd1));
@@ -556,6 +708,8 @@ module hf_sequencer_formal
   `HF_ASSERT(s_slots, &slot_ok)
   `HF_ASSERT(s_queues, &queue_ok)
   `HF_ASSERT(s_no_stall, oldest_busy |-> oldest_moving)
+  `HF_ASSERT(s_rule7, &(~head_eligible | r7_clear))
+  `HF_ASSERT(s_rule7_ages, &r7_ages_ok)
 
   for (genvar q = 0; q < NUM_WQ; q++) begin : g_rules
     `HF_ASSERT(s_committed, head_eligible[q] |-> head_committed[q])
