@@ -196,4 +196,303 @@ module hf_top_sva
   ))
   else $error("testbench dropped csr AR before its handshake");
 
+
+  // ===========================================================================
+  // Block invariants, on the update engine inside the block
+  // ===========================================================================
+
+`define HF_DUT tb_top.u_dut
+
+  localparam int unsigned SEQS = 1 << SEQ_W;
+  localparam int unsigned RANKS = 3;
+  localparam int unsigned MAX_POOL = 8192;
+
+  typedef struct packed {
+    logic [SWTAG_W-1:0] tag;
+    logic [7:0]         opcode;
+  } cmd_id_t;
+
+  typedef enum logic [2:0] {
+    CHUNK_FREE,
+    CHUNK_OWNED,
+    CHUNK_RECLAIM,
+    CHUNK_CLEAN,
+    CHUNK_LOST
+  } chunk_state_e;
+
+  function automatic int rank_of(hf_array_e array);
+    case (array)
+      ARR_NH:     return 1;
+      ARR_GROUP:  return 2;
+      ARR_BUCKET: return 3;
+      default:    return 0;
+    endcase
+  endfunction
+
+  longint unsigned                 cycle_q;
+  longint unsigned                 sample_cycle_q  [LOOKUP_LATENCY];
+  longint                          live_cycle_q    [RANKS][SEQS];
+  logic            [     SEQS-1:0] performed_q;
+  cmd_id_t                         taken_q         [$];
+  logic            [    SEQ_W-1:0] next_done_q;
+  chunk_state_e                    chunk_q         [NUM_LEVELS][MAX_POOL];
+  longint                          release_cycle_q [NUM_LEVELS][MAX_POOL];
+  logic            [    SEQ_W-1:0] unlink_seq_q    [NUM_LEVELS][MAX_POOL];
+  longint                          done_cycle_q    [SEQS];
+  logic            [NUM_LEVELS-1:0] pop_wait_q;
+  longint                          reclaim_cycle_q [NUM_LEVELS][MAX_POOL];
+  int unsigned                     lost_q          [NUM_LEVELS];
+  int unsigned                     unnamed_q       [NUM_LEVELS];
+
+  // Drain-wait hand-over and cleaned chunk of each allocator
+  logic [NUM_LEVELS-1:0] take;
+  logic [   CHUNK_W-1:0] take_id        [NUM_LEVELS];
+  logic [NUM_LEVELS-1:0] release_named;
+  logic [NUM_LEVELS-1:0] release_unnamed;
+  logic [   CHUNK_W-1:0] release_id     [NUM_LEVELS];
+
+  assign take[0]            = 1'b0;
+  assign take_id[0]         = '0;
+  assign release_named[0]   = 1'b0;
+  assign release_unnamed[0] = 1'b0;
+  assign release_id[0]      = '0;
+
+  for (genvar l = 1; l < NUM_LEVELS; l++) begin : g_alloc_taps
+    logic fetch_double;
+    assign fetch_double = `HF_DUT.g_alloc[l].u_alloc.clean_state_q ==
+        `HF_DUT.g_alloc[l].u_alloc.CLEAN_FETCH && `HF_DUT.g_alloc[l].u_alloc.list_double;
+    assign take[l] = `HF_DUT.g_alloc[l].u_alloc.u_wait.take_i;
+    assign take_id[l] = CHUNK_W'(`HF_DUT.g_alloc[l].u_alloc.u_wait.ready_id_o);
+    assign release_named[l] = `HF_DUT.g_alloc[l].u_alloc.release_chunk && !fetch_double;
+    assign release_unnamed[l] = `HF_DUT.g_alloc[l].u_alloc.release_chunk && fetch_double;
+    assign release_id[l] = CHUNK_W'(`HF_DUT.g_alloc[l].u_alloc.clean_id_q);
+  end
+
+  logic rule7_bad_q;
+  logic order_bad_q;
+  logic failed_bad_q;
+  logic pop_bad_q;
+  logic owner_bad_q;
+  logic reach_bad_q;
+  logic drain_bad_q;
+  logic count_bad_q;
+  logic stage_bad_q;
+
+  // Lookup sampling cycles, and the walk of each level checked against them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q     <= 0;
+      stage_bad_q <= 1'b0;
+      for (int i = 0; i < LOOKUP_LATENCY; i++) sample_cycle_q[i] <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      sample_cycle_q[0] <= cycle_q;
+      for (int i = 1; i < LOOKUP_LATENCY; i++) sample_cycle_q[i] <= sample_cycle_q[i-1];
+      stage_bad_q <= 1'b0;
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        if (`HF_DUT.level_ctx[l].valid !== lookup_q[3*l] ||
+            (lookup_q[3*l] && `HF_DUT.level_ctx[l].tag !== tag_q[3*l])) begin
+          stage_bad_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write queue pops, completions and chunk events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      performed_q  <= '0;
+      next_done_q  <= '0;
+      pop_wait_q   <= '0;
+      rule7_bad_q  <= 1'b0;
+      order_bad_q  <= 1'b0;
+      failed_bad_q <= 1'b0;
+      pop_bad_q    <= 1'b0;
+      owner_bad_q  <= 1'b0;
+      reach_bad_q  <= 1'b0;
+      drain_bad_q  <= 1'b0;
+      count_bad_q  <= 1'b0;
+      taken_q.delete();
+      for (int r = 0; r < RANKS; r++) begin
+        for (int s = 0; s < SEQS; s++) live_cycle_q[r][s] = -1000;
+      end
+      for (int s = 0; s < SEQS; s++) done_cycle_q[s] = -1000;
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        lost_q[l] = 0;
+        unnamed_q[l] = 0;
+        for (int c = 0; c < MAX_POOL; c++) begin
+          chunk_q[l][c] = (c < pool_chunks(l)) ? CHUNK_FREE : CHUNK_LOST;
+          release_cycle_q[l][c] = -1000;
+          reclaim_cycle_q[l][c] = -1000;
+          unlink_seq_q[l][c] = '0;
+        end
+      end
+    end else begin
+      longint now;
+      now = longint'(cycle_q);
+      rule7_bad_q  <= 1'b0;
+      order_bad_q  <= 1'b0;
+      failed_bad_q <= 1'b0;
+      pop_bad_q    <= 1'b0;
+      owner_bad_q  <= 1'b0;
+      reach_bad_q  <= 1'b0;
+      drain_bad_q  <= 1'b0;
+      count_bad_q  <= 1'b0;
+
+      for (int q = 0; q < NUM_WQ; q++) begin
+        hf_wq_op_t op;
+        op = `HF_DUT.wq_head[q];
+        if (`HF_DUT.wq_pop[q]) begin
+          performed_q[op.seq] = 1'b1;
+          if (op.cls == WQ_LIVE && rank_of(op.array) < RANKS) begin
+            live_cycle_q[rank_of(op.array)][op.seq] = now;
+          end
+        end
+      end
+
+      // Rule 7: a LIVE next-hop, group or bucket write waits 32 cycles after
+      // the last LIVE write of every earlier command to an array read sooner
+      for (int q = 0; q < NUM_WQ; q++) begin
+        hf_wq_op_t op;
+        op = `HF_DUT.wq_head[q];
+        if (`HF_DUT.wq_pop[q] && op.cls == WQ_LIVE) begin
+          for (int r = 0; r < rank_of(op.array); r++) begin
+            for (int back = 1; back < SEQS / 2; back++) begin
+              logic [SEQ_W-1:0] earlier;
+              earlier = op.seq - SEQ_W'(back);
+              if (now - live_cycle_q[r][earlier] < longint'(LOOKUP_LATENCY)) rule7_bad_q <= 1'b1;
+            end
+          end
+        end
+      end
+      // Completions: exactly one per command, in the order taken, and a
+      // failed command has performed no write
+      if (`HF_DUT.cmd_valid && `HF_DUT.cmd_ready) begin
+        taken_q.push_back('{tag: `HF_DUT.cmd.tag, opcode: `HF_DUT.cmd.opcode});
+      end
+      if (`HF_DUT.done_valid) begin
+        done_cycle_q[`HF_DUT.done_seq] = now;
+      end
+      if (`HF_DUT.cpl_push) begin
+        if (taken_q.size() == 0) begin
+          order_bad_q <= 1'b1;
+        end else begin
+          cmd_id_t first;
+          first = taken_q.pop_front();
+          if (first.tag !== `HF_DUT.cpl.tag || first.opcode !== `HF_DUT.cpl.opcode ||
+              !`HF_DUT.done_valid || `HF_DUT.done_seq !== next_done_q) begin
+            order_bad_q <= 1'b1;
+          end
+        end
+        next_done_q <= next_done_q + 1'b1;
+        if (`HF_DUT.cpl.status != ST_OK && performed_q[`HF_DUT.done_seq]) failed_bad_q <= 1'b1;
+        performed_q[`HF_DUT.done_seq] = 1'b0;
+      end
+      if (`HF_DUT.done_valid && !`HF_DUT.cpl_push) order_bad_q <= 1'b1;
+
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        int unsigned free_seen;
+
+        // A pop returns a free chunk; reclaim, return and cleaning follow the
+        // owner's life
+        if (`HF_DUT.alloc_pop_valid[l]) begin
+          if (`HF_DUT.alloc_pop_err[l]) begin
+            lost_q[l]++;
+          end else if (chunk_q[l][`HF_DUT.alloc_pop_id[l]] != CHUNK_FREE) begin
+            pop_bad_q <= 1'b1;
+          end else begin
+            chunk_q[l][`HF_DUT.alloc_pop_id[l]] = CHUNK_OWNED;
+          end
+        end
+        if (`HF_DUT.alloc_push[l]) begin
+          if (chunk_q[l][`HF_DUT.alloc_push_id[l]] != CHUNK_OWNED) owner_bad_q <= 1'b1;
+          chunk_q[l][`HF_DUT.alloc_push_id[l]] = CHUNK_FREE;
+        end
+        if (`HF_DUT.reclaim[l]) begin
+          if (chunk_q[l][`HF_DUT.reclaim_id[l]] != CHUNK_OWNED) owner_bad_q <= 1'b1;
+          chunk_q[l][`HF_DUT.reclaim_id[l]] = CHUNK_RECLAIM;
+          unlink_seq_q[l][`HF_DUT.reclaim_id[l]] = `HF_DUT.reclaim_seq[l];
+          reclaim_cycle_q[l][`HF_DUT.reclaim_id[l]] = now;
+        end
+        free_seen = 0;
+        for (int c = 0; c < pool_chunks(l); c++) free_seen += (chunk_q[l][c] == CHUNK_FREE);
+        if (`HF_DUT.alloc_init_done[l] && !pop_wait_q[l] && !`HF_DUT.alloc_pop_req[l] &&
+            `HF_DUT.pool_free[l] + lost_q[l] != free_seen + unnamed_q[l]) begin
+          count_bad_q <= 1'b1;
+        end
+        if (`HF_DUT.alloc_pop_valid[l]) pop_wait_q[l] <= 1'b0;
+        else if (`HF_DUT.alloc_pop_req[l]) pop_wait_q[l] <= 1'b1;
+      end
+
+      // A chunk is handed to cleaning only after its unlinking command has
+      // completed and the lookups of 32 more cycles have left
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+          if (take[l]) begin
+          int unsigned id;
+          id = int'(take_id[l]);
+          if (chunk_q[l][id] != CHUNK_RECLAIM ||
+              now - done_cycle_q[unlink_seq_q[l][id]] < longint'(LOOKUP_LATENCY) ||
+              done_cycle_q[unlink_seq_q[l][id]] < reclaim_cycle_q[l][id]) begin
+            drain_bad_q <= 1'b1;
+          end
+          chunk_q[l][id] = CHUNK_CLEAN;
+          release_cycle_q[l][id] = now;
+        end
+        if (release_named[l]) chunk_q[l][release_id[l]] = CHUNK_FREE;
+        if (release_unnamed[l]) unnamed_q[l]++;
+      end
+
+      // A walk reaches only a chunk that is in use and was not handed to
+      // cleaning after the lookup was sampled
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        hf_lk_ctx_t ctx;
+        ctx = `HF_DUT.level_ctx[l];
+        if (ctx.valid && ctx.walking) begin
+          if (!(chunk_q[l][ctx.chunk] inside {CHUNK_OWNED, CHUNK_RECLAIM}) ||
+              release_cycle_q[l][ctx.chunk] >= longint'(sample_cycle_q[3*l])) begin
+            reach_bad_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_rule7 :
+  assert property (@(posedge clk) disable iff (!rst_n) !rule7_bad_q)
+  else $error("next-hop, group or bucket write within 32 cycles of an earlier command's write");
+
+  a_cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad_q)
+  else $error("completion out of order, repeated or without a command");
+
+  a_failed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !failed_bad_q)
+  else $error("failed command performed a write");
+
+  a_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_bad_q)
+  else $error("allocator returned a chunk that is not free");
+
+  a_chunk_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_bad_q)
+  else $error("chunk returned or reclaimed while not in use");
+
+  a_chunk_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_bad_q)
+  else $error("chunk handed to cleaning before its command's lookups drained");
+
+  a_chunk_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) !reach_bad_q)
+  else $error("lookup reached a chunk that is free or was reclaimed during its flight");
+
+  a_pool_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad_q)
+  else $error("free count differs from the chunks that are free");
+
+  a_stage_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_bad_q)
+  else $error("level stage holds a lookup other than the one sampled 3 cycles per level earlier");
+
+`undef HF_DUT
+
 endmodule
