@@ -7,6 +7,7 @@ bmc
 cover
 
 [options]
+vcd_sim on
 count: mode prove
 count: depth 3
 bmc: mode bmc

@@ -6,6 +6,7 @@ prove
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 cover: mode cover

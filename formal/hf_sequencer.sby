@@ -8,6 +8,7 @@ rule7
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 3
 progress: mode bmc

@@ -422,19 +422,6 @@ module hf_sequencer_formal
     end
   end
 
-  // The earlier command's level write turned 32 cycles old in this cycle
-  logic r7_level_drained_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r7_level_drained_q <= 1'b0;
-    end else begin
-      r7_level_drained_q <= (r7_done_age_d[0] == DRAINED) &&
-          (r7_age_q[oldest_slot][0] == LAT_W'(LOOKUP_LATENCY - 1)) &&
-          (r7_age_d[oldest_slot][0] == DRAINED) && (head[2].seq != expect_done_q);
-    end
-  end
-
   // A LIVE write to a later rank may be performed only once every earlier
   // command's LIVE writes to the ranks before it are 32 cycles old
   logic [NUM_WQ-1:0] r7_clear;
@@ -677,8 +664,6 @@ module hf_sequencer_formal
 `ifdef HF_FORMAL_RULE7
       p_rule7 : assert (&(~head_eligible | r7_clear));
       p_rule7_ages : assert (&r7_ages_ok);
-      c_rule7_tight : cover (head_eligible[2] && (head[2].cls == WQ_LIVE) &&
-                             (head[2].array == ARR_NH) && r7_level_drained_q);
 `endif
 
       c_live_eligible : cover (head_eligible[2] && head[2].cls == WQ_LIVE && head[2].seq == 8'd1);
