@@ -674,14 +674,14 @@ Timing budgets
 The targets below are measured with uniformly random lookups at one per
 clock.
 
-====================================================== =======================
-Case                                                   Limit
-====================================================== =======================
-Lookup to result                                       exactly 32 cycles
-/24 insert allocating one level-24 chunk, to completion 400 cycles
-The same with lookups hammering one bank of each level 1,200 cycles
-Change of the /0 route, including every inheriting     20,000 cycles
+======================================================== =================
+Case                                                     Limit
+======================================================== =================
+Lookup to result                                         exactly 32 cycles
+/24 insert allocating one level-24 chunk, to completion  400 cycles
+The same with lookups hammering one bank of each level   1,200 cycles
+Change of the /0 route, including every inheriting       20,000 cycles
 header
-Single-entry next-hop modifications, average over      16 cycles each
+Single-entry next-hop modifications, average over        16 cycles each
 100,000 commands
-====================================================== =======================
+======================================================== =================
