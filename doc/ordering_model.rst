@@ -228,24 +228,24 @@ include the C compile, which takes about 40 s for the message model.
 The runs of ``make model`` are given in the following table. A variant is
 named by the switch that it sets to false, and its steps are the rules fired
 in its counterexample. The runs were made on a shared machine with a load
-average of about 47 on eight cores, so the times are those of a loaded
-machine.
+average of about 46 on eight cores, so the times are those of a loaded
+machine, and the whole of ``make model`` took 10.5 minutes with the compiles.
 
 ========================================  ==========  ============  =====  ========
 Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
-message model                             2,511,964   10,644,518    149 s  no error
-pipeline model                            185,356     1,389,784     51 s   no error
-message, ``NEXTHOP_WAIT``                 4,997       13,804        0 s    11
-message, ``DRAIN_WAIT``                   5,159       14,139        0 s    8
-message, ``FRESH_FIRST``                  127         249           0 s    3
+message model                             2,511,964   10,644,518    175 s  no error
+pipeline model                            185,356     1,389,784     59 s   no error
+message, ``NEXTHOP_WAIT``                 6,037       16,686        0 s    11
+message, ``DRAIN_WAIT``                   5,526       15,023        1 s    8
+message, ``FRESH_FIRST``                  81          137           0 s    5
 message, ``LIVE_IN_ORDER``                210         431           0 s    5
-pipeline, ``READ_WAITS``                  6,991       31,592        1 s    7
-pipeline, ``RESTART_ON_WRITE``            6,062       24,108        0 s    11
-pipeline, ``SAME_CYCLE_COMPARE``          6,457       25,804        0 s    13
-pipeline, ``BACK_WAITS_OLDER``            104,367     746,892       9 s    21
-pipeline, ``ALONE_WAITS_OLDER``           40,159      257,516       4 s    11
-pipeline, ``SAME_WORD_HOLD``              38,223      242,049       2 s    13
+pipeline, ``READ_WAITS``                  15,038      83,948        1 s    11
+pipeline, ``RESTART_ON_WRITE``            4,854       21,928        0 s    6
+pipeline, ``SAME_CYCLE_COMPARE``          10,764      60,444        1 s    10
+pipeline, ``BACK_WAITS_OLDER``            102,386     727,700       12 s   17
+pipeline, ``ALONE_WAITS_OLDER``           17,083      102,544       2 s    11
+pipeline, ``SAME_WORD_HOLD``              59,737      363,449       5 s    13
 ========================================  ==========  ============  =====  ========
 
 Both full models also prove their liveness property, which takes about half
@@ -258,7 +258,7 @@ because two threads share the search.
 Each variant stops at its first error. The search is breadth first, so the
 counterexample is short, although the two threads can report different ones of
 about the same length. Sections 5.4 to 5.9 describe the pattern of each
-pipeline counterexample, which was the same in the two runs made.
+pipeline counterexample, which was the same in the three runs made.
 
 5 Counterexamples
 =================
@@ -298,11 +298,12 @@ to a miss although no LIVE write is pending. This is rule 3.
 5.4 Read Passes a Read-Modify-Write
 -----------------------------------
 
-Found without ``READ_WAITS``. A set changes lane 0 of word 0 to 1, and its
-partial write starts its read-modify-write at once. A younger set of the same
-lane back to 0 reads word 0 between the read and write halves, finds the lane
-at 0 and plans nothing, so the lane ends at 1. This is an add followed at once
-by a delete of the same prefix.
+Found without ``READ_WAITS``. A set changes lane 0 of word 0 to 1 and queues
+its partial write. A younger set of the same lane back to 0 reads word 0
+before that write is performed (in one run while the write waited in the
+queue, in another between the read and write halves of its
+read-modify-write), finds the lane at 0 and plans nothing, so the lane ends
+at 1. This is an add followed at once by a delete of the same prefix.
 
 5.5 Copy Reads Below a Pending Push
 -----------------------------------

@@ -223,15 +223,18 @@ begin
 end;
 
 -- A queued write is compared with the records of every younger command that
--- the front walked. A read that passed the hazard check in this cycle is in
--- the record only with the same-cycle compare.
+-- the front walked. The word of a read that passed the hazard check in this
+-- cycle is in the record only with the same-cycle compare. A command never
+-- reads one word twice, so that word was not in its record before.
 procedure Compare(s: Slot; w: Word; passed: SlotOrNone);
 begin
   if RESTART_ON_WRITE then
     for t: Slot do
       if t > s & t < count then
         if cmd[t].phase = FRONT & !cmd[t].stale & cmd[t].seen[w] then
-          if SAME_CYCLE_COMPARE | passed != t then MarkStale(t); end;
+          if SAME_CYCLE_COMPARE | passed != t | NextRead(t) != w then
+            MarkStale(t);
+          end;
         end;
       end;
     end;
