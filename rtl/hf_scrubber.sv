@@ -175,9 +175,22 @@ module hf_scrubber
         pick = ERR_IDX_W'(s);
       end
     end
-    pick_valid  = |held_valid;
-    grant       = '0;
-    grant[pick] = pick_valid;
+    pick_valid = |held_valid;
+    for (int unsigned s = 0; s < NUM_ERR; s++) begin
+      grant[s] = pick_valid && (pick == ERR_IDX_W'(s));
+    end
+  end
+
+  // One-hot select, so no index reaches past the last holder
+  hf_err_rpt_t picked;
+
+  always_comb begin
+    picked = '0;
+    for (int unsigned s = 0; s < NUM_ERR; s++) begin
+      if (grant[s]) begin
+        picked = picked | held_q[s];
+      end
+    end
   end
 
   hf_err_rpt_t cand_q;
@@ -190,7 +203,7 @@ module hf_scrubber
       cand_q.valid <= pick_valid;
       if (pick_valid) begin
         last_q <= pick;
-        cand_q <= held_q[pick];
+        cand_q <= picked;
       end
     end
   end
@@ -483,19 +496,19 @@ module hf_scrubber
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+  `HF_ASSERT(a_pick_range, pick_valid |-> 32'(pick) < NUM_ERR)
   `HF_ASSERT(a_grant_onehot, $onehot0(grant))
   `HF_ASSERT(a_grant_held, (grant & ~held_valid) == '0)
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sva
-    hf_bank_acc_t scrub;
-
-    assign scrub = scrub_o[s];
-
-    `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub.req)
-    `HF_ASSERT(a_req_held, scrub.req && !scrub_gnt_i[s] |=> scrub.req && $stable(scrub))
-    `HF_ASSERT(a_row_range, scrub.req |-> 32'(scrub.row) < sched_rows(s))
+    `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub_o[s].req)
+    // Checked on the next-state value rather than with $stable, which the
+    // two-state simulator evaluates wrongly inside a generate loop. The
+    // output is a copy of the request register.
+    `HF_ASSERT(a_req_held, request_q[s].valid && !scrub_gnt_i[s] |-> request_d[s] == request_q[s])
+    `HF_ASSERT(a_row_range, scrub_o[s].req |-> 32'(scrub_o[s].row) < sched_rows(s))
   end
   /* verilator lint_on SYNCASYNCNET */
 

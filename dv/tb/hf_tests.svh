@@ -10,6 +10,8 @@ typedef enum int {
   RANDOM_SCRUB
 } hf_random_e;
 
+typedef class hf_tests_overlap;
+
 class hf_tests;
 
   hf_env env;
@@ -78,7 +80,14 @@ class hf_tests;
       "meas_modify_rate_short": meas_modify_rate(5000);
       "meas_modify_rate": meas_modify_rate(100000);
       "meas_modify_rate_v6_short": meas_modify_rate_v6(4000);
-      default: $fatal(1, "unknown test %s", name);
+      "meas_modify_rate_v6": meas_modify_rate_v6(100000);
+      default: begin
+        hf_tests_overlap more;
+        bit found;
+        more = new(env);
+        more.run_overlap(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
     env.finish();
   endtask
@@ -2218,11 +2227,21 @@ class hf_tests;
     env.check(unlogged <= lost, $sformatf(
               "%0d quiet upsets without a record, ERR_OVFL %0d", unlogged, lost));
 
-    // A further pass finds nothing left to correct
+    // A further wait logs no repaired word again. It is shorter than a scrub pass of the
+    // largest array, so upsets that the walk has not reached yet may still be found.
     clear_errors();
     env.cycles(pass_cycles);
+    records.delete();
+    drain_errlog(records);
     bfm.rd(hf_regs::ERR_SINGLE, value);
-    env.check(value == 0, $sformatf("ERR_SINGLE reads %0d on a pass after the repairs", value));
+    foreach (records[i]) begin
+      bit [31:0] id = records[i] & 32'h7fff_ffff;
+      env.check(upset_count.exists(id) && !record_count.exists(id), $sformatf(
+                "record for word %h after its repair", id));
+    end
+    env.check(value <= upsets - record_count.size(), $sformatf(
+              "ERR_SINGLE reads %0d after the repairs, %0d upset words were not logged yet",
+              value, upsets - record_count.size()));
     bfm.wr(hf_regs::SCRUB_RATE, 0);
     env.check_pools();
   endtask
@@ -2475,10 +2494,40 @@ class hf_tests;
     // Two bits in the leaf's word and in another word of the next free chunk
     words[0] = entry / 4;
     words[1] = (words[0] + 1 + $urandom_range(62)) % 64;
+    clear_errors();
     foreach (words[i]) begin
       hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L24, words[i] % 8,
                                  next_chunk * 8 + words[i] / 8, 3, 40);
       env.note($sformatf("double-bit upset in word %0d of free chunk %0d", words[i], next_chunk));
+    end
+
+    // The scrubber rewrites both words on its pass, before the split takes the chunk
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    begin
+      int unsigned seen[2] = '{0, 0};
+      longint unsigned deadline = vif.cycle + 6 * 64 * model.pool[1] + 20000;
+      bit [31:0] lo;
+      bit [31:0] hi;
+      while ((seen[0] == 0 || seen[1] == 0) && vif.cycle < deadline) begin
+        bfm.rd(hf_regs::ERRLOG_LO, lo);
+        if ((lo & hf_regs::ERRLOG_VALID) == 0) begin
+          env.cycles(64);
+          continue;
+        end
+        bfm.rd(hf_regs::ERRLOG_HI, hi);
+        foreach (words[i]) begin
+          if (hf_dpi_errlog_array(lo) == hf_pkg::ARR_ENT_L24 &&
+              hf_dpi_errlog_bank(lo) == words[i] % 8 &&
+              hf_dpi_errlog_row(lo) == next_chunk * 8 + words[i] / 8) begin
+            seen[i]++;
+            env.check((lo & hf_regs::ERRLOG_DOUBLE) != 0 && hf_dpi_errlog_source(lo) == 2,
+                      $sformatf("record %h is not a double-bit scrubber record", lo));
+          end
+        end
+      end
+      env.check(seen[0] == 1 && seen[1] == 1, $sformatf(
+                "%0d and %0d scrubber records for the two upset words, expected one each",
+                seen[0], seen[1]));
     end
     env.run(env.add(0, parent, 16, 2));
     hot(0, parent, 16);
@@ -2549,7 +2598,8 @@ class hf_tests;
     env.wait_idle(count * 64);
     cycles_total = bfm.last_cpl_time - start;
     $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
-    $display("MEASURE modify_rate_v6_short %0d.%02d cycles_per_command", cycles_total / count,
+    $display("MEASURE %s %0d.%02d cycles_per_command",
+             count == 100000 ? "modify_rate_v6" : "modify_rate_v6_short", cycles_total / count,
              (cycles_total * 100 / count) % 100);
     env.check(cycles_total <= 16 * count, $sformatf(
               "%0d IPv6 modifies took %0d cycles, the limit is 16 each", count, cycles_total));
