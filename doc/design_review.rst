@@ -15,8 +15,9 @@ could be shown with a failing case is listed below with its severity, the fix
 taken into the architecture, and the test or run that covers it. Tests named
 here are in the regression (``make test``) unless another target is named. A
 test that still fails is marked so, and is listed with its reason in the
-known-issues list. The last six rows come from the review of the change, and
-their fixes are in the architecture.
+known-issues list. The last seven rows come from the review of the change.
+Their fixes are in the architecture, except the lane records of the row on
+neighbouring prefixes and the /0 budget count of the last row.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -78,38 +79,42 @@ IPv6 modify rate                                                           (fail
 An uncorrectable metadata record  high     the push rebuilds the record    ``planner`` unit test (record
 met during a header push left              from the chunk's 64 words and   rebuild cases)
 stale routes                               continues
-A stale walk's read returned      high     responses carry the sequence    ``restart_slot_reuse``
-after its walk slot was given to           number of their command,
-the next command, which took it            responses of a discarded walk
-as its own level-16 word                   are dropped, and a slot is
-                                           reused only after its reads
-                                           have returned
-A header rewrite left the header  high     collapse and split take the     ``collapse_after_cover_modify``,
-copy in the chunk's metadata               route from the chunk header     ``split_after_cover_modify``,
-record stale, so a later collapse          through the read port, and the  ``meas_default_change.full``
-or split under an inheriting leaf          record keeps no header copy, so
-used the old route                         a push needs one record access
-                                           per chunk
-Push word reads returned up to    high     a word read is issued only      ``push_fanout_deep``
-four children each against one             while the next level's frontier
-header write per cycle and                 FIFO has four free places for
-overran a frontier FIFO sized for          it and for every word read in
-the read latency                           flight, and deeper levels go
-                                           first
+A stale walk's read returned      high     responses carry their walk slot ``restart_slot_reuse`` (fails:
+after its walk slot was given to           and a generation bit, responses commands are not yet
+the next command, which took it            of a discarded walk are         overlapped)
+as its own level-16 word                   dropped, and a slot is reused
+                                           only after its reads have
+                                           returned
+A header rewrite left the header  high     the record keeps no header copy ``collapse_after_cover_modify``,
+copy in the chunk's metadata               and a collapse reads the chunk  ``split_after_cover_modify``,
+record stale, so a later collapse          header through the read port,   ``meas_default_change.full``
+or split under an inheriting leaf          so a push needs one record
+used the old route                         access per chunk
+Push word reads returned up to    high     every word read reserves a      ``push_fanout_deep``
+four children each against one             frontier entry for its children
+header write per cycle and                 before it issues, and deeper
+overran a frontier FIFO sized for          levels go first
+the read latency
 A root-route readback walked      medium   a root-route readback is not    ``root_readback_behind_change``
 ahead read the root header                 walked ahead, and the back
 register before an older /0                reads the root header after
 change wrote it                            every older command has queued
                                            its writes
 Modifies of neighbouring prefixes medium   records and the hazard check    ``meas_modify_rate_v6_sorted``
-in one word restarted two or               keep the lanes that a command
+in one word restarted two or               keep the lanes that a command   (fails)
 three commands in four, and IPv6           decides from, so a partial
 /48 modifies in key order took             write to other lanes of the
 about 19 to 24 cycles each                 word neither restarts nor holds
                                            it
-The modify budget left out the    low      budget given per length: IPv4   ``meas_modify_rate_short``,
+The modify budget left out the    low      budget given per length: IPv4   ``meas_modify_rate_short``;
 sequencer slot held until the              /24 about 5, /32 about 6.5,     ``meas_modify_rate_v6_short``,
 write is performed, and an IPv6            IPv6 /48 about 9 and /64 about  ``meas_modify_rate_v6_64_short``
-/64 modify needs about 12 cycles,          12 cycles
-not 8 to 10
+/64 modify needs about 12 cycles,          12 cycles                       (fail: commands are not yet
+not 8 to 10                                                                overlapped)
+The /0 budget row counts two      low      count each header array on its  ``meas_default_change.full``
+cycles for every inheriting                own: 8,192 level-24 header      with level-32 children
+chunk, which gives 26,976 cycles           writes at one every other cycle
+for 8,192 level-24 chunks and              take about 16,400 cycles, with
+4,096 level-32 children                    the sweep and the level-32
+                                           writes overlapped
 ================================= ======== =============================== ===============================
