@@ -247,7 +247,10 @@ per level from below the leaf down to P's level. Every new chunk gets the
 leaf's route as its header, each new chunk above P's level gets one pivot to
 the next, and the last gets P's entries. The new chunks are written in full
 (as FRESH operations) before the leaf is rewritten as a pivot (a LIVE
-operation). When a pool is short but chunks being reclaimed would cover the
+operation). An add that splits under an inheriting leaf takes the
+leaf's route from the header of the leaf's chunk (the root header at level
+16), read through the read port, because the metadata record keeps no copy of
+it. When a pool is short but chunks being reclaimed would cover the
 need, the add waits for them, and NO_SPACE is returned only when free and
 reclaiming chunks together fall short.
 
@@ -503,9 +506,10 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 sweep of 2,048 rows in each of the    2,400 plus
                                 eight level-16 banks, header writes   2 cycles per
                                 and pushes through inheriting         inheriting
-                                children; the scheduler grants a      chunk
-                                queued write to one array every
-                                other cycle
+                                children; the scheduler grants a      chunk of the
+                                queued write to one array every       largest
+                                other cycle, and each level has its   level
+                                own header array
 Single-entry modify, 16 cycles  walks of up to three younger          IPv4 /24
                                 commands overlap the plan of the      about 5,
                                 oldest, one range read and one        /32 about
