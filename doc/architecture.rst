@@ -247,7 +247,10 @@ per level from below the leaf down to P's level. Every new chunk gets the
 leaf's route as its header, each new chunk above P's level gets one pivot to
 the next, and the last gets P's entries. The new chunks are written in full
 (as FRESH operations) before the leaf is rewritten as a pivot (a LIVE
-operation). When a pool is short but chunks being reclaimed would cover the
+operation). An add that splits under an inheriting leaf takes the
+leaf's route from the header of the leaf's chunk (the root header at level
+16), read through the read port, because the metadata record keeps no copy of
+it. When a pool is short but chunks being reclaimed would cover the
 need, the add waits for them, and NO_SPACE is returned only when free and
 reclaiming chunks together fall short.
 
@@ -282,9 +285,9 @@ front issues the walk reads and the range read at once, with up to three such
 commands walking side by side and their reads interleaved on the read port.
 Each walk has at most one read in flight, its next read is offered to the
 read port in the cycle the word it follows arrives, and its words are kept
-in the command's slot. A readback of a root header is not walked ahead, because the
-root headers are registers that neither the hazard check nor the records
-cover. The back plans one command at a time, oldest first. It checks,
+in the command's slot. A readback of a root header is not walked ahead,
+because the root headers are registers that neither the hazard check nor the
+records cover. The back plans one command at a time, oldest first. It checks,
 commits and queues the writes of a walked command from the words the front
 read, and it waits for that command's completion room, allocation and header
 rewrites as before. Next-hop, group and bucket writes need no read and go
@@ -309,12 +312,16 @@ stale walk issues no further read. A modify decides only from the pivot lane
 of each walk word and from the lanes of its range, and its write is merged
 into the word by lane, so its records keep those lanes and a write to other
 lanes of the word does not hit them. Adds and deletes update chunk records
-from whole words, so their records cover every lane. A read that passes the hazard check after
-the push waits for the write as before, so between the two checks no write
-can be missed. The back discards the words of a stale command and walks it
-again from level 16 itself. It does the same for every command that the
-front does not walk ahead: an add that splits, a range of more than one word,
-a change of the /0 route, a readback of a root header and a barrier. The back
+from whole words, so their records cover every lane. A read that passes the
+hazard check after the push waits for the write as before, so between the two
+checks no write can be missed. A walk slot is given to the next command only
+after every read of its last walk has returned, and each response carries its
+slot and a generation bit, so a response of a discarded walk is dropped and
+never taken for a word of the next one. The back discards the words of a
+stale command and walks it again from level 16 itself. It does the same for
+every command that the front does not walk ahead: an add that splits, a range
+of more than one word, a change of the /0 route, a readback of a root header
+and a barrier. The back
 starts such a walk only after every older command has queued all of its
 writes, so the hazard check alone protects it, and these commands in effect
 run alone. Restarts are counted in ``PLAN_RESTARTS``.
@@ -326,9 +333,13 @@ front is then either newer than every older write to it, or its record has
 been hit. Chunk metadata is read by the back only, for the oldest command,
 so metadata counts need no record. A word read ahead can arrive before the
 record of its chunk, so the back applies a range word only once that record
-has been read. Completions stay in sequence order and are posted once, a
-failed command still queues nothing, and a barrier waits in the back for
-every older command to complete.
+has been read. The record holds no copy of the chunk header. A collapse reads
+the header of the collapsing chunk from the header array through the read
+port instead, as a split under an inheriting leaf reads the header of the
+leaf's chunk (the root header for a leaf at level 16), so a header push never
+has to write a record. Completions stay in sequence order and are posted
+once, a failed command still queues nothing, and a barrier waits in the back
+for every older command to complete.
 
 The read port keeps a three-slot queue that holds each read until its hazard
 check clears. The head read is offered to its array and the read behind it is
@@ -360,20 +371,49 @@ Module                      Function
 ``hf_push``                 header push engine
 =========================== ==================================================
 
-Pushes through deeper chunks are made by the push engine. A chunk whose
-header changes is queued as a seed, the engine reads its metadata record,
-reads only the words named by its inheriting-pivot mask, rewrites the headers
-of the children those pivots point to, and continues with them. Each level's
-metadata unit issues one record read per cycle with the responses in order,
-so a chunk with no inheriting pivots costs one cycle. Header writes leave the
-engine at one per cycle, and the frontier FIFO of each level holds enough
-chunks to cover the read latency. The engine has priority on the read port
-and tags its responses.
+Pushes through deeper chunks are made by the push engine (``hf_push``), which
+has one unit per chunk level (``hf_push_level``). A chunk whose header the
+planner rewrites is queued as a seed for the unit of the level below the
+range. A unit reads the chunk's metadata record and queues the chunk when its
+inheriting-pivot mask is not empty. It then reads the words named by the mask,
+one per cycle. Each word read reserves an entry in the level's frontier buffer
+(``hf_push_frontier``), and the response fills the entry with the word's
+inheriting pivots. The unit of the next level takes these children one per
+cycle, issuing the child's header write and its record read in the same cycle.
+The buffers of the engine are listed below.
 
-A push reached through an uncorrectable metadata record reads all
-64 words of the chunk, rebuilds its counts and mask, marks every word dirty,
-rewrites the record, reports the error and continues, because the command
-can no longer fail.
+=================== ======================== ==================================
+Buffer              Entries                  Contents
+=================== ======================== ==================================
+Seed queue          32                       seed chunk and its entry index
+Record pipeline     2 per level              chunks whose record read is in
+                                             flight
+Chunk queue         4 per level              chunks with words left to read
+Frontier buffer     ``CHILD_DEPTH`` per      one word read each, then the
+                    level (8)                word's inheriting children
+Header write buffer 2                        level and chunk of each header
+                                             write
+=================== ======================== ==================================
+
+Record reads are pipelined, one per cycle and level, with the answer two
+cycles after the read and in order, so a chunk with no inheriting pivots costs
+one cycle. A push writes no record, so the record port of a level is left to
+reads. The header writes of all levels together leave the engine at up to one
+per cycle. Reads and header writes go to the deepest level first. Every word
+read has its frontier entry reserved, so the engine always accepts its
+responses, and the shared response stream is held only while an error report
+waits. An entry is held for the read latency and then one cycle per child, and
+eight entries cover the latency of the planner read port, so a level keeps one
+word read per cycle in flight. The engine has priority on the read port and
+tags its responses with the level and the word.
+
+A chunk reached through an uncorrectable metadata record is taken alone at
+its level. Once every earlier read of the level has returned, all 64 words are
+read, the children of its inheriting pivots are pushed as usual, the counts and
+mask are rebuilt, and every word is marked dirty. The record is then rewritten
+with its header copy clear, in a cycle without a record read, and the error is
+reported. The push continues, because the command can no longer fail. A
+rebuild requested by the planner is made in the same way, with no push.
 
 A push never changes a pivot, and every header it writes carries the one new
 route, so a lookup in flight reads either the old or the new route from the
@@ -390,7 +430,7 @@ Chunk allocator
 ---------------
 
 Each level from 24 down has a free list of clean chunk IDs and a metadata
-record per chunk: allocated flag, table, path, header copy, pivot and own
+record per chunk: allocated flag, table, path, pivot and own
 counts, the mask of words holding inheriting pivots and the mask of words
 written since the chunk was clean. Both carry SECDED. Free plus allocated
 chunks always equal the pool, where allocated includes chunks awaiting
@@ -399,6 +439,15 @@ with ECC_ERROR and is logged. A chunk unlinked by a command is cleaned only
 after that command has completed and 32 more cycles have passed, by
 rewriting its dirty words and header at a priority below command writes, and
 it returns to its free list after its last cleaning write.
+
+The allocator also keeps a free map, one flop per chunk (19,456 in the full
+configuration and 1,216 in the reduced one), set while the chunk is in the
+free list. It is set for every chunk when initialization ends and for a
+chunk that is pushed back or released after cleaning, and cleared when a
+pop starts its metadata check. It answers the scrub read-modify-write in
+flight on the level's entry and header arrays with the free bit of its chunk,
+from a register. The pop's metadata check waits while such a read-modify-write
+is on the popped chunk.
 
 Write queues and ordering
 -------------------------
@@ -449,9 +498,16 @@ Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. The scrubber compares each report with its pending
 repairs and the last logged address, logs each word once, and issues a
 correcting read-modify-write through the array's scrub slot. It also walks
-every word of every array at the rate set in ``SCRUB_RATE``. A double-bit
-error in a live word stays until the tables are reloaded after a reset,
-because the command set has no raw repair write.
+every word of every array at the rate set in ``SCRUB_RATE``, bank first and
+then row, with one walk position per array. Each scrub read is a
+read-modify-write in the bank scheduler. A single-bit error is written back
+corrected. A double-bit error is written back as the clean pattern when the
+allocator reports the word's chunk free, and left failing otherwise. The
+scheduler takes the free bit two cycles after the scrub grant, and the
+allocator holds any pop of that chunk from the cycle after the grant until
+the write-back, so a pop either left the free map before the read or waits
+for the clean word. A double-bit error in a live word stays until the tables
+are reloaded after a reset, because the command set has no raw repair write.
 
 Reset and initialization
 ========================
@@ -479,13 +535,19 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 banks, each waiting up to 128 cycles
 /0 change, 20,000 cycles        root header from its register, a      about
                                 sweep of 2,048 rows in each of the    2,400 plus
-                                eight level-16 banks, header writes   1 cycle per
+                                eight level-16 banks, header writes   2 cycles per
                                 and pushes through inheriting         inheriting
-                                children, one chunk per cycle         chunk
-Single-entry modify, 16 cycles  walks of up to three younger          about 8 to
-                                commands overlap the plan of the      10
-                                oldest, one range read and one
-                                read-modify-write each
+                                children; the scheduler grants a      chunk of the
+                                queued write to one array every       largest
+                                other cycle, and each level has its   level
+                                own header array
+Single-entry modify, 16 cycles  walks of up to three younger          IPv4 /24
+                                commands overlap the plan of the      about 5,
+                                oldest, one range read and one        /32 about
+                                read-modify-write each, with a        6.5, IPv6
+                                sequencer slot held until the write   /48 about
+                                is performed                          9, /64
+                                                                      about 12
 =============================== ===================================== ==========
 
 Ordering model
@@ -508,20 +570,26 @@ follows its unlink write                        command's completion plus 32
                                                 cycles, which is later
 A command that runs alone must not start        holds, because the back walks
 reading until every older command has queued    it only after every older
-its writes                                      command has queued its writes
+its writes, header pushes included              command has queued all of its
+                                                writes
+The back must not decide from the front's words holds, because the back waits
+until every older command has queued its last   for the last write of every
+write, header pushes included                   older command
 A planner read waits only on writes of older    holds, because only the back
 commands and on a read-modify-write in flight   queues writes, in command
                                                 order
 A walk of a younger command must restart when   read records compared with
 an older command writes a word it has read      every queued operation
-The same-word hold covers full-word command     scheduler holds every write
-and cleaning writes as well as partial ones     to a word with a
+A queued write must also be compared with the   holds, the compare covers the
+read that passes the hazard check in the same   passing read as well as the
+cycle                                           records
+The same-word hold covers full-word command and scheduler holds every write to
+cleaning writes as well as partial ones         a word with a
                                                 read-modify-write in flight
-Planner reads need a rank in the scheduler      placed after the write half
-                                                of a read-modify-write and
-                                                before queued operations; the
-                                                hazard check makes the order
-                                                safe
+Planner reads need a rank in the scheduler      placed after the write half of
+                                                a read-modify-write and before
+                                                queued operations, which the
+                                                pipeline model runs
 =============================================== ==============================
 
 The message model lets an add fail with NO_SPACE while a chunk drains,

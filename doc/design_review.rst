@@ -9,11 +9,15 @@ Result
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later by a second reading of the plan against
-the requirements. Every fault they could show with a failing case is listed
-below with its severity, the fix taken into the architecture, and the test or
-run that covers it. Tests named here are in the regression (``make test``)
-unless another target is named. A test that still fails is marked so, and is
-listed with its reason in the known-issues list.
+the requirements. The change to overlapped planning and to the push engine
+rate was reviewed the same way before it was relied on. Every fault that
+could be shown with a failing case is listed below with its severity, the fix
+taken into the architecture, and the test or run that covers it. Tests named
+here are in the regression (``make test``) unless another target is named. A
+test that still fails is marked so, and is listed with its reason in the
+known-issues list. The last seven rows come from the review of the change.
+Their fixes are in the architecture, except the lane records of the row on
+neighbouring prefixes and the /0 budget count of the last row.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -28,9 +32,12 @@ without a route unfilled                   ``valid`` 0 below every length  ``def
 A range read missed a queued      high     planner reads wait on queued    ``dependent_pairs``,
 link, so a modify overwrote a              and in-flight writes to the     ``read_inside_window``
 new pivot                                  same word
-Overlapped walks copied a stale   high     one command is planned at a     ordering pipeline model
-leaf into a new chunk header               time, so walks never overlap    (``make model``);
-                                                                           ``copy_behind_read``
+Overlapped walks copied a stale   high     each walk keeps a read record   ordering pipeline model
+leaf into a new chunk header               of the words it read, a queued  (``make model``);
+                                           write that meets a younger      ``copy_behind_read`` with
+                                           record restarts that command,   overlapped commands
+                                           and the back walks it again
+                                           alone
 Whole-pool sweeps broke the       high     pushes follow inheriting-pivot  ``meas_modify_rate_short``,
 modify rate                                word masks with a frontier      ``default_modify_deep``
                                            FIFO
@@ -72,4 +79,42 @@ IPv6 modify rate                                                           (fail
 An uncorrectable metadata record  high     the push rebuilds the record    ``planner`` unit test (record
 met during a header push left              from the chunk's 64 words and   rebuild cases)
 stale routes                               continues
+A stale walk's read returned      high     responses carry their walk slot ``restart_slot_reuse`` (fails:
+after its walk slot was given to           and a generation bit, responses commands are not yet
+the next command, which took it            of a discarded walk are         overlapped)
+as its own level-16 word                   dropped, and a slot is reused
+                                           only after its reads have
+                                           returned
+A header rewrite left the header  high     the record keeps no header copy ``collapse_after_cover_modify``,
+copy in the chunk's metadata               and a collapse reads the chunk  ``split_after_cover_modify``,
+record stale, so a later collapse          header through the read port,   ``meas_default_change.full``
+or split under an inheriting leaf          so a push needs one record
+used the old route                         access per chunk
+Push word reads returned up to    high     every word read reserves a      ``push_fanout_deep``
+four children each against one             frontier entry for its children
+header write per cycle and                 before it issues, and deeper
+overran a frontier FIFO sized for          levels go first
+the read latency
+A root-route readback walked      medium   a root-route readback is not    ``root_readback_behind_change``
+ahead read the root header                 walked ahead, and the back
+register before an older /0                reads the root header after
+change wrote it                            every older command has queued
+                                           its writes
+Modifies of neighbouring prefixes medium   records and the hazard check    ``meas_modify_rate_v6_sorted``
+in one word restarted two or               keep the lanes that a command   (fails)
+three commands in four, and IPv6           decides from, so a partial
+/48 modifies in key order took             write to other lanes of the
+about 19 to 24 cycles each                 word neither restarts nor holds
+                                           it
+The modify budget left out the    low      budget given per length: IPv4   ``meas_modify_rate_short``;
+sequencer slot held until the              /24 about 5, /32 about 6.5,     ``meas_modify_rate_v6_short``,
+write is performed, and an IPv6            IPv6 /48 about 9 and /64 about  ``meas_modify_rate_v6_64_short``
+/64 modify needs about 12 cycles,          12 cycles                       (fail: commands are not yet
+not 8 to 10                                                                overlapped)
+The /0 budget row counts two      low      count each header array on its  ``meas_default_change.full``
+cycles for every inheriting                own: 8,192 level-24 header      with level-32 children
+chunk, which gives 26,976 cycles           writes at one every other cycle
+for 8,192 level-24 chunks and              take about 16,400 cycles, with
+4,096 level-32 children                    the sweep and the level-32
+                                           writes overlapped
 ================================= ======== =============================== ===============================

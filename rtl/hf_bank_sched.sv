@@ -48,6 +48,10 @@ module hf_bank_sched
     input  hf_bank_acc_t              scrub_i,
     output logic                      scrub_gnt_o,
 
+    // Word under a scrub read-modify-write, and whether its chunk is free
+    output hf_bank_acc_t scrub_rmw_o,
+    input  logic         scrub_free_i,
+
     // Update port of the banked RAM
     output hf_bank_acc_t              up_acc_o,
     output logic                      up_we_o,
@@ -88,6 +92,9 @@ module hf_bank_sched
     REQ_CLEAN     = 3'd3,
     REQ_SCRUB     = 3'd4
   } req_e;
+
+  // Request tables cover every code of req_e, so a source never reads past their end
+  localparam int unsigned REQ_CODES = 1 << $bits(req_e);
 
   typedef enum logic [1:0] {
     KIND_READ  = 2'd0,
@@ -275,9 +282,14 @@ module hf_bank_sched
   // are taken from the queue rather than copied.
   logic rmw_read_done;
   logic scrub_clean;
+  logic scrub_rewrite;
 
+  // A scrub read that finds a double-bit error in a free chunk writes the
+  // clean pattern back. The allocator holds pops of that chunk while the
+  // scrub is in flight, so the free state cannot change under it.
   assign rmw_read_done = tag3_q.valid && (tag3_q.kind != KIND_READ);
-  assign scrub_clean   = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q;
+  assign scrub_rewrite = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && double3_q && scrub_free_i;
+  assign scrub_clean = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q && !scrub_rewrite;
 
   always_comb begin
     merge_data_o = data3_q;
@@ -306,6 +318,9 @@ module hf_bank_sched
         rmw_q.is_op <= 1'b0;
       end else if (scrub_clean) begin
         rmw_q.busy <= 1'b0;
+      end else if (scrub_rewrite) begin
+        rmw_q.ready <= 1'b1;
+        rmw_q.wdata <= clean_code_i;
       end else if (rmw_read_done) begin
         rmw_q.ready <= 1'b1;
         rmw_q.wdata <= double3_q ? (merge_code_i ^ POISON) : merge_code_i;
@@ -313,24 +328,32 @@ module hf_bank_sched
     end
   end
 
+  assign scrub_rmw_o = '{req: rmw_q.busy && !rmw_q.is_op, bank: rmw_q.bank, row: rmw_q.row};
+
   // ===========================================================================
   // Candidate choice
   // ===========================================================================
 
-  logic                           op_mine;
-  logic                           op_full;
-  logic                           rmw_ends;
-  logic [NUM_REQ-1:0]             req_base;
-  logic [NUM_REQ-1:0][BANK_W-1:0] req_bank;
-  logic [NUM_REQ-1:0][ ROW_W-1:0] req_row;
-  logic [NUM_REQ-1:0]             req_we;
-  logic [NUM_REQ-1:0][CODE_W-1:0] req_wdata;
+  logic                             op_mine;
+  logic                             op_full;
+  logic                             rmw_ends;
+  logic [REQ_CODES-1:0]             req_base;
+  logic [REQ_CODES-1:0][BANK_W-1:0] req_bank;
+  logic [REQ_CODES-1:0][ ROW_W-1:0] req_row;
+  logic [REQ_CODES-1:0]             req_we;
+  logic [REQ_CODES-1:0][CODE_W-1:0] req_wdata;
 
   assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);
   assign op_full  = (LANES == 1) || (&op_i.lanes);
   assign rmw_ends = scrub_clean;
 
   always_comb begin
+    req_base                 = '0;
+    req_bank                 = '0;
+    req_row                  = '0;
+    req_we                   = '0;
+    req_wdata                = '0;
+
     req_base[REQ_RMW_WRITE]  = rmw_q.busy && rmw_q.ready;
     req_base[REQ_READ]       = rd_valid_i && (rd_req_i.array == ARRAY);
     req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
@@ -379,16 +402,16 @@ module hf_bank_sched
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
-    logic                           taken_valid;
-    req_e                           taken_src;
-    logic                           taken_we;
-    logic [ BANK_W-1:0]             taken_bank;
-    logic [  ROW_W-1:0]             taken_row;
-    logic                           rmw_busy;
-    logic [ BANK_W-1:0]             rmw_bank;
-    logic [  ROW_W-1:0]             rmw_row;
-    logic [NUM_REQ-1:0]             avail;
-    logic [NUM_REQ-1:0][BANK_W-1:0] bank;
+    logic                             taken_valid;
+    req_e                             taken_src;
+    logic                             taken_we;
+    logic [   BANK_W-1:0]             taken_bank;
+    logic [    ROW_W-1:0]             taken_row;
+    logic                             rmw_busy;
+    logic [   BANK_W-1:0]             rmw_bank;
+    logic [    ROW_W-1:0]             rmw_row;
+    logic [REQ_CODES-1:0]             avail;
+    logic [REQ_CODES-1:0][BANK_W-1:0] bank;
 
     always_comb begin
       taken_valid = 1'b0;
@@ -517,6 +540,14 @@ module hf_bank_sched
   `HF_ASSERT(
       a_rmw_word_held,
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
+  `HF_ASSERT(a_src0_range, cand_q[0].valid |-> cand_q[0].src <= REQ_SCRUB)
+  `HF_ASSERT(a_src1_range, cand_q[1].valid |-> cand_q[1].src <= REQ_SCRUB)
+  `HF_ASSERT(a_rewrite_scrub, scrub_rewrite |-> scrub_rmw_o.req && !rmw_q.ready)
+  `HF_ASSERT(a_rewrite_free, scrub_rewrite |=> rmw_q.wdata == clean_code_i)
+  `HF_ASSERT(
+      a_scrub_rmw_held,
+      scrub_rmw_o.req && !(grant.valid && grant.src == REQ_RMW_WRITE) && !scrub_clean |=> scrub_rmw_o.req && $stable
+      (scrub_rmw_o))
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
   `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)

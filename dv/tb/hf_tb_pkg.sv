@@ -8,11 +8,13 @@ package hf_tb_pkg;
   `include "hf_tb_regs.svh"
   `include "hf_tb_types.svh"
   `include "hf_ref_model.svh"
+  `include "hf_coverage.svh"
   `include "hf_route_gen.svh"
   `include "hf_lookup_src.svh"
   `include "hf_cpu_bfm.svh"
   `include "hf_scoreboard.svh"
   `include "hf_env.svh"
   `include "hf_tests.svh"
+  `include "hf_tests_overlap.svh"
 
 endpackage

@@ -31,6 +31,7 @@ module tb_csr;
   localparam int unsigned A_CMD_DONE = 'h040;
   localparam int unsigned A_CMD_FAILED = 'h044;
   localparam int unsigned A_LOOKUPS = 'h048;
+  localparam int unsigned A_PLAN_RESTARTS = 'h04c;
   localparam int unsigned A_POOL_FREE = 'h050;
 
   // ===========================================================================
@@ -71,6 +72,7 @@ module tb_csr;
   logic        [LOST_W-1:0]             err_lost;
   logic          [NUM_LEVELS-1:0][15:0] pool_free;
   logic                                 lookup_accept;
+  logic                                 plan_restart;
   hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
   logic          [          15:0]       scrub_rate;
   hf_err_rpt_t                          err;
@@ -112,6 +114,7 @@ module tb_csr;
       .err_lost_i     (err_lost),
       .pool_free_i    (pool_free),
       .lookup_accept_i(lookup_accept),
+      .plan_restart_i (plan_restart),
       .table_cfg_o    (table_cfg),
       .scrub_rate_o   (scrub_rate),
       .err_o          (err)
@@ -143,6 +146,7 @@ module tb_csr;
     int unsigned                 err_lost;
     logic [NUM_LEVELS-1:0][15:0] pool_free;
     bit                          lookup_accept;
+    bit                          plan_restart;
   } edge_t;
 
   typedef struct {
@@ -168,6 +172,7 @@ module tb_csr;
   logic        [          31:0] m_done;
   logic        [          31:0] m_failed;
   logic        [          31:0] m_lookups;
+  logic        [          31:0] m_restarts;
   hf_cpl_t                      m_cpl             [         $];
   hf_err_rpt_t                  m_log             [         $];
   bit                           m_init_last;
@@ -195,7 +200,7 @@ module tb_csr;
   function automatic bit is_mapped(int unsigned addr);
     int unsigned offset;
     offset = addr & 'hffc;
-    if (offset <= A_LOOKUPS) return 1'b1;
+    if (offset <= A_PLAN_RESTARTS) return 1'b1;
     return offset >= A_POOL_FREE && offset < A_POOL_FREE + 4 * (NUM_LEVELS - 1);
   endfunction
 
@@ -210,6 +215,7 @@ module tb_csr;
     m_done      = '0;
     m_failed    = '0;
     m_lookups   = '0;
+    m_restarts  = '0;
     m_init_last = 1'b0;
     m_cpl.delete();
     m_log.delete();
@@ -288,6 +294,7 @@ module tb_csr;
       A_CMD_DONE:   result.data = m_done;
       A_CMD_FAILED: result.data = m_failed;
       A_LOOKUPS:    result.data = m_lookups;
+      A_PLAN_RESTARTS: result.data = m_restarts;
       default: begin
         if (result.resp == OKAY) begin
           result.data[15:0] = inputs.pool_free[(offset-A_POOL_FREE)/4+1];
@@ -359,6 +366,7 @@ module tb_csr;
       m_done    = '0;
       m_failed  = '0;
       m_lookups = '0;
+      m_restarts = '0;
     end
     if (log_clear) begin
       m_log.delete();
@@ -394,6 +402,7 @@ module tb_csr;
       m_ovfl = saturating(m_ovfl, 1'b1);
     end
     m_lookups += 32'(ev.lookup_accept);
+    m_restarts += 32'(ev.plan_restart);
     if (ev.win_err) m_sticky[4] = 1'b1;
     if (ev.init_done && !m_init_last) m_sticky[3] = 1'b1;
     m_init_last = ev.init_done;
@@ -428,6 +437,7 @@ module tb_csr;
     current.err_lost      = err_lost;
     current.pool_free     = pool_free;
     current.lookup_accept = lookup_accept;
+    current.plan_restart  = plan_restart;
 
     if (!rst_n) begin
       if (awready || wready || arready || bvalid || rvalid || irq) begin
@@ -617,6 +627,7 @@ module tb_csr;
     err_double    = 1'b0;
     err_lost      = '0;
     lookup_accept = 1'b0;
+    plan_restart  = 1'b0;
   endtask
 
   task automatic push_cpl(hf_cpl_t record);
@@ -651,6 +662,7 @@ module tb_csr;
       err_double    = ($urandom_range(99) < event_pct);
       err_lost      = ($urandom_range(99) < event_pct) ? LOST_W'($urandom_range(3)) : '0;
       lookup_accept = $urandom;
+      plan_restart  = ($urandom_range(99) < event_pct);
       if ($urandom_range(15) == 0)
         cmd_level = ($urandom_range(3) == 0) ? 10'd512 : $urandom_range(512);
       if ($urandom_range(31) == 0) pool_free[$urandom_range(NUM_LEVELS-1)] = $urandom;
@@ -673,7 +685,7 @@ module tb_csr;
   // Tests
   // ===========================================================================
 
-  int unsigned unmapped_list[] = '{'h04c, 'h050 + 4 * (NUM_LEVELS - 1), 'h100, 'hffc};
+  int unsigned unmapped_list[] = '{'h050 + 4 * (NUM_LEVELS - 1), 'h100, 'hffc};
   int unsigned ro_list[] = '{
       A_ID,
       A_CONFIG,
@@ -686,6 +698,7 @@ module tb_csr;
       A_ERR_SINGLE,
       A_CMD_DONE,
       A_LOOKUPS,
+      A_PLAN_RESTARTS,
       A_POOL_FREE
   };
   logic [31:0] data_unused;
@@ -698,7 +711,7 @@ module tb_csr;
     read_expect(A_CONFIG, {24'h0, 4'(NUM_LEVELS), 2'b00, 2'(CFG)}, "CONFIG");
     read_expect(A_CTRL, '0, "CTRL");
     read_expect(A_STATUS, 32'h2c, "STATUS");
-    for (int unsigned addr = A_TABLE_CFG; addr <= A_LOOKUPS; addr += 4) begin
+    for (int unsigned addr = A_TABLE_CFG; addr <= A_PLAN_RESTARTS; addr += 4) begin
       if (addr != A_STATUS && addr != A_FIFO_LEVEL) read_expect(addr, '0, "reset value");
     end
     for (int unsigned l = 1; l < NUM_LEVELS; l++) begin
