@@ -588,8 +588,7 @@ When the scrubber reads a word of a chunk that is in its level's free list
 (an entry word or the chunk's header) and finds a double-bit error, it writes
 the clean pattern back instead of the failing word. The rewrite is the
 word's repair. The error is logged once, as a double-bit record with source
-2, and counted once in ERR_DOUBLE, and a later upset of the same word is a new
-error.
+2, and counted once in ERR_DOUBLE.
 
 A chunk is not popped while a scrub read of one of its words is between its
 read and its write-back, and a chunk popped before the read is no longer free
