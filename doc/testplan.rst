@@ -256,7 +256,7 @@ Test                       Checks                                       Cover po
 ========================== ============================================ ===============================
 
 Overlapped commands
-============
+===================
 
 The planner keeps up to four commands in flight, so the tests below send
 dependent commands back to back, in one burst or in a continuous stream, and
@@ -339,6 +339,10 @@ Test                             Commands                                     Ch
                                  32 to 48 and a /56 add that splits under an  paths read back
                                  inheriting level-40 leaf, then the IPv4 form
                                  with /0 and a /32
+``split_then_modify_hammer``     An add that splits under 10.1/16 and a       Statuses in order, lookups of
+                                 modify of the new /24 in one burst, every    the /24 in their flight window
+                                 key under 10.1/16 so that its level-16 bank
+                                 is hammered, 100 rounds
 ``no_space_inflight``            Level-56 pool exhausted, then /64 adds that  NO_SPACE, pool counts after
                                  need chunks at levels 32 or 24 to 56,        each add, retry OK after a
                                  between modifies, with half the lookups      delete
@@ -349,7 +353,7 @@ Test                             Commands                                     Ch
                                  the scrubber's record, its route in another
                                  word
 ================================ ============================================ ===============================
-=======
+
 Coverage
 ========
 

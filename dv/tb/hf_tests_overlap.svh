@@ -67,6 +67,7 @@ class hf_tests_overlap extends hf_tests;
       "same_cycle_restart": same_cycle_restart();
       "readback_behind_push": readback_behind_push();
       "split_behind_push": split_behind_push();
+      "split_then_modify_hammer": split_then_modify_hammer();
       "meas_modify_rate_v6_sorted":
       meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
       "meas_modify_rate_v6_64_short":
@@ -118,11 +119,11 @@ class hf_tests_overlap extends hf_tests;
     c.length = length;
     c.nh = nh;
     if (opcode == hf_regs::OP_DELETE) begin
-      int unsigned wide_length;
-      bit [14:0] cover_nh;
-      c.repl_valid = model.covering(table_id, length, prefix, wide_length, cover_nh);
-      c.repl_length = wide_length;
-      c.nh = cover_nh;
+      int unsigned replacement_length;
+      bit [14:0] replacement_nh;
+      c.repl_valid = model.covering(table_id, length, prefix, replacement_length, replacement_nh);
+      c.repl_length = replacement_length;
+      c.nh = replacement_nh;
     end
     model.apply(c);
     return c;
@@ -1430,6 +1431,35 @@ class hf_tests_overlap extends hf_tests;
       check_path(0, r[i].prefix, 2);
     end
     note_restarts("gap sweep");
+  endtask
+
+  // A split's link waits in a hammered level-16 bank while the modify behind it is ready
+  task split_then_modify_hammer();
+    bit [63:0] p24 = v4(10, 1, 5, 0);
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(16, 0);
+
+    // Every key lies under 10.1/16, so the level-16 bank of 10.1 is busy in all but the idle
+    // slots while the level-24 banks are used one cycle in eight or less
+    repeat (3) hot(0, v4(10, 1, 0, 0), 16);
+    hot(0, v4(10, 1, 5, 1), 32);
+    for (int round = 0; round < 100; round++) begin
+      bfm.min_burst_beats = 8;
+      bfm.max_burst_beats = 8;
+      bfm.max_gap = 0;
+      expect_status(env.add(0, p24, 24, 1), hf_regs::S_OK, "add that splits");
+      expect_status(env.modify(0, p24, 24, 2), hf_regs::S_OK, "modify under the new chunk");
+      env.wait_idle();
+      default_bursts();
+      if (round % 10 == 0) check_path(0, v4(10, 1, 5, 1), 1);
+      env.run(env.delete_route(0, p24, 24));
+      env.cycles(50);
+    end
+    check_pools_spec();
+    note_restarts("split then modify, level-16 bank hammered");
   endtask
 
   // Header readback of a level-32 chunk right behind a change that pushes into it
