@@ -1025,10 +1025,10 @@ class hf_tests;
     bit [31:0] value;
     bit [1:0] resp;
     longint unsigned t;
-    bit [11:0] unmapped[] = '{12'h04c, 12'h068, 12'h100, 12'hffc};
+    bit [11:0] unmapped[] = '{12'h068, 12'h100, 12'hffc};
     int unsigned lookups_before;
     int unsigned error_regs[3];
-    int unsigned counter_regs[3];
+    int unsigned counter_regs[4];
     lookups_on();
     env.bring_up();
     bfm.rd(hf_regs::ID, value);
@@ -1090,6 +1090,8 @@ class hf_tests;
     env.check(value == hf_regs::ID_VALUE, "ID changed by a write");
     bfm.csr_write(hf_regs::POOL_FREE[1], 0, resp, 4'hf, -1, t);
     env.check(resp == 0, "write to POOL_FREE not OKAY");
+    bfm.csr_write(hf_regs::PLAN_RESTARTS, 32'hffff_ffff, resp, 4'hf, -1, t);
+    env.check(resp == 0, "write to PLAN_RESTARTS not OKAY");
     bfm.rd(hf_regs::POOL_FREE[1], value);
     env.check(value == model.pool[1], "POOL_FREE changed by a write");
 
@@ -1122,7 +1124,8 @@ class hf_tests;
     env.check(value == 3, $sformatf(
               "COUNTER_CLEAR without byte strobe 0 cleared CMD_DONE to %0d", value));
     bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
-    counter_regs = '{hf_regs::CMD_DONE, hf_regs::CMD_FAILED, hf_regs::LOOKUPS};
+    counter_regs = '{hf_regs::CMD_DONE, hf_regs::CMD_FAILED, hf_regs::LOOKUPS,
+                     hf_regs::PLAN_RESTARTS};
     foreach (counter_regs[i]) begin
       bfm.rd(counter_regs[i], value);
       env.check(value == 0, $sformatf(
