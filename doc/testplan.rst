@@ -68,8 +68,9 @@ makes the runner exit with 1.
 The same lists run in Verilator with ``--sim verilator``. The runner builds
 one model per testbench and configuration under
 ``build/dv/verilator/models/`` and runs each test from it in
-``build/dv/verilator/<name>/``. A failure there that is understood is listed
-as ``verilator.<name>``. Verilator simulates in two states, with every
+``build/dv/verilator/<name>/``. A failure of Verilator alone is listed as
+``verilator.<name>``, and a failure listed under the test's own name stands
+in both simulators. Verilator simulates in two states, with every
 register and memory starting at 0.
 
 The runs of ``dv/tests/random_start.list`` start every register and memory of

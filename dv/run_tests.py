@@ -276,10 +276,12 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(start, jobs))
     for job, (verdict, elapsed, measures, log) in zip(jobs, results):
+        # A failure listed for every simulator also stands in Verilator
         name = prefix + job.name
+        listed = name in known or job.name in known
         if verdict == "pass":
             state = "PASS (listed, can be removed)" if name in known else "PASS"
-        elif name in known:
+        elif listed:
             state = "KNOWN " + verdict
         else:
             state = "FAIL " + verdict

@@ -102,8 +102,8 @@ def main():
             file = RUNS / name / "coverage.dat"
             if file.exists():
                 data.append(file)
-            elif f"verilator.{name}" in known:
-                print(f"KNOWN verilator.{name} failed, so its coverage is not counted")
+            elif f"verilator.{name}" in known or name in known:
+                print(f"KNOWN {name} failed in Verilator, so its coverage is not counted")
             else:
                 print(f"FAIL verilator.{name} left no coverage data")
                 failed = True
