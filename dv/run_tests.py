@@ -77,10 +77,11 @@ VERILATOR_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 
 # Every model is instrumented for line, branch and covergroup coverage, so one
-# build serves the regression and the coverage report. X values are random
+# build serves the regression and the coverage report, and a model whose
+# sources and options are unchanged is not built again. X values are random
 # where the design allows it, and the start state comes from the run's options.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--binary", "--skip-identical", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-DHF_TWO_STATE",
 ]

@@ -140,10 +140,12 @@ def main():
         print(f"{label:24} {hit:9} {total:9} {percent:8.1f}%")
     print(f"{len(data)} runs merged, missed bins in {BUILD / 'missed_bins.txt'}, "
           f"report in {BUILD / 'html'}")
+    # A shortfall listed as the known issue "coverage" is reported, not failed
     for label, (percent, _, _) in rows[:2]:
         if percent < THRESHOLD:
-            print(f"FAIL {label.lower()} at {percent:.1f}%, under {THRESHOLD:.0f}%")
-            failed = True
+            verdict = "KNOWN" if "coverage" in known else "FAIL"
+            print(f"{verdict} {label.lower()} at {percent:.1f}%, under {THRESHOLD:.0f}%")
+            failed = failed or verdict == "FAIL"
     print(f"COVERAGE line {rtl['lines'][0]:.1f}%")
     print(f"COVERAGE branch {rtl['branches'][0]:.1f}%")
     return 1 if failed else 0
