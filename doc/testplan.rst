@@ -70,7 +70,8 @@ one model per testbench and configuration under
 ``build/dv/verilator/models/`` and runs each test from it in
 ``build/dv/verilator/<name>/``. A failure of Verilator alone is listed as
 ``verilator.<name>``, and a failure listed under the test's own name stands
-in both simulators. Verilator simulates in two states, with every
+in both simulators. A bench listed as ``verilator.<name>`` with a reason that
+starts with "not built" is neither built nor run in Verilator. Verilator simulates in two states, with every
 register and memory starting at 0.
 
 The runs of ``dv/tests/random_start.list`` start every register and memory of

@@ -252,6 +252,13 @@ def main():
         if not jobs:
             sys.exit("no test matches --only")
 
+    # A bench that Verilator cannot build is listed with a reason that starts
+    # with "not built", and is neither built nor run
+    skipped = []
+    if args.sim == "verilator":
+        skipped = [j for j in jobs if known.get(prefix + j.name, "").startswith("not built")]
+        jobs = [j for j in jobs if j not in skipped]
+
     # Verilator: one model per top, configuration and source list, built
     # before the runs, several at a time with a few threads each
     if args.sim == "verilator":
@@ -276,6 +283,9 @@ def main():
     failed = False
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(start, jobs))
+    for job in skipped:
+        rows.append((prefix + job.name, "KNOWN not built", 0.0, None))
+        print(f"{prefix + job.name:40} {'KNOWN not built':40} {0.0:8.1f} s", flush=True)
     for job, (verdict, elapsed, measures, log) in zip(jobs, results):
         # A failure listed for every simulator also stands in Verilator
         name = prefix + job.name
