@@ -77,10 +77,11 @@ VERILATOR_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 
 # Every model is instrumented for line, branch and covergroup coverage, so one
-# build serves the regression and the coverage report. X values are random
+# build serves the regression and the coverage report, and a model whose
+# sources and options are unchanged is not built again. X values are random
 # where the design allows it, and the start state comes from the run's options.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--binary", "--skip-identical", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-DHF_TWO_STATE",
 ]
@@ -251,6 +252,13 @@ def main():
         if not jobs:
             sys.exit("no test matches --only")
 
+    # A bench that Verilator cannot build is listed with a reason that starts
+    # with "not built", and is neither built nor run
+    skipped = []
+    if args.sim == "verilator":
+        skipped = [j for j in jobs if known.get(prefix + j.name, "").startswith("not built")]
+        jobs = [j for j in jobs if j not in skipped]
+
     # Verilator: one model per top, configuration and source list, built
     # before the runs, several at a time with a few threads each
     if args.sim == "verilator":
@@ -275,11 +283,16 @@ def main():
     failed = False
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(start, jobs))
+    for job in skipped:
+        rows.append((prefix + job.name, "KNOWN not built", 0.0, None))
+        print(f"{prefix + job.name:40} {'KNOWN not built':40} {0.0:8.1f} s", flush=True)
     for job, (verdict, elapsed, measures, log) in zip(jobs, results):
+        # A failure listed for every simulator also stands in Verilator
         name = prefix + job.name
+        listed = name in known or job.name in known
         if verdict == "pass":
             state = "PASS (listed, can be removed)" if name in known else "PASS"
-        elif name in known:
+        elif listed:
             state = "KNOWN " + verdict
         else:
             state = "FAIL " + verdict
