@@ -109,6 +109,10 @@ module hf_chunk_alloc_formal
       .clean_ent_gnt_i (clean_ent_gnt_i),
       .clean_hdr_o     (clean_hdr),
       .clean_hdr_gnt_i (clean_hdr_gnt_i),
+      .scrub_ent_i     ('0),
+      .scrub_ent_free_o(),
+      .scrub_hdr_i     ('0),
+      .scrub_hdr_free_o(),
       .init_done_o     (init_done_o),
       .err_list_o      (err_list),
       .err_meta_o      (err_meta)
