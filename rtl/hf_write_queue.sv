@@ -122,9 +122,31 @@ module hf_write_queue
     end
   end
 
+  // The head op is held in a register of its own, loaded ahead of each pop,
+  // so that the read mux of the entries ends at a register instead of running
+  // into the bank schedulers.
+  hf_wq_op_t             head_q;
+  hf_wq_op_t             head_d;
+  logic      [PTR_W-1:0] next_ptr;
+
+  assign next_ptr = rd_ptr_q + 1'b1;
+
+  always_comb begin
+    head_d = head_q;
+    if (pop_i) begin
+      head_d = (do_push && tail_slot[next_ptr]) ? push_op_i : entry_q[next_ptr];
+    end else if (do_push && (kept_count == '0)) begin
+      head_d = push_op_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
   assign full_o       = (count_q == FILL_W'(DEPTH));
   assign head_valid_o = (count_q != '0);
-  assign head_o       = entry_q[rd_ptr_q];
+  assign head_o       = head_q;
 
   // ===========================================================================
   // Hazard CAM
@@ -181,6 +203,7 @@ module hf_write_queue
   `HF_ASSERT(a_tail_slot, tail_slot == (DEPTH'(1) << tail_ptr))
   `HF_ASSERT(a_tail_rewind, tail_ptr == (wr_ptr_q - PTR_W'(abort_count)))
   `HF_ASSERT(a_kept_count, kept_count == (count_q - abort_count))
+  `HF_ASSERT(a_head_copy, head_valid_o |-> (head_q == entry_q[rd_ptr_q]))
   `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
 
 endmodule
