@@ -41,10 +41,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, placement, repair
 # ------------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 45
+export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export NUM_CORES         ?= 3
+
+# Units have many ports for their area, so pins take every track
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # Per-corner slack and unrouted nets for the report check
 export POST_FINAL_REPORT_TCL = $(HF_ROOT)/pnr/signoff.tcl
