@@ -6,8 +6,13 @@
 HF_SIM          := poppy sim
 HF_SIM_FLAGS    :=
 
-# Elaboration check: latches, loops, undriven and multiply driven nets
-HF_ELAB_CMD      = gatesyn lint --top hf_top --rules chip --no-latches \
+# Random start state of the design in two states; {seed} takes the run's seed
+HF_SIM_RANDOM_START := --two-state=random:{seed} --two-state-module hf_top
+
+# Elaboration check: latches, loops, undriven and multiply driven nets, and
+# reads that can pass the end of an array
+HF_ELAB_CMD      = python3 tools/elab_check.py \
+                     gatesyn lint --top hf_top --rules chip --no-latches \
                      $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_LIST)
 
 # Synthesis: tools/synth.tcl CONFIG OUT_DIR
@@ -28,3 +33,4 @@ HF_GLS_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*
 HF_GLS_FLAGS     = -nospecify
 
 export HF_SIM
+export HF_SIM_RANDOM_START
