@@ -43,7 +43,8 @@ microarchitecture `doc/architecture.rst`, and the review of the plan
 | `dv/` | testbench, tests, unit tests, memory models, known issues |
 | `doc/` | specification, architecture, design review, test plan |
 | `include/` | register header |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, netlist timing script |
+| `pnr/` | layout config, report check |
 | `model/` | ordering protocol models |
 | `tools/` | tool commands and their versions (see `tools/README.rst`) |
 
@@ -65,8 +66,11 @@ faults, each applied to a copy of the RTL and run against its test) and
 `make coverage` (every unit and top-level test in Verilator, with line and
 branch coverage of the RTL and the test plan's cover points). Outside
 CI, `make model` runs the ordering models (it needs the `rumur` package),
-`make synth`
-synthesizes the full-size design, and
+`make synth` synthesizes the full-size design and times the written netlist
+at the slow corner (it fails on a negative setup slack), `make pnr` lays out
+the reduced configuration unit by unit and checks each routed unit for
+equivalence with its RTL (`make eqcheck`), `make gls` runs the synthesized
+netlist of the reduced configuration in the simulator, and
 `python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
 tests. The tools behind each step and their versions are listed in
 `tools/README.rst`.
@@ -92,7 +96,28 @@ budgets).
 | Formal proofs | every property proved | 9 runs pass, 3 of them bounded (depths in `formal/README.rst`) | `make formal` |
 | Line and branch coverage | 90% | not yet measured over the whole suite | `make coverage` |
 
-Place and route has not been run. Tests that fail, targets missed and
+The reduced configuration synthesizes to over 500,000 cells, past what the
+layout flow places in a reasonable time, so `make pnr` lays it out unit by
+unit, each unit synthesized on its own with its default parameters, from one
+config (`pnr/config.mk`) and the block's constraints. The units laid out so
+far are given in the table below, each with every net routed, no router DRC
+violation, and its routed netlist proved equal to its RTL by `make eqcheck`.
+Slacks are those of the final report at 1,667 ps.
+
+| Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
+|---|---|---|---|
+| `hf_write_queue` | 16,795 | 70.8 / 31.1 | 312.2 / 24.8 |
+| `hf_sequencer` | 2,681 | 106.9 / 37.5 | 331.2 / 4.4 |
+| `hf_cmd_axi` | 5,784 | 220.5 / 59.6 | 496.2 / 21.4 |
+| `hf_ecmp` | 2,055 | 244.3 / 18.4 | 499.3 / 4.6 |
+| `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
+| `hf_lookup_fe` | 376 | 907.8 / 21.6 | 945.3 / 6.9 |
+
+The other units (planner, push engine, chunk allocators, arrays, register
+file, scrubber, error log and the level stages) have not been laid out.
+`make gls` runs the test `smoke` and a reset from an unknown state on the
+synthesized netlist of the whole reduced configuration. Tests that fail,
+targets missed and
 features not yet built are listed, each with its reason, in
 `dv/known_issues.list`.
 
