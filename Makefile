@@ -103,7 +103,8 @@ $(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/
 # Past some 150,000 cells the flow takes too long, and the reduced block has
 # over 500,000, so each unit is laid out on its own from the same config and
 # constraints, with its default parameters.
-PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_resolver hf_ecmp hf_cmd_axi
+PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver hf_ecmp \
+             hf_cmd_axi
 PNR_WORK  := $(BUILD)/pnr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -108,13 +108,15 @@ Slacks are those of the final report at 1,667 ps.
 |---|---|---|---|
 | `hf_write_queue` | 16,795 | 70.8 / 31.1 | 312.2 / 24.8 |
 | `hf_sequencer` | 2,681 | 106.9 / 37.5 | 331.2 / 4.4 |
+| `hf_level_stage` (level 16) | 2,109 | 218.4 / 27.6 | 493.9 / 3.4 |
 | `hf_cmd_axi` | 5,784 | 220.5 / 59.6 | 496.2 / 21.4 |
 | `hf_ecmp` | 2,055 | 244.3 / 18.4 | 499.3 / 4.6 |
 | `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
 | `hf_lookup_fe` | 376 | 907.8 / 21.6 | 945.3 / 6.9 |
 
 The other units (planner, push engine, chunk allocators, arrays, register
-file, scrubber, error log and the level stages) have not been laid out.
+file, scrubber and error log) have not been laid out, nor the level stages of
+levels 24 to 64.
 `make gls` runs the test `smoke` and a reset from an unknown state on the
 synthesized netlist of the whole reduced configuration. Tests that fail,
 targets missed and
