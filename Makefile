@@ -138,7 +138,7 @@ GLS_SOURCES  = -D HF_CFG_REDUCED $(HF_GLS_FLAGS) -F $(CURDIR)/dv/gls/gls.f $(HF_
 
 gls: synth-reduced
 	@rm -rf $(BUILD)/gls && mkdir -p $(BUILD)/gls/smoke $(BUILD)/gls/reset
-	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/tb/tb.f \
+	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/gls/tb.f \
 	  $(CURDIR)/dv/tb/hf_regs_dpi.c --top tb_top --seed 1 +TEST=smoke +SEED=1 > sim.log 2>&1; \
 	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls smoke"; exit 1; }
 	cd $(BUILD)/gls/reset && $(HF_SIM) $(GLS_SOURCES) $(CURDIR)/dv/tb/hf_dut_if.sv \

@@ -1,0 +1,5 @@
++incdir+../tb
+../tb/hf_dut_if.sv
+hf_top_sva_gls.sv
+../tb/hf_tb_pkg.sv
+../tb/tb_top.sv
