@@ -103,7 +103,8 @@ $(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/
 # Past some 150,000 cells the flow takes too long, and the reduced block has
 # over 500,000, so each unit is laid out on its own from the same config and
 # constraints, with its default parameters.
-PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_resolver hf_ecmp hf_cmd_axi
+PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver hf_ecmp \
+             hf_cmd_axi
 PNR_WORK  := $(BUILD)/pnr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -137,7 +138,7 @@ GLS_SOURCES  = -D HF_CFG_REDUCED $(HF_GLS_FLAGS) -F $(CURDIR)/dv/gls/gls.f $(HF_
 
 gls: synth-reduced
 	@rm -rf $(BUILD)/gls && mkdir -p $(BUILD)/gls/smoke $(BUILD)/gls/reset
-	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/tb/tb.f \
+	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/gls/tb.f \
 	  $(CURDIR)/dv/tb/hf_regs_dpi.c --top tb_top --seed 1 +TEST=smoke +SEED=1 > sim.log 2>&1; \
 	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls smoke"; exit 1; }
 	cd $(BUILD)/gls/reset && $(HF_SIM) $(GLS_SOURCES) $(CURDIR)/dv/tb/hf_dut_if.sv \

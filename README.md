@@ -43,7 +43,8 @@ microarchitecture `doc/architecture.rst`, and the review of the plan
 | `dv/` | testbench, tests, unit tests, memory models, known issues |
 | `doc/` | specification, architecture, design review, test plan |
 | `include/` | register header |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, netlist timing script |
+| `pnr/` | layout config, report check |
 | `model/` | ordering protocol models |
 | `tools/` | tool commands and their versions (see `tools/README.rst`) |
 
@@ -65,8 +66,11 @@ faults, each applied to a copy of the RTL and run against its test) and
 `make coverage` (every unit and top-level test in Verilator, with line and
 branch coverage of the RTL and the test plan's cover points). Outside
 CI, `make model` runs the ordering models (it needs the `rumur` package),
-`make synth`
-synthesizes the full-size design, and
+`make synth` synthesizes the full-size design and times the written netlist
+at the slow corner (it fails on a negative setup slack), `make pnr` lays out
+the reduced configuration unit by unit and checks each routed unit for
+equivalence with its RTL (`make eqcheck`), `make gls` runs the synthesized
+netlist of the reduced configuration in the simulator, and
 `python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
 tests. The tools behind each step and their versions are listed in
 `tools/README.rst`.
@@ -87,12 +91,37 @@ budgets).
 | Single-entry IPv4 /24 modify rate | 16 cycles each | 13.32 cycles | `make test` (`meas_modify_rate_short`, 5,000 commands) |
 | The same over 100,000 commands | 16 cycles each | 13.31 cycles | long list (`meas_modify_rate`) |
 | Single-entry IPv6 /48 modify rate | 16 cycles each | 28.4 cycles (missed) | `make test` (`meas_modify_rate_v6_short`, 4,000 commands) |
-| Full-size synthesis | 600 MHz | 419,992 cells (94,687 registers); the 1,667 ps clock met by 44 ps in the synthesis estimate of the layout, before placement | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | 600 MHz (worst setup slack of 0 or more at 1,667 ps) | 502,250 cells (102,269 registers); worst setup slack -278.8 ps, 4,572 endpoints failing (missed) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 26 caught, 3 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every property proved | 9 runs pass, 3 of them bounded (depths in `formal/README.rst`) | `make formal` |
 | Line and branch coverage | 90% | not yet measured over the whole suite | `make coverage` |
 
-Place and route has not been run. Tests that fail, targets missed and
+The reduced configuration synthesizes to over 500,000 cells, past what the
+layout flow places in a reasonable time, so `make pnr` lays it out unit by
+unit, each unit synthesized on its own with its default parameters, from one
+config (`pnr/config.mk`) and the block's constraints. The units laid out so
+far are given in the table below, each with every net routed, no router DRC
+violation, and its routed netlist proved equal to its RTL by `make eqcheck`.
+Slacks are those of the final report at 1,667 ps.
+
+| Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
+|---|---|---|---|
+| `hf_write_queue` | 16,795 | 70.8 / 31.1 | 312.2 / 24.8 |
+| `hf_sequencer` | 2,681 | 106.9 / 37.5 | 331.2 / 4.4 |
+| `hf_level_stage` (level 16) | 2,109 | 218.4 / 27.6 | 493.9 / 3.4 |
+| `hf_cmd_axi` | 5,784 | 220.5 / 59.6 | 496.2 / 21.4 |
+| `hf_ecmp` | 2,055 | 244.3 / 18.4 | 499.3 / 4.6 |
+| `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
+| `hf_lookup_fe` | 376 | 907.8 / 21.6 | 945.3 / 6.9 |
+
+The other units (planner, push engine, chunk allocators, arrays, register
+file, scrubber and error log) have not been laid out, nor the level stages of
+levels 24 to 64.
+`make gls` runs the test `smoke` and a reset from an unknown state on the
+synthesized netlist of the whole reduced configuration. The netlist run
+leaves out the top-level assertions, which name RTL signals inside the block,
+and relies on the scoreboard. Tests that fail,
+targets missed and
 features not yet built are listed, each with its reason, in
 `dv/known_issues.list`.
 
