@@ -91,7 +91,7 @@ budgets).
 | Single-entry IPv4 /24 modify rate | 16 cycles each | 13.32 cycles | `make test` (`meas_modify_rate_short`, 5,000 commands) |
 | The same over 100,000 commands | 16 cycles each | 13.31 cycles | long list (`meas_modify_rate`) |
 | Single-entry IPv6 /48 modify rate | 16 cycles each | 28.4 cycles (missed) | `make test` (`meas_modify_rate_v6_short`, 4,000 commands) |
-| Full-size synthesis, netlist timed at the slow corner | 600 MHz (worst setup slack of 0 or more at 1,667 ps) | 502,250 cells (102,269 registers); worst setup slack -278.8 ps, 4,572 endpoints failing (missed) | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | 600 MHz (worst setup slack of 0 or more at 1,667 ps) | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 26 caught, 3 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every property proved | 9 runs pass, 3 of them bounded (depths in `formal/README.rst`) | `make formal` |
 | Line and branch coverage | 90% | not yet measured over the whole suite | `make coverage` |
