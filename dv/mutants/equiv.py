@@ -30,6 +30,16 @@ def macro_ports():
     return "\n".join(text)
 
 
+def rtl_list():
+    """RTL file names of rtl/hf.f, package first as listed."""
+    names = []
+    for line in (ROOT / "rtl" / "hf.f").read_text().splitlines():
+        name = line.strip()
+        if name and not name.startswith(("+", "-", "#", "//")):
+            names.append(name)
+    return names
+
+
 def mutated_copy(row, folder):
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
@@ -58,11 +68,13 @@ def prove(row, parameters):
     options = " ".join(f"-G {value}" for value in parameters)
     # Out-of-range constant indexes are errors to the reader by default, but
     # legal SystemVerilog, and some mutants make them
-    common = f"read_slang -DSYNTHESIS -Wno-error=index-oob -I {rtl} {rtl / 'hf_pkg.sv'} {folder / 'macros_bb.sv'}"
+    # Every other RTL file is read as well, for the submodules
+    common = f"read_slang -DSYNTHESIS -Wno-error=index-oob -I {rtl} {folder / 'macros_bb.sv'}"
+    others = " ".join(str(rtl / name) for name in rtl_list() if name != Path(row["file"]).name)
     config = []
     for side, source in (("gold", ROOT / row["file"]), ("gate", gate)):
         config += [f"[{side}]",
-                   f"{common} {source} --top {top} {options}",
+                   f"{common} {others} {source} --top {top} {options}",
                    f"prep -top {top}",
                    "async2sync", ""]
     config += ["[strategy sat]", "use sat", "depth 5", ""]

@@ -1301,6 +1301,49 @@ module tb_planner;
     wait_quiet();
     if (allocated[1].num() != chunks_used[1] + reclaim_count(1))
       fail_check("popped chunk not returned");
+
+    // Double-bit error in an inheriting-pivot word that a header push reads
+    push_word_error();
+  endtask
+
+  task automatic push_word_error();
+    logic [63:0] covering;
+    logic [63:0] leaf;
+    int          chunk;
+    int          key;
+    bit          logged;
+    covering = 64'h2e00_0000_0000_0000;
+    leaf  = 64'h2e01_0203_0000_0000;
+    void'(prefix_cmd(OP_ADD, 0, covering, 8, 50));
+    void'(prefix_cmd(OP_ADD, 0, leaf, 32, 60));
+    wait_quiet();
+    chunk = chunk_at(0, leaf, 1);
+    if (chunk < 0) begin
+      fail_check("no level-24 chunk under the /32");
+      return;
+    end
+
+    // Word 0 of the level-24 chunk holds the inheriting pivot of entry 2
+    key             = addr_key(BANK_W'(0), ROW_W'(chunk * 8));
+    ent_bad[1][key] = 1;
+    err_log.delete();
+    void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 51));
+    wait_quiet();
+    logged = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].array == ARR_ENT_L24 && err_log[i].bank == '0 &&
+          int'(err_log[i].row) == chunk * 8 && err_log[i].source == SRC_PLANNER) begin
+        logged = 1;
+        if (!err_log[i].double) fail_check("push word error logged as a single-bit error");
+      end
+    end
+    if (!logged) fail_check("push word error not logged");
+    ent_bad[1].delete(key);
+
+    // A second change pushes through the readable word again
+    void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 52));
+    wait_quiet();
+    err_log.delete();
   endtask
 
   // Default route over level-24 chunks, with a flap
