@@ -193,6 +193,18 @@ def run(folder, command, limit):
     return "killed", elapsed, seen["detail"] or f"exit {code}"
 
 
+def known_mutants():
+    """Survivors listed as known issues (mutant.<id>), which do not fail CI."""
+    known = set()
+    path = ROOT / "dv" / "known_issues.list"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name = line.split("#", 1)[0].split()
+            if name and name[0].startswith("mutant."):
+                known.add(name[0][len("mutant."):])
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run mutants against their tests.")
     parser.add_argument("--table", type=Path, default=TABLE, help="mutant table")
@@ -206,6 +218,7 @@ def main():
         fail(f"{args.table} holds no mutants")
     ci_units = [fields[0] for fields in read_names(HERE / "ci_units.txt", 1)]
     waivers = dict(read_names(HERE / "waivers.txt", 2))
+    known = known_mutants()
     equivalent = equivalence_list()
     for unit in ci_units:
         if unit not in UNITS:
@@ -281,6 +294,10 @@ def main():
         mark = ""
         if row["id"] in waivers and result != "killed":
             mark = "waived: " + waivers[row["id"]]
+        elif row["id"] in known and result == "survived":
+            mark = "KNOWN (listed in known_issues.list)"
+        elif row["id"] in known:
+            mark = "listed in known_issues.list, can be removed"
         elif row["unit"] in ci_units and result not in ("killed", "equivalent"):
             mark = "CI FAILURE"
             failed.append(row["id"])
