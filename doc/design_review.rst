@@ -15,9 +15,8 @@ could be shown with a failing case is listed below with its severity, the fix
 taken into the architecture, and the test or run that covers it. Tests named
 here are in the regression (``make test``) unless another target is named. A
 test that still fails is marked so, and is listed with its reason in the
-known-issues list. The last seven rows come from the review of the change.
-Their fixes are in the architecture, except the lane records of the row on
-neighbouring prefixes and the /0 budget count of the last row.
+known-issues list. The last seven rows come from the review of the change,
+and their fixes are in the architecture.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -100,17 +99,16 @@ ahead read the root header                 walked ahead, and the back
 register before an older /0                reads the root header after
 change wrote it                            every older command has queued
                                            its writes
-Modifies of neighbouring prefixes medium   records and the hazard check    ``meas_modify_rate_v6_sorted``
-in one word restarted two or               keep the lanes that a command   (fails)
-three commands in four, and IPv6           decides from, so a partial
-/48 modifies in key order took             write to other lanes of the
-about 19 to 24 cycles each                 word neither restarts nor holds
-                                           it
+Modifies of neighbouring prefixes medium   the records of a modify keep    ``meas_modify_rate_v6_sorted``
+in one word restarted two or               the lanes it decides from, so a
+three commands in four, and IPv6           write to other lanes of the
+/48 modifies in key order took             word does not restart it
+about 19 to 24 cycles each
 The modify budget left out the    low      budget given per length: IPv4   ``meas_modify_rate_short``;
 sequencer slot held until the              /24 about 5, /32 about 6.5,     ``meas_modify_rate_v6_short``,
 write is performed, and an IPv6            IPv6 /48 about 9 and /64 about  ``meas_modify_rate_v6_64_short``
-/64 modify needs about 12 cycles,          12 cycles                       (fail: commands are not yet
-not 8 to 10                                                                overlapped)
+/64 modify needs about 12 cycles,          12 cycles                       (fails at 16.18 cycles)
+not 8 to 10
 The /0 budget row counts two      low      count each header array on its  ``meas_default_change.full``
 cycles for every inheriting                own: 8,192 level-24 header      with level-32 children
 chunk, which gives 26,976 cycles           writes at one every other cycle

@@ -56,13 +56,13 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-which runs `make lint` (Verilator and slang on the full and reduced
-configurations), `make test` (unit and top-level tests in the simulator, and
+which runs `make lint` (the formatter's check, Verilator and slang on the full and
+reduced configurations), `make test` (unit and top-level tests in the simulator, and
 runs from a random start state in the simulator and in Verilator),
 `make elab` (the synthesis front end checks for latches, loops, undriven and
-multiply driven nets), `make formal` (proofs of the write queue, sequencer,
-reclaim wait and allocator counts), `make mutants` (30 deliberate one-line
-faults, each applied to a copy of the RTL and run against its test) and
+multiply driven nets, and reads past the end of an array), `make formal`
+(proofs of the write queue, sequencer with ordering rule 7, reclaim wait and
+allocator counts), `make mutants` (33 deliberate one-line faults, each applied to a copy of the RTL and run against its test) and
 `make coverage` (every unit and top-level test in Verilator, with line and
 branch coverage of the RTL and the test plan's cover points). Outside
 CI, `make model` runs the ordering models (it needs the `rumur` package),
@@ -79,24 +79,29 @@ tests. The tools behind each step and their versions are listed in
 
 Figures are given only where a make target measured them. The targets are
 those of the specification (interface specification, section on timing
-budgets).
+budgets). The lookup-rate figures use uniformly random lookups at one per
+clock, and the modify rates also the specification's minimum idle pattern.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
-| /24 insert with a new level-24 chunk, random lookups | 400 cycles | 41 cycles | `make test` (`meas_insert24`) |
-| The same, one bank of every level hammered | 1,200 cycles | 519 cycles | `make test` (`meas_insert24_hammer`) |
-| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,411 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks) | 20,000 cycles | 24,583 cycles (missed) | long list (`meas_default_change.full`) |
-| Single-entry IPv4 /24 modify rate | 16 cycles each | 13.32 cycles | `make test` (`meas_modify_rate_short`, 5,000 commands) |
-| The same over 100,000 commands | 16 cycles each | 13.31 cycles | long list (`meas_modify_rate`) |
-| Single-entry IPv6 /48 modify rate | 16 cycles each | 28.4 cycles (missed) | `make test` (`meas_modify_rate_v6_short`, 4,000 commands) |
-| Full-size synthesis, netlist timed at the slow corner | 600 MHz (worst setup slack of 0 or more at 1,667 ps) | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 26 caught, 3 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs | every property proved | 9 runs pass, 3 of them bounded (depths in `formal/README.rst`) | `make formal` |
-| Line and branch coverage | 90% | not yet measured over the whole suite | `make coverage` |
+| /24 insert with a new level-24 chunk | 400 cycles | 41 cycles | `make test` (`meas_insert24`) |
+| The same, one bank of every level hammered | 1,200 cycles | 515 cycles | `make test` (`meas_insert24_hammer`) |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,424 cycles | `make test` (`meas_default_change`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,748 cycles | long list (`meas_default_change.full`), run before the final merge |
+| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 627 cycles | `make test` (`meas_change8`) |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 16,287 cycles | long list (`meas_change8.full`), run before the final merge |
+| Single-entry modify, IPv4 /24 | 16 cycles each | 7.79 cycles | `make test` (`meas_modify_rate_short`) |
+| Single-entry modify, IPv4 /32 | 16 cycles each | 9.28 cycles | `make test` (`meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 12.63, 12.85, 13.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 16.69, 16.18 cycles (missed) | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| The modify rates over 100,000 commands | 16 cycles each | not run on the overlapped planner | long list (`meas_modify_rate*`) |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | MUTANTS_FIGURE | `make mutants` |
+| Formal proofs | every property proved | FORMAL_FIGURE | `make formal` |
+| Line and branch coverage of the RTL | 90% each | COVERAGE_FIGURE | `make coverage` |
 
-The reduced configuration synthesizes to over 500,000 cells, past what the
+The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
 unit, each unit synthesized on its own with its default parameters, from one
 config (`pnr/config.mk`) and the block's constraints. The units laid out so
@@ -116,14 +121,13 @@ Slacks are those of the final report at 1,667 ps.
 
 The other units (planner, push engine, chunk allocators, arrays, register
 file, scrubber and error log) have not been laid out, nor the level stages of
-levels 24 to 64.
-`make gls` runs the test `smoke` and a reset from an unknown state on the
-synthesized netlist of the whole reduced configuration. The netlist run
-leaves out the top-level assertions, which name RTL signals inside the block,
-and relies on the scoreboard. Tests that fail,
-targets missed and
-features not yet built are listed, each with its reason, in
-`dv/known_issues.list`.
+levels 24 to 64. `make gls` runs the test `smoke` and a reset from an unknown
+state on the synthesized netlist of the whole reduced configuration. The
+netlist run leaves out the top-level assertions, which name RTL signals inside
+the block, and relies on the scoreboard.
+
+Tests that fail, targets missed and features not yet built are listed, each
+with its reason, in `dv/known_issues.list`.
 
 ## Limitations
 
