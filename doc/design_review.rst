@@ -42,8 +42,8 @@ modify rate                                word masks with a frontier      ``def
                                            FIFO
 A free-list upset let two parents high     SECDED on free lists, popped    ``alloc`` unit test,
 share one chunk                            IDs checked against metadata    ``freelist_upset``
-A double-bit error in a free      medium   the scrubber rewrites double    ``free_chunk_double`` (fails:
-chunk could never be cleared               errors in free chunks, live     the rewrite is not built)
+A double-bit error in a free      medium   the scrubber rewrites double    ``free_chunk_double``,
+chunk could never be cleared               errors in free chunks, live     ``free_chunk_double_last``
                                            ones stay until reload
 A scrub write-back restored an    high     writes to a word with a         ``array`` unit test,
 older word over a cleaning write           read-modify-write in flight     ``scrub_churn``
@@ -67,20 +67,20 @@ a freed chunk was still being              reclaiming chunks suffice       unit 
 cleaned
 The /0 change needed two passes   high     the /0 status is decided from   ``meas_default_change``;
 of 16,384 reads, over 32,000               the root header, and a sweep    ``meas_default_change.full``
-cycles against 20,000                      reads the eight level-16 banks  (fails: 24,583 cycles, set by
-                                           at once                         the push engine)
+cycles against 20,000                      reads the eight level-16 banks  (long list)
+                                           at once
 A prefix hidden by longer         medium   status follows held prefixes,   ``hidden_prefix``,
 prefixes was reported absent               a prefix held by no entry       ``hidden_deep``
                                            changes nothing and returns OK
 IPv4 lookups blocked bank 0 of    medium   IPv4 tables occupy no bank at   ``lookup`` unit test;
 the IPv6 levels, breaking the              levels 40 to 64                 ``meas_modify_rate_v6_short``
-IPv6 modify rate                                                           (fails for the walk length)
+IPv6 modify rate
 An uncorrectable metadata record  high     the push rebuilds the record    ``planner`` unit test (record
 met during a header push left              from the chunk's 64 words and   rebuild cases)
 stale routes                               continues
-A stale walk's read returned      high     responses carry their walk slot ``restart_slot_reuse`` (fails:
-after its walk slot was given to           and a generation bit, responses commands are not yet
-the next command, which took it            of a discarded walk are         overlapped)
+A stale walk's read returned      high     responses carry their walk slot ``restart_slot_reuse``
+after its walk slot was given to           and a generation bit, responses
+the next command, which took it            of a discarded walk are
 as its own level-16 word                   dropped, and a slot is reused
                                            only after its reads have
                                            returned
