@@ -97,7 +97,8 @@ module hf_sequencer_formal
       assign view_op[q][i]    = u_queue.entry_q[u_queue.rd_ptr_q + QPTR_W'(i)];
     end
     assign view_ptr_ok[q] = (u_queue.count_q <= QCNT_W'(DEPTH)) &&
-        (u_queue.wr_ptr_q == u_queue.rd_ptr_q + QPTR_W'(u_queue.count_q));
+        (u_queue.wr_ptr_q == u_queue.rd_ptr_q + QPTR_W'(u_queue.count_q)) &&
+        ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q]));
   end
 
   hf_sequencer u_sequencer (
