@@ -97,8 +97,8 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 16.69, 16.18 cycles (missed) | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | The modify rates over 100,000 commands | 16 cycles each | not run on the overlapped planner | long list (`meas_modify_rate*`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | MUTANTS_FIGURE | `make mutants` |
-| Formal proofs | every property proved | FORMAL_FIGURE | `make formal` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 3 proved equivalent, 1 waived, 2 survivors listed as known issues (missed) | `make mutants` |
+| Formal proofs | every property proved | 11 runs pass, among them ordering rule 7 by k-induction and 2 bounded runs (depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal` |
 | Line and branch coverage of the RTL | 90% each | COVERAGE_FIGURE | `make coverage` |
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
