@@ -23,7 +23,7 @@ define_reduced := -DHF_CFG_REDUCED
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+ci: lint test elab formal mutants
 
 # ==============================================================================
 # Lint

@@ -62,10 +62,10 @@ runs from a random start state in the simulator and in Verilator),
 `make elab` (the synthesis front end checks for latches, loops, undriven and
 multiply driven nets, and reads past the end of an array), `make formal`
 (proofs of the write queue, sequencer with ordering rule 7, reclaim wait and
-allocator counts), `make mutants` (33 deliberate one-line faults, each applied to a copy of the RTL and run against its test) and
-`make coverage` (every unit and top-level test in Verilator, with line and
-branch coverage of the RTL and the test plan's cover points). Outside
-CI, `make model` runs the ordering models (it needs the `rumur` package),
+allocator counts), `make mutants` (33 deliberate one-line faults, each applied to a copy of the RTL and run against its test). Outside
+CI, `make coverage` runs every unit and top-level test in Verilator and
+reports line and branch coverage of the RTL and the test plan's cover points,
+`make model` runs the ordering models (it needs the `rumur` package),
 `make synth` synthesizes the full-size design and times the written netlist
 at the slow corner (it fails on a negative setup slack), `make pnr` lays out
 the reduced configuration unit by unit and checks each routed unit for
@@ -99,7 +99,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 3 proved equivalent, 1 waived, 2 survivors listed as known issues (missed) | `make mutants` |
 | Formal proofs | every property proved | 11 runs pass, among them ordering rule 7 by k-induction and 2 bounded runs (depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal` |
-| Line and branch coverage of the RTL | 90% each | COVERAGE_FIGURE | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 94.7% of lines and 90.7% of branches over 26 top-level runs only, before the final merge; the run over every test was not finished (missed, and not yet in CI) | `make coverage` |
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
