@@ -569,8 +569,8 @@ after a reset, because the command set has no raw repair write. A double-bit
 error in a word of a free chunk is rewritten with the clean pattern by the
 scrubber, as given under free chunks below.
 
-Each error is logged once per word until its repair is done, in a 16-entry
-error log read through ``ERRLOG_LO`` and ``ERRLOG_HI``. A record names the
+Errors are logged in a 16-entry error log read through ``ERRLOG_LO`` and
+``ERRLOG_HI``. A record names the
 array (codes as in the readback table, plus 0x14 command FIFO, 0x15
 completion FIFO, 0x19 to 0x1E level-24 to level-64 free lists and 0x21 to
 0x26 chunk metadata), the bank and row, the syndrome, whether it was a
@@ -580,6 +580,30 @@ array in turn when ``SCRUB_RATE`` is not 0, one word of each array every
 ``SCRUB_RATE`` cycles at most, in cycles that lookups and commands leave
 free, so a pass over an array of W words takes at least W times
 ``SCRUB_RATE`` cycles.
+
+Repeated reports
+----------------
+
+A hammered word can be reported by a lookup in every cycle, so each report is
+compared with the addresses of the pending repairs and with the last logged
+record. A report that matches a pending repair of its word, or the last
+logged record (same array, bank, row and kind), is neither logged nor
+counted. The last logged record stops filtering, so that a new error in its
+word is logged and counted again, when one of the following happens.
+
+* The repair of its word is performed (the correcting write-back of a
+  single-bit error, or the clean-pattern rewrite of a free chunk's word). The
+  record goes on filtering for 64 cycles after that write, so that lookups
+  which read the word before its repair are not logged a second time.
+* A scrub read of its word finds no error, which shows that the word has been
+  rewritten since.
+
+A double-bit error in a live word is written back unchanged and is never
+repaired, so it is logged once and not again on each scrub pass while it is
+the last logged record. When another error is logged in between, the
+persistent error is logged again at its next report. ``ERR_SINGLE`` and
+``ERR_DOUBLE`` count every report that the filter passes, whether or not the
+log has room for its record.
 
 Free chunks
 -----------
