@@ -233,6 +233,13 @@ Test                       Checks                                       Cover po
 ``hammered_upset``         Single-bit upset in a level-16 word, then    One record and ERR_SINGLE of 1,
                            in a level-24 word, that every lookup reads  word repaired, no record from a
                                                                         later readback or scrub
+``errlog`` (listed as       Single-bit upset in a hammered level-16      One record and one count per
+``errlog.repeat_upset``)   word, and again 64 cycles after its repair,  upset, the persistent error
+                           then a double-bit upset in an unused group   logged once over several passes
+                           word under ``SCRUB_RATE`` 1, a single-bit    and again after another record,
+                           upset in another group word, a group write   a new error logged once the
+                           over the failing word and a new double-bit   rewritten word was scrubbed
+                           upset in it                                  clean
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
 ``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record

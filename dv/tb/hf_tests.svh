@@ -65,6 +65,7 @@ class hf_tests;
       "copy_behind_read": copy_behind_read();
       "scrub_churn": scrub_churn();
       "hammered_upset": hammered_upset();
+      "errlog": errlog_repeat_upset();
       "freelist_upset": freelist_upset();
       "free_chunk_double": free_chunk_double();
       "random_mixed": random_mixed(RANDOM_PLAIN);
@@ -2325,6 +2326,158 @@ class hf_tests;
     found = find_word(hf_pkg::ARR_ENT_L24, lanes, bank, row);
     env.check(found, "level-24 word of 10.70.20/22 not found through the backdoor");
     if (found) hammer_one_word(hf_pkg::ARR_ENT_L24, bank, row, v4(10, 70, 20, 0), 1, 80000);
+  endtask
+
+  // ===========================================================================
+  // Repeated reports of one word against the error log's last record
+  // ===========================================================================
+
+  // Waits until the stored word equals good, and returns the cycle it did
+  task wait_repair(hf_pkg::hf_array_e array, int unsigned bank, int unsigned row,
+                   hf_mem_backdoor_pkg::word_t good, int unsigned limit,
+                   output longint unsigned repaired_at);
+    int unsigned waited = 0;
+    while (hf_mem_backdoor_pkg::peek(array, bank, row) != good && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    repaired_at = vif.cycle;
+    env.check(hf_mem_backdoor_pkg::peek(array, bank, row) == good, $sformatf(
+              "array %h bank %0d row %0d not repaired %0d cycles after its upset", array, bank,
+              row, waited));
+  endtask
+
+  // Error counters against the values the filter rule gives
+  task expect_error_counts(int unsigned singles, int unsigned doubles, string what);
+    bit [31:0] value;
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == singles, $sformatf("ERR_SINGLE reads %0d %s, expected %0d", value, what,
+                                          singles));
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value == doubles, $sformatf("ERR_DOUBLE reads %0d %s, expected %0d", value, what,
+                                          doubles));
+  endtask
+
+  // Records drained since the last call against one expected word each
+  task expect_records(bit [31:0] expected[$], string what);
+    bit [31:0] records[$];
+    drain_errlog(records);
+    env.check(records.size() == expected.size(), $sformatf(
+              "%0d error records %s, expected %0d: %p", records.size(), what, expected.size(),
+              records));
+    foreach (expected[i]) begin
+      int found[$] = records.find_first_index(r) with (r == expected[i]);
+      env.check(found.size() != 0, $sformatf("no error record %h %s, records %p", expected[i],
+                                             what, records));
+      if (found.size() != 0) records.delete(found[0]);
+    end
+  endtask
+
+  task errlog_repeat_upset();
+    bit [63:0] parent = v4(10, 70, 0, 0);
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    hf_cmd c;
+    longint unsigned repaired_at;
+    hf_mem_backdoor_pkg::word_t original;
+    hf_pkg::hf_array_e group_array = hf_pkg::ARR_GROUP;
+    int unsigned persistent = 300;
+    int unsigned other = 301;
+    int unsigned scrub_pass = 4 * model.num_groups;
+    bit [31:0] persistent_id;
+    bit [31:0] other_id;
+    hf_mem_backdoor_pkg::word_t persistent_good;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, parent, 16, 1));
+    env.run(env.add(0, v4(10, 70, 20, 0), 24, 2));
+    env.wait_idle();
+
+    // Level-16 word read by every lookup under 10.68/14
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
+    expect_readback(c, "pivot entry");
+    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    if (!found) return;
+    clear_errors();
+    env.cycles(200);
+
+    // First upset: one record and one count while lookups hammer the word
+    original = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, $urandom_range(43));
+    wait_repair(hf_pkg::ARR_ENT_L16, bank, row, original, 3000, repaired_at);
+    env.note($sformatf("first upset of bank %0d row %0d repaired at cycle %0d", bank, row,
+                       repaired_at));
+    env.cycles(3000);
+    expect_error_counts(1, 0, "after one upset of a hammered word");
+    expect_records('{word_id(hf_pkg::ARR_ENT_L16, bank, row)}, "after one upset");
+
+    // Second upset of the same word once its repair and 64 cycles have passed
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, 44 + $urandom_range(43));
+    env.note($sformatf("second upset at cycle %0d, %0d cycles after the repair", vif.cycle,
+                       vif.cycle - repaired_at));
+    env.cycles(3000);
+    expect_error_counts(2, 0, "after a new upset of the repaired word");
+    expect_records('{word_id(hf_pkg::ARR_ENT_L16, bank, row)}, "after the second upset");
+    env.check(hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row) == original,
+              "level-16 word not repaired after its second upset");
+    check_path(0, v4(10, 70, 20, 0), 1);
+
+    // A word left failing here would be reported again after the clear below, so it is
+    // restored through the backdoor and the group checks see only their own words
+    if (hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row) != original)
+      hf_mem_backdoor_pkg::poke(hf_pkg::ARR_ENT_L16, bank, row, original);
+
+    // Group words that no lookup reads, so only the scrubber reports them
+    if (!hf_mem_backdoor_pkg::exists(group_array, persistent % 8) ||
+        !hf_mem_backdoor_pkg::exists(group_array, other % 8)) begin
+      env.check(0, "group banks not registered with the backdoor");
+      return;
+    end
+    persistent_id = word_id(group_array, persistent % 8, persistent / 8);
+    persistent_id[31] = 1;
+    other_id = word_id(group_array, other % 8, other / 8);
+    clear_errors();
+
+    // Double-bit error in a live word, logged by the first scrub pass only
+    persistent_good = hf_mem_backdoor_pkg::peek(group_array, persistent % 8, persistent / 8);
+    hf_mem_backdoor_pkg::flip2(group_array, persistent % 8, persistent / 8, 2, 17);
+    bfm.wr(hf_regs::SCRUB_RATE, 1);
+    env.cycles(2 * scrub_pass);
+    expect_error_counts(0, 1, "after one scrub pass over a double-bit group word");
+    expect_records('{persistent_id}, "after one scrub pass over a double-bit group word");
+    env.cycles(4 * scrub_pass);
+    expect_error_counts(0, 1, "after further scrub passes with the word as the last record");
+    expect_records({}, "after further scrub passes with the word as the last record");
+    env.check(hf_mem_backdoor_pkg::peek(group_array, persistent % 8, persistent / 8) !=
+                  persistent_good, "double-bit error in a live group word was rewritten");
+
+    // Another record in between lets the persistent error be logged once more
+    hf_mem_backdoor_pkg::flip(group_array, other % 8, other / 8, 5);
+    env.cycles(4 * scrub_pass);
+    expect_error_counts(1, 2, "after a single-bit upset of another group word");
+    expect_records('{other_id, persistent_id}, "after a record of another word");
+
+    // A rewrite, found clean by a scrub read, ends the filter of the last record
+    c = env.group_write(persistent, 0, 0);
+    expect_status(c, hf_regs::S_OK, "group write over the double-bit word");
+    env.run(c);
+    env.cycles(2 * scrub_pass);
+    expect_error_counts(1, 2, "after the rewrite of the persistent word");
+    expect_records({}, "after the rewrite of the persistent word");
+    hf_mem_backdoor_pkg::flip2(group_array, persistent % 8, persistent / 8, 9, 30);
+    env.cycles(4 * scrub_pass);
+    expect_error_counts(1, 3, "after a new double-bit error in the rewritten word");
+    expect_records('{persistent_id}, "after a new double-bit error in the rewritten word");
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.wait_idle();
   endtask
 
   // ===========================================================================
