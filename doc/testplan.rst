@@ -272,6 +272,14 @@ dependent commands back to back, in one burst or in a continuous stream, and
 check every lookup against its flight window and every status and readback
 against the model. They are kept in ``hf_tests_overlap.svh``.
 
+The window of ``random_overlap`` and ``random_overlap6`` is a parameter, the
+number of commands in flight, which is 4 unless ``+PLAN_DEPTH=n`` is given.
+The tests keep 64 beats per command in flight queued at the window, so the
+command FIFO never runs dry, and their trains of walked commands are as long
+as the window, so every walk slot is filled by each train and taken again by
+the next. Slot use is not observed at the ports, so this holds by the
+construction of the stream.
+
 Each directed restart test repeats its case in 8 rounds. In every second
 round a modify of a /16 pivot over 40 inheriting level-32 chunks goes first,
 so that the plan of the oldest command is held by its header push while the
@@ -283,15 +291,20 @@ rises by less than the number of such rounds. The tests are listed below.
 ================================ ============================================ ===============================
 Test                             Commands                                     Checks
 ================================ ============================================ ===============================
-``random_overlap``               300 groups of four dependent commands under  Every status and readback,
-                                 four /16s of one level-16 word, streamed:    lookups, pool counts against
-                                 lanes of one word, parent and child, a split the specification's pools
-                                 then a modify under the new chunk, modify
-                                 then delete, next-hop writes behind
-                                 modifies, failing commands behind one that
-                                 succeeds, readback behind a modify of the
-                                 same word, a barrier in the middle, a multi-
-                                 word range ahead of commands inside it
+``random_overlap``               300 groups of dependent commands under four  Every status and readback,
+                                 /16s of one level-16 word, streamed: lanes   lookups, pool counts against
+                                 of one word, parent and child, a split then  the specification's pools
+                                 a modify under the new chunk, modify then
+                                 delete, next-hop writes behind modifies,
+                                 failing commands behind one that succeeds,
+                                 readback behind a modify of the same word, a
+                                 barrier in the middle, a multi-word range
+                                 ahead of commands inside it, and in one
+                                 group of four a train of walked commands as
+                                 long as the planner's window, in which
+                                 command i and command i + d meet on one
+                                 word, d stepping from 1 to the window less
+                                 one
 ``random_overlap6``              The same in an IPv6 table, with /40, /48 and Header pushes under overlapped
                                  /56 in place of /16, /24 and /32             commands
 ``restart_walk16``               /16 route added over, or deleted from, a     Restart on the level-16 walk

@@ -31,6 +31,9 @@ class hf_tests_overlap extends hf_tests;
   // Route whose modify keeps the planner back busy with a header push
   bit   [63:0] delay16 = v4(21, 1, 0, 0);
 
+  // Commands the planner keeps in flight, the back and its walk slots
+  int unsigned plan_depth = 4;
+
   function new(hf_env env);
     super.new(env);
   endfunction
@@ -38,6 +41,7 @@ class hf_tests_overlap extends hf_tests;
   // found is 0 for a name that this file does not hold
   task run_overlap(string name, output bit found);
     found = 1;
+    void'($value$plusargs("PLAN_DEPTH=%d", plan_depth));
     case (name)
       "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 2000, "modify_rate32_short");
       "meas_modify_rate32": meas_modify_rate_deep(0, 32, 100000, "modify_rate32");
@@ -46,8 +50,8 @@ class hf_tests_overlap extends hf_tests;
       "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 1500, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
-      "random_overlap": random_overlap(0);
-      "random_overlap6": random_overlap(1);
+      "random_overlap": random_overlap(0, plan_depth);
+      "random_overlap6": random_overlap(1, plan_depth);
       "restart_walk16": restart_case(0);
       "restart_walk24": restart_case(1);
       "restart_range": restart_case(2);
@@ -378,7 +382,7 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   // ===========================================================================
-  // Random dependent commands, four in flight
+  // Random dependent commands, as many in flight as the planner keeps
   // ===========================================================================
 
   // Three tiers of prefixes under four neighbouring top prefixes: /16, /24 and /32 in an
@@ -447,10 +451,36 @@ class hf_tests_overlap extends hf_tests;
     end
   endtask
 
-  task random_overlap(bit ipv6);
+  // Walkable commands, one per slot: command i and command i + spacing meet on one
+  // mid-tier word, and no command splits, collapses or spans a range, so each is walked ahead
+  function void walk_train(int unsigned p, int unsigned depth, int unsigned spacing,
+                           int unsigned chunk_mid);
+    int unsigned words[$];
+    while (words.size() < spacing) begin
+      int unsigned w = $urandom_range(62);
+      if (!(w inside {words})) words.push_back(w);
+    end
+    for (int i = 0; i < depth; i++) begin
+      int unsigned b = 4 * words[i % spacing] + $urandom_range(3);
+      bit [63:0] prefix = tier(1, p, b);
+      if ($urandom_range(3) == 0)
+        void'(readback_entry(tier_table, tier_mid_level, chunk_mid, prefix));
+      else if (model.present(tier_table, tier_length[1], prefix))
+        void'(env.modify(tier_table, prefix, tier_length[1], env.any_nh()));
+      else void'(env.add(tier_table, prefix, tier_length[1], env.any_nh()));
+    end
+  endfunction
+
+  task random_overlap(bit ipv6, int unsigned depth);
     int unsigned chunk_mid[4];
     int unsigned groups = env.reduced ? 300 : 600;
-    int unsigned template_count[9];
+    int unsigned template_count[10];
+    int unsigned queued_beats = 64 * depth;
+    int unsigned spacing = 1;
+    if (depth < 2) begin
+      env.check(0, $sformatf("random_overlap needs two commands in flight, %0d given", depth));
+      return;
+    end
     tier_ipv6 = ipv6;
     tier_table = ipv6 ? 2 : 0;
     tier_length = ipv6 ? '{40, 48, 56} : '{16, 24, 32};
@@ -475,9 +505,12 @@ class hf_tests_overlap extends hf_tests;
     learn_chunks(chunk_mid);
     bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
 
+    // One template in four is a train of walked commands as long as the planner's window,
+    // its spacing stepping through every distance that two commands in flight can have
+    env.note($sformatf("%0d commands in flight, %0d beats queued ahead", depth, queued_beats));
     stream_bursts();
     for (int g = 0; g < groups; g++) begin
-      int unsigned kind = $urandom_range(8);
+      int unsigned kind = $urandom_range(3) == 0 ? 9 : $urandom_range(8);
       int unsigned p = $urandom_range(3);
       int unsigned b = $urandom_range(tier_leaf_paths - 1);
       template_count[kind]++;
@@ -582,7 +615,7 @@ class hf_tests_overlap extends hf_tests;
           void'(env.barrier());
           void'(op_tier(1, p, b ^ 1));
         end
-        default: begin
+        8: begin
           // Range of several words ahead of single-entry commands in it
           void'(random_op(tier_table, tier(1, p, b & 8'hf0),
                           tier_length[1] - 4 + 2 * $urandom_range(1)));
@@ -590,8 +623,12 @@ class hf_tests_overlap extends hf_tests;
           void'(op_tier(2, p, b, $urandom_range(3)));
           void'(readback_top(p));
         end
+        default: begin
+          walk_train(p, depth, spacing, chunk_mid[p]);
+          spacing = spacing % (depth - 1) + 1;
+        end
       endcase
-      while (bfm.beat_q.size() > 256) @(posedge vif.clk);
+      while (bfm.beat_q.size() > queued_beats) @(posedge vif.clk);
       if (g % 75 == 74) begin
         hf_route_t r = present_route();
         env.wait_idle();
