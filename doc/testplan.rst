@@ -267,13 +267,13 @@ Test                       Checks                                       Cover po
 Overlapped commands
 ===================
 
-The planner keeps up to four commands in flight, so the tests below send
+The planner keeps up to eight commands in flight, so the tests below send
 dependent commands back to back, in one burst or in a continuous stream, and
 check every lookup against its flight window and every status and readback
 against the model. They are kept in ``hf_tests_overlap.svh``.
 
 The window of ``random_overlap`` and ``random_overlap6`` is a parameter, the
-number of commands in flight, which is 4 unless ``+PLAN_DEPTH=n`` is given.
+number of commands in flight, which is 8 unless ``+PLAN_DEPTH=n`` is given.
 The tests keep 64 beats per command in flight queued at the window, so the
 command FIFO never runs dry, and their trains of walked commands are as long
 as the window, so every walk slot is filled by each train and taken again by

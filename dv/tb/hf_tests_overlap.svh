@@ -32,7 +32,7 @@ class hf_tests_overlap extends hf_tests;
   bit   [63:0] delay16 = v4(21, 1, 0, 0);
 
   // Commands the planner keeps in flight, the back and its walk slots
-  int unsigned plan_depth = 4;
+  int unsigned plan_depth = 8;
 
   function new(hf_env env);
     super.new(env);
