@@ -365,6 +365,12 @@ Test                             Commands                                     Ch
                                  modify of the new /24 in one burst, every    the /24 in their flight window
                                  key under 10.1/16 so that its level-16 bank
                                  is hammered, 100 rounds
+``slot_wrap_hammer``             A modify of 10.70/16 whose level-16 bank     Statuses and completions in
+                                 every lookup hammers, then 10 to 13 modifies order, level-16 readback
+                                 of /16s in other banks, a readback of the    against the model, paths read
+                                 held entry and a second modify of it, 24     back
+                                 rounds, so the commands behind the held
+                                 write wrap every slot of the window
 ``no_space_inflight``            Level-56 pool exhausted, then /64 adds that  NO_SPACE, pool counts after
                                  need chunks at levels 32 or 24 to 56,        each add, retry OK after a
                                  between modifies, with half the lookups      delete

@@ -72,6 +72,7 @@ class hf_tests_overlap extends hf_tests;
       "readback_behind_push": readback_behind_push();
       "split_behind_push": split_behind_push();
       "split_then_modify_hammer": split_then_modify_hammer();
+      "slot_wrap_hammer": slot_wrap_hammer();
       "meas_modify_rate_v6_sorted":
       meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
       "meas_modify_rate_v6_64_short":
@@ -1471,6 +1472,53 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   // A split's link waits in a hammered level-16 bank while the modify behind it is ready
+  // ===========================================================================
+  // A window's worth of commands behind one whose write waits in a hammered bank
+  // ===========================================================================
+
+  // The oldest command commits at once but its write waits for an idle slot, so the
+  // commands behind it wrap the sequence numbers of every slot of the window
+  task slot_wrap_hammer();
+    bit [63:0] held = v4(10, 70, 0, 0);
+    int unsigned seconds[12] = '{0, 8, 12, 16, 20, 24, 28, 32, 40, 44, 48, 52};
+    bit [63:0] others[12];
+    bit [31:0] value;
+    bit [31:0] mask;
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    env.run(env.add(0, held, 16, 1));
+    foreach (others[i]) begin
+      others[i] = v4(11, seconds[i], 0, 0);
+      void'(env.add(0, others[i], 16, 2 + i % 8));
+    end
+    env.wait_idle();
+
+    // Every lookup reads the level-16 word of 10.68/14, in bank 1
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    hot(0, held, 16);
+    stream_bursts();
+    for (int round = 0; round < 24; round++) begin
+      int unsigned behind = plan_depth + 2 + round % 4;
+      void'(env.modify(0, held, 16, 1 + round % 4));
+      for (int i = 0; i < behind; i++)
+        void'(env.modify(0, others[(round + i) % 12], 16, env.any_nh()));
+      c = env.readback(hf_regs::ARR_ENT[0], held[63:48], 0);
+      model.predict_entry(0, 0, held, value, mask);
+      c.exp_data  = value;
+      c.data_mask = mask;
+      void'(env.modify(0, held, 16, 5 + round % 4));
+      env.wait_idle();
+    end
+    check_path(0, held, 1);
+    foreach (others[i]) check_path(0, others[i], 1);
+    note_restarts("slot wrap rounds done");
+  endtask
+
   task split_then_modify_hammer();
     bit [63:0] p24 = v4(10, 1, 5, 0);
     lookups_on();
