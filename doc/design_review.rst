@@ -15,8 +15,10 @@ could be shown with a failing case is listed below with its severity, the fix
 taken into the architecture, and the test or run that covers it. Tests named
 here are in the regression (``make test``) unless another target is named. A
 test that still fails is marked so, and is listed with its reason in the
-known-issues list. The last seven rows come from the review of the change,
-and their fixes are in the architecture.
+known-issues list. The seven rows after the first seventeen come from the
+review of that change, and their fixes are in the architecture. The last two
+rows come from the review of the change to eight commands in flight with six
+walks.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -115,4 +117,27 @@ chunk, which gives 26,976 cycles           writes at one every other cycle
 for 8,192 level-24 chunks and              take about 16,400 cycles, with
 4,096 level-32 children                    the sweep and the level-32
                                            writes overlapped
+A command stops counting against  medium   a command holds its sequencer   ``slot_wrap_hammer`` (passes
+the sequencer's slots at its               slot and its completion FIFO    with four slots; to be run with
+first commit, but the sequencer            entry from intake until its     eight)
+keeps its slot, indexed by the             completion is posted, and the
+low three bits of the sequence             front takes a command only
+number, until completion. A                while fewer than eight are held
+modify n commits and its write
+waits up to 128 cycles in a
+hammered bank, the front counts
+seven and takes command n + 8,
+whose operations land in the
+held command's slot
+The modify budget has the back    low      give the back's cycles per      ``meas_modify_rate_short``,
+take 11 cycles per walked                  walked command by the number of ``meas_modify_rate32_short``,
+command, which no length can               words it replays, and take each ``meas_modify_rate48_short``,
+then beat because the back plans           estimate from the slowest of    ``meas_modify_rate64_short``
+one command at a time, yet it              the back, the slots and the
+estimates about 5 cycles for an            read port
+IPv4 /24 and 6.5 for a /32. The
+11 cycles are those of a /64
+(six walk words and the range
+word replayed), and four slots
+gave 7.79 and 9.28 cycles
 ================================= ======== =============================== ===============================
