@@ -117,9 +117,9 @@ chunk, which gives 26,976 cycles           writes at one every other cycle
 for 8,192 level-24 chunks and              take about 16,400 cycles, with
 4,096 level-32 children                    the sweep and the level-32
                                            writes overlapped
-A command stops counting against  medium   a command holds its sequencer   ``slot_wrap_hammer`` (passes
-the sequencer's slots at its               slot and its completion FIFO    with four slots; to be run with
-first commit, but the sequencer            entry from intake until its     eight)
+A command stops counting against  medium   a command holds its sequencer   ``slot_wrap_hammer``
+the sequencer's slots at its               slot and its completion FIFO
+first commit, but the sequencer            entry from intake until its
 keeps its slot, indexed by the             completion is posted, and the
 low three bits of the sequence             front takes a command only
 number, until completion. A                while fewer than eight are held
