@@ -275,9 +275,9 @@ against the model. They are kept in ``hf_tests_overlap.svh``.
 The window of ``random_overlap`` and ``random_overlap6`` is a parameter, the
 number of commands in flight, which is 8 unless ``+PLAN_DEPTH=n`` is given.
 The tests keep 64 beats per command in flight queued at the window, so the
-command FIFO never runs dry, and their trains of walked commands are as long
-as the window, so every walk slot is filled by each train and taken again by
-the next. Slot use is not observed at the ports, so this holds by the
+command FIFO stays fed between the periodic path checks, and their trains of
+walked commands are as long as the window, so every walk slot is filled by
+each train and taken again by the next. Slot use is not observed at the ports, so this holds by the
 construction of the stream.
 
 Each directed restart test repeats its case in 8 rounds. In every second
