@@ -365,6 +365,10 @@ Test                             Commands                                     Ch
                                  modify of the new /24 in one burst, every    the /24 in their flight window
                                  key under 10.1/16 so that its level-16 bank
                                  is hammered, 100 rounds
+``restart_fanout``               With the back held by a header push, an add  ``PLAN_RESTARTS`` rises by at
+                                 or delete of a /16 in lane 0 of one level-16 least two in every round, one
+                                 word and six /24 adds under pivots in lanes  count per restarted walk, paths
+                                 1 to 3 of that word, 8 rounds                read back
 ``slot_wrap_hammer``             A modify of 10.70/16 whose level-16 bank     Statuses and completions in
                                  every lookup hammers, then 10 to 13 modifies order, level-16 readback
                                  of /16s in other banks, a readback of the    against the model, paths read

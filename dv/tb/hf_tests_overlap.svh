@@ -73,6 +73,7 @@ class hf_tests_overlap extends hf_tests;
       "split_behind_push": split_behind_push();
       "split_then_modify_hammer": split_then_modify_hammer();
       "slot_wrap_hammer": slot_wrap_hammer();
+      "restart_fanout": restart_fanout();
       "meas_modify_rate_v6_sorted":
       meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
       "meas_modify_rate_v6_64_short":
@@ -1517,6 +1518,63 @@ class hf_tests_overlap extends hf_tests;
     check_path(0, held, 1);
     foreach (others[i]) check_path(0, others[i], 1);
     note_restarts("slot wrap rounds done");
+  endtask
+
+  // ===========================================================================
+  // One write that restarts several younger walks
+  // ===========================================================================
+
+  // With the back held by a header push, the younger adds under lanes 1 to 3 of one
+  // level-16 word are walked while the older command waits, so its write to lane 0
+  // restarts every one of them that had read the word, at least two on any window
+  task restart_fanout();
+    int unsigned rounds = 8;
+    bit [31:0] first;
+    bit [31:0] last;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    setup_delay();
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [63:0] lane0 = v4(40, 4 * round, 0, 0);
+      src.hot.delete();
+      hot(0, delay16, 16);
+      hot(0, lane0, 14);
+
+      // Lanes 1 to 3 hold pivots, lane 0 is turned between own and inherited
+      default_bursts();
+      for (int j = 1; j < 4; j++) begin
+        env.run(env.add(0, v4(40, 4 * round + j, 0, 0), 16, 1 + j));
+        env.run(env.add(0, v4(40, 4 * round + j, 200, 0), 24, 5 + j));
+      end
+      if (round % 2) env.run(env.add(0, lane0, 16, 9));
+      env.wait_idle();
+      env.cycles(50);
+      restarts(first);
+
+      bfm.min_burst_beats = 40;
+      bfm.max_burst_beats = 40;
+      bfm.max_gap = 0;
+      void'(env.modify(0, delay16, 16, 3 + round % 8));
+      if (round % 2) void'(env.delete_route(0, lane0, 16));
+      else void'(env.add(0, lane0, 16, 10 + round));
+      for (int k = 0; k < 6; k++)
+        void'(env.add(0, v4(40, 4 * round + 1 + k % 3, 10 + k, 0), 24, 20 + k));
+      env.wait_idle();
+      restarts(last);
+      env.note($sformatf("round %0d: PLAN_RESTARTS rose by %0d", round, last - first));
+      env.check(last - first >= 2, $sformatf(
+                "round %0d: PLAN_RESTARTS rose by %0d after one write under two or more walks",
+                round, last - first));
+      default_bursts();
+      env.cycles(100);
+      check_path(0, lane0, 1);
+      for (int k = 0; k < 6; k++) check_path(0, v4(40, 4 * round + 1 + k % 3, 10 + k, 0), 1);
+    end
+    env.wait_idle();
+    check_pools_spec();
   endtask
 
   task split_then_modify_hammer();
