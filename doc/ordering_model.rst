@@ -17,8 +17,8 @@ planner, the write queues, the bank schedulers, the chunk allocator and the
 lookup pipeline. Every step is one message or one array access, and steps of
 different units interleave freely. The pipeline model (``model/ordering_pipe.m``)
 covers the planner itself cycle by cycle, with its walk front and plan back,
-read records, restarts, the wait on queued writes, the header push and the
-read-modify-write at the bank.
+walk slots and their response tags, read records, restarts, the wait on
+queued writes, the header push and the read-modify-write at the bank.
 
 Both models carry a switch for each ordering rule. With a switch set to false
 the rule is dropped, and the model must then fail. ``make model`` checks the
@@ -147,6 +147,13 @@ queued write to its word and no read-modify-write is in flight on it. Its word
 then enters the command's read record. The hazard check sees the write queues
 as they stood at the start of the cycle.
 
+A walk needs one of the front's walk slots for its reads. Slots are handed
+out oldest command first at the end of a cycle, and a walk gives its slot up
+once its last word has come back. A walk that is marked stale gives its slot
+up at once, but a read it has in flight still returns on the slot's tag.
+With the response guard the slot is handed on only after that response has
+come back, and the response is dropped.
+
 The back takes the oldest command that is not yet planned. A command walked
 ahead is decided from the front's words once every older command has queued
 all of its writes. A copy, and a command marked stale, is walked again by the
@@ -168,10 +175,11 @@ Item                           Size
 Banks                          1
 Words                          2 words of 2 lanes of 1 bit, lane 1 of word 0
                                never written
-Commands in flight             3, the back and up to two walks ahead (4 in
+Commands in flight             3, the back and up to two walks ahead (8 in
                                the design)
+Walk slots                     2 (6 in the design)
 Read record                    2 words
-Read latency                   2 cycles
+Read latency                   2 cycles, and 3 in the latency run
 Push write delay               any number of cycles
 Read-modify-writes in flight   1 per bank
 Inputs per cycle               bank taken by a lookup or a scrub read, push
@@ -216,49 +224,67 @@ Switch                  Rule
                         its last write, push included
 ``SAME_WORD_HOLD``      a write to the word of a read-modify-write in flight,
                         scrub included, is held until its write half is done
+``RESPONSE_GUARD``      a walk slot given up by a stale walk is handed on only
+                        after that walk's response has come back, and the
+                        response is dropped
 ======================  ======================================================
+
+The variant without ``RESPONSE_GUARD`` runs with a read latency of 3, because
+with 2 the response of a stale walk is back before the next command's read
+can be granted.
 
 4 Results
 =========
 
-The results below were measured by ``make model`` with two verifier threads.
-The time is the verifier run, which includes the liveness pass, and does not
-include the C compile, which takes about 40 s for the message model.
+The results below were measured by one run of ``make model`` with two
+verifier threads. The time is the verifier run, which includes the liveness
+pass where the model has one, and does not include the C compile, which takes
+about 40 s for the message model.
 
-The runs of ``make model`` are given in the following table. A variant is
-named by the switch that it sets to false, and its steps are the rules fired
-in its counterexample. The runs were made on a shared machine with a load
-average of about 46 on eight cores, so the times are those of a loaded
-machine, and the whole of ``make model`` took 10.5 minutes with the compiles.
+The runs are given in the following table. A variant is named by the switch
+that it sets to false, and its steps are the rules fired in its
+counterexample. The machine was shared, with a load average of about 35 on
+eight cores, so the times are those of a loaded machine. The whole of ``make
+model`` took 1,036 s (17.3 minutes) with the compiles, and every run in it
+stayed within its five-minute limit.
 
 ========================================  ==========  ============  =====  ========
 Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
-message model                             2,511,964   10,644,518    175 s  no error
-pipeline model                            185,356     1,389,784     59 s   no error
-message, ``NEXTHOP_WAIT``                 6,037       16,686        0 s    11
-message, ``DRAIN_WAIT``                   5,526       15,023        1 s    8
-message, ``FRESH_FIRST``                  81          137           0 s    5
-message, ``LIVE_IN_ORDER``                210         431           0 s    5
-pipeline, ``READ_WAITS``                  15,038      83,948        1 s    11
-pipeline, ``RESTART_ON_WRITE``            4,854       21,928        0 s    6
-pipeline, ``SAME_CYCLE_COMPARE``          10,764      60,444        1 s    10
-pipeline, ``BACK_WAITS_OLDER``            102,386     727,700       12 s   17
-pipeline, ``ALONE_WAITS_OLDER``           17,083      102,544       2 s    11
-pipeline, ``SAME_WORD_HOLD``              59,737      363,449       5 s    13
+message model                             2,511,964   10,644,518    249 s  no error
+pipeline model                            310,866     2,201,072     99 s   no error
+pipeline, read latency 3, safety only     636,970     4,224,304     72 s   no error
+message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
+message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10
+message, ``FRESH_FIRST``                  127         249           0 s    3
+message, ``LIVE_IN_ORDER``                1,791       4,348         0 s    11
+pipeline, ``READ_WAITS``                  11,525      59,772        1 s    8
+pipeline, ``RESTART_ON_WRITE``            12,056      62,268        2 s    10
+pipeline, ``SAME_CYCLE_COMPARE``          9,045       51,440        1 s    7
+pipeline, ``BACK_WAITS_OLDER``            181,055     1,237,880     26 s   22
+pipeline, ``ALONE_WAITS_OLDER``           30,934      182,892       3 s    12
+pipeline, ``SAME_WORD_HOLD``              99,128      603,673       12 s   14
+pipeline, ``RESPONSE_GUARD``              240,398     1,442,508     26 s   25
 ========================================  ==========  ============  =====  ========
 
-Both full models also prove their liveness property, which takes about half
-of their run time. Each property of the pipeline model that no rule switch
-breaks was seen to fail on a copy of the model with one fault planted: the
-back taking the youngest command, a planned command left in the front, and a
-push write that never leaves. The state counts of the variants change from run to run,
-because two threads share the search.
+Both full models also prove their liveness property. The run at a read
+latency of 3 checks the invariants and assertions only, because its liveness
+pass, run once by hand, was stopped with 615,000 of its 637,000 liveness
+constraints still open, well past the time limit. Each
+property of the pipeline model that no rule switch breaks was seen to fail on
+a copy of the model with one fault planted (the back taking the youngest
+command, a planned command left in the front, and a push write that never
+leaves), before the walk slots were added. Those planted faults were not run
+again. The state counts of the variants change from run to run, because two
+threads share the search.
 
 Each variant stops at its first error. The search is breadth first, so the
-counterexample is short, although the two threads can report different ones of
-about the same length. Sections 5.4 to 5.9 describe the pattern of each
-pipeline counterexample, which was the same in the three runs made.
+counterexample is short, although the two threads can report different ones
+of about the same length. Sections 5.4 to 5.9 describe the pattern of each
+pipeline counterexample as it was found before the walk slots were added.
+The traces of the run above were not compared with them one by one, except
+for section 5.11, whose pattern was found in two runs with different older
+commands.
 
 5 Counterexamples
 =================
@@ -365,6 +391,21 @@ The add's FRESH entry write is performed, and the modify's LIVE entry write
 is performed before the add's LIVE link, so the modify reaches the arrays
 while the prefix is not yet visible. This is rule 4 of the ordering rules.
 
+5.11 Response of a Discarded Walk Taken by the Next Command
+-----------------------------------------------------------
+
+Found without ``RESPONSE_GUARD``, at a read latency of 3. A set changes lane
+0 of word 0 to 1, and a walk behind it reads word 0, finds the pointer 1 and
+reads word 1. While that read is in flight, the set's push write into word 1
+is queued and hits the walk's record, so the walk is discarded and its slot
+goes at once to a younger set of lane 0 back to 0, which reads word 0. The
+discarded walk's response comes back first and is taken as the younger set's
+word 0, so that set finds lane 0 already at 0 and plans nothing, and lane 0
+stays at 1. In the run of section 4 the older command was a walk that wrote
+word 1, with the same outcome. This is the case that the top-level test
+``restart_slot_reuse`` drives, with a level-16 word taken from the previous
+walk.
+
 6 Decisions
 ===========
 
@@ -403,6 +444,20 @@ the RTL and belongs in the specification.
     5.7 depends on this order.
 11. The same-word hold covers full-word command writes and cleaning writes as
     well as partial ones (section 5.9).
+12. A walk gives up its slot when its last word has come back, and a stale
+    walk gives it up at once. A slot whose stale walk still has a read in
+    flight is handed on only after that response has come back (section
+    5.11). The design also tags each response with a generation bit, which
+    the model leaves out. With the guard a slot never moves on while a
+    response is out, and without it the model lets the next command take the
+    response, as a design without the generation bit would.
+13. A read latency of 3 cycles is the least at which a response outlives a
+    discarded walk while the next command's read is granted. The design's
+    round trip is at least five cycles. The full model runs at 2, where its
+    liveness pass fits in the time limit, and a second run at 3 checks the
+    safety properties only.
+14. Walk slots are handed out oldest command first at the end of a cycle, and
+    reads go to the hazard check oldest command first.
 
 7 Limits
 ========
@@ -422,16 +477,24 @@ The models leave out the points below. The top-level tests must cover them.
   modelled. ECMP groups and buckets are not modelled beyond the next-hop rule.
 * Cleaning is one step in the message model, and it is not in the pipeline
   model.
-* The pipeline model has three commands in flight instead of four, so the
-  back plans one command while at most two are walked ahead, where the design
-  walks three. With four commands the full run reached about 1.9 million
-  states and took 11 minutes, past the five-minute limit. A third walk ahead
-  adds one more record to compare, and no rule of the planner depends on
-  their number.
+* The pipeline model has three commands in flight and two walk slots, where
+  the design keeps eight commands with six walks. Larger windows ran past
+  the five-minute limit on the loaded build machine. Without walk slots,
+  four commands had passed 2.2 million states after 380 s of their safety
+  search, and six commands in a search bounded to 14 cycles had 3.1 million
+  states after 600 s, neither finished. The rules checked here relate an
+  older writer, a younger reader and the command in the back, and a further
+  walk adds one more record to compare, but that no rule depends on the
+  number of walks is argued, not checked. Full windows of eight are driven
+  by the top-level tests ``random_overlap``, ``random_overlap6`` and
+  ``slot_wrap_hammer``.
+* The front's choice of a waiting read of its last read's array ahead of
+  others is not modelled. With one bank the model sends reads to the hazard
+  check oldest command first, so a younger walk's read never overtakes an
+  older one's.
 * The pipeline model has one bank, two words and abstract commands in place
-  of the planner's walk. The push engine's reads, the walk slots and the
-  response tags are not modelled (a response always reaches its own command),
-  and neither are chunk metadata, allocation and abort, which are left to the
-  message model.
+  of the planner's walk. The push engine's reads, the generation bit of the
+  response tags (decision 12), chunk metadata, allocation and abort are not
+  modelled, and the last three are left to the message model.
 * Errors, initialization, the completion FIFO space check and barriers are
   not modelled.

@@ -19,7 +19,7 @@ MODEL_TIMEOUT ?= 300
 
 MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST LIVE_IN_ORDER
 PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE BACK_WAITS_OLDER \
-                 ALONE_WAITS_OLDER SAME_WORD_HOLD
+                 ALONE_WAITS_OLDER SAME_WORD_HOLD RESPONSE_GUARD
 
 EXPECT_NEXTHOP_WAIT       := lookup result matches no version in its flight window
 EXPECT_DRAIN_WAIT         := no chunk is reclaimed while a lookup can reach it
@@ -31,10 +31,14 @@ EXPECT_SAME_CYCLE_COMPARE := command planned from stale data
 EXPECT_BACK_WAITS_OLDER   := command planned from stale data
 EXPECT_ALONE_WAITS_OLDER  := command planned from stale data
 EXPECT_SAME_WORD_HOLD     := arrays match the reference once writes are performed
+EXPECT_RESPONSE_GUARD     := command planned from stale data
 
-.PHONY: model model-msg model-pipe model-variants
+# A response can outlive its walk only with a read latency of 3 or more
+VARIANT_SED_RESPONSE_GUARD := -e 's/^\(  LATENCY *\): 2;/\1: 3;/'
 
-model: model-msg model-pipe model-variants
+.PHONY: model model-msg model-pipe model-pipe-latency3 model-variants
+
+model: model-msg model-pipe model-pipe-latency3 model-variants
 
 # -----------------------------------------------------------------------------
 # Verifier build
@@ -64,6 +68,17 @@ model-pipe: $(MODEL_BUILD)/ordering_pipe
 	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
 	@grep -A2 "State Space Explored" $<.log
 
+# Read latency of 3, so that a response outlives a restarted walk; safety only,
+# because the liveness pass of this size runs past the time limit
+$(MODEL_BUILD)/ordering_pipe_latency3.m: $(MODEL_SRC)/ordering_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  LATENCY *\): 2;/\1: 3;/' -e '/^liveness "every command completes"/,$$d' $< > $@
+	grep -q '^  LATENCY *: 3;' $@
+
+model-pipe-latency3: $(MODEL_BUILD)/ordering_pipe_latency3
+	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
+	@grep -A2 "State Space Explored" $<.log
+
 # -----------------------------------------------------------------------------
 # Variants with one rule dropped, each of which must fail as expected
 # -----------------------------------------------------------------------------
@@ -71,7 +86,7 @@ model-pipe: $(MODEL_BUILD)/ordering_pipe
 define model_variant
 $(MODEL_BUILD)/ordering_$(1)_$(2).m: $(MODEL_SRC)/ordering_$(1).m
 	@mkdir -p $(MODEL_BUILD)
-	sed 's/^\(  $(2) *\): true;/\1: false;/' $$< > $$@
+	sed -e 's/^\(  $(2) *\): true;/\1: false;/' $(VARIANT_SED_$(2)) $$< > $$@
 	grep -q '^  $(2) *: false;' $$@
 
 model-variants: model-variant-$(1)-$(2)

@@ -8,6 +8,7 @@
 
 const
   IN_FLIGHT          : 3;
+  WALKS              : 2;
   WORDS              : 2;
   LATENCY            : 2;
 
@@ -19,6 +20,7 @@ const
   BACK_WAITS_OLDER   : true;
   ALONE_WAITS_OLDER  : true;
   SAME_WORD_HOLD     : true;
+  RESPONSE_GUARD     : true;
 
 -- ===========================================================================
 -- Types
@@ -27,6 +29,7 @@ const
 type
   Slot      : 0..IN_FLIGHT-1;
   SlotOrNone: 0..IN_FLIGHT;
+  WalkSlot  : 0..WALKS-1;
   Word      : 0..WORDS-1;
   Lane      : 0..1;
   Bit       : 0..1;
@@ -68,9 +71,21 @@ type
     stale   : boolean;
     port    : Port;
     latency : 0..LATENCY;
+    pending : Word;
+    answer  : Data;
+    walk    : WalkSlot;
     read    : array [Word] of Data;
     seen    : array [Word] of boolean;
     op      : array [OpIndex] of Write;
+  end;
+
+  -- walk slot of the front, with the response of a discarded walk still on
+  -- its way back
+  Walker    : record
+    owner   : Slot;
+    late    : boolean;
+    due     : 0..LATENCY;
+    answer  : Data;
   end;
 
   -- read-modify-write in flight
@@ -93,6 +108,7 @@ var
   cmd       : array [Slot] of Command;
   count     : 0..IN_FLIGHT;
   rmw       : Modify;
+  walker    : array [WalkSlot] of Walker;
 
 -- ===========================================================================
 -- Helpers
@@ -135,7 +151,8 @@ begin
   if s >= count then return false; end;
   if cmd[s].port != IDLE | NextRead(s) = WORDS then return false; end;
   if cmd[s].phase = BACK then return true; end;
-  return cmd[s].phase = FRONT & cmd[s].kind != K_COPY & !cmd[s].stale;
+  return cmd[s].phase = FRONT & cmd[s].kind != K_COPY & !cmd[s].stale &
+         !isundefined(cmd[s].walk);
 end;
 
 function RmwOn(w: Word): boolean;
@@ -212,11 +229,25 @@ begin
 end;
 
 -- Drop the words and record of a command whose record was hit. A read still
--- in the port is dropped and a response in flight is discarded.
+-- in the port is dropped. A response in flight stays with the walk slot, which
+-- the command gives up, until it comes back.
 procedure MarkStale(s: Slot);
+var k: WalkSlot;
 begin
+  if !isundefined(cmd[s].walk) then
+    k := cmd[s].walk;
+    if cmd[s].port = FLIGHT then
+      walker[k].late   := true;
+      walker[k].due    := cmd[s].latency;
+      walker[k].answer := cmd[s].answer;
+    end;
+    undefine walker[k].owner;
+    undefine cmd[s].walk;
+  end;
   cmd[s].stale := true;
   undefine cmd[s].read;
+  undefine cmd[s].pending;
+  undefine cmd[s].answer;
   for w: Word do cmd[s].seen[w] := false; end;
   cmd[s].port := IDLE;
   cmd[s].latency := 0;
@@ -289,6 +320,8 @@ begin
   ApplyWrite(reference, expected_push);
 
   undefine cmd[s].read;
+  undefine cmd[s].kind;
+  undefine cmd[s].value;
   for w: Word do cmd[s].seen[w] := false; end;
   cmd[s].op[0] := main;
   cmd[s].op[1] := push;
@@ -400,7 +433,8 @@ begin
     if !granted & t < count & cmd[t].port = PASSED then
       granted := true;
       w := NextRead(t);
-      cmd[t].read[w] := mem[w];
+      cmd[t].pending := w;
+      cmd[t].answer := mem[w];
       cmd[t].port := FLIGHT;
       cmd[t].latency := LATENCY;
     end;
@@ -442,13 +476,69 @@ end;
 -- Responses, completion and arrival
 -- ===========================================================================
 
--- A planner read returns its word LATENCY cycles after the bank grant.
+-- A planner read returns its word LATENCY cycles after the bank grant. The
+-- response of a discarded walk comes back on its walk slot's tag. With the
+-- guard the slot cannot have moved on, because it waits for that response,
+-- and the response is dropped. Without it the response is taken as the answer
+-- to the read that the slot's next command has in flight, as it would be with
+-- no generation bit.
 procedure Settle();
+var o: Slot;
 begin
+  for k: WalkSlot do
+    if walker[k].late then
+      walker[k].due := walker[k].due - 1;
+      if walker[k].due = 0 then
+        if !isundefined(walker[k].owner) & !RESPONSE_GUARD then
+          o := walker[k].owner;
+          if cmd[o].port = FLIGHT then cmd[o].answer := walker[k].answer; end;
+        end;
+        walker[k].late := false;
+        undefine walker[k].due;
+        undefine walker[k].answer;
+      end;
+    end;
+  end;
+
   for s: Slot do
     if s < count & cmd[s].port = FLIGHT then
       cmd[s].latency := cmd[s].latency - 1;
-      if cmd[s].latency = 0 then cmd[s].port := IDLE; end;
+      if cmd[s].latency = 0 then
+        cmd[s].read[cmd[s].pending] := cmd[s].answer;
+        undefine cmd[s].pending;
+        undefine cmd[s].answer;
+        cmd[s].port := IDLE;
+      end;
+    end;
+  end;
+end;
+
+-- A walk gives up its slot once its last word is back. A slot is handed to
+-- the oldest waiting walk, and with the guard only once the response of a
+-- discarded walk has come back.
+procedure Walks();
+var given: boolean;
+begin
+  for s: Slot do
+    if s < count & !isundefined(cmd[s].walk) then
+      if cmd[s].phase != FRONT | ReadsDone(s) then
+        undefine walker[cmd[s].walk].owner;
+        undefine cmd[s].walk;
+      end;
+    end;
+  end;
+
+  for s: Slot do
+    if s < count & isundefined(cmd[s].walk) & cmd[s].phase = FRONT &
+       cmd[s].kind != K_COPY & !cmd[s].stale & NextRead(s) != WORDS then
+      given := false;
+      for k: WalkSlot do
+        if !given & isundefined(walker[k].owner) & (!walker[k].late | !RESPONSE_GUARD) then
+          given := true;
+          walker[k].owner := s;
+          cmd[s].walk := k;
+        end;
+      end;
     end;
   end;
 end;
@@ -463,6 +553,11 @@ begin
       undefine cmd[count - 1];
       if !isundefined(rmw.word) then
         if !rmw.scrub then rmw.slot := rmw.slot - 1; end;
+      end;
+      for k: WalkSlot do
+        if !isundefined(walker[k].owner) then
+          walker[k].owner := walker[k].owner - 1;
+        end;
       end;
       count := count - 1;
     end;
@@ -507,6 +602,10 @@ begin
   undefine cmd;
   count := 0;
   undefine rmw;
+  for k: WalkSlot do
+    undefine walker[k];
+    walker[k].late := false;
+  end;
 end;
 
 -- Every cycle picks whether a lookup takes the bank or the scrubber asks for a
@@ -525,6 +624,7 @@ ruleset steal: Steal; push_now: boolean; arrival: Arrival; value: Bit do
     Back(passed, push_now);
     Bank(steal);
     Settle();
+    Walks();
     Retire();
     Arrive(arrival, value);
   end;
