@@ -275,13 +275,13 @@ root header, and its scan skips and logs any uncorrectable word.
 Every planner read first checks the write queues and waits while a queued or
 in-flight write to the same word exists, so it always sees earlier commands.
 
-The planner has a walk front and a plan back, so that up to four commands
+The planner has a walk front and a plan back, so that up to eight commands
 are in flight, as many as the sequencer has slots. The front takes commands
 in order, gives each its sequence number and decodes it. A command counts
 against the sequencer's slots and the completion FIFO from the cycle it is
 taken until its first commit or abort. For a single-entry add, delete or
 modify whose range is one word, and for a readback of any array word, the
-front issues the walk reads and the range read at once, with up to three such
+front issues the walk reads and the range read at once, with up to six such
 commands walking side by side and their reads interleaved on the read port.
 Each walk has at most one read in flight, its next read is offered to the
 read port in the cycle the word it follows arrives, and its words are kept
@@ -292,6 +292,43 @@ commits and queues the writes of a walked command from the words the front
 read, and it waits for that command's completion room, allocation and header
 rewrites as before. Next-hop, group and bucket writes need no read and go
 straight to the back.
+
+The numbers of slots and walks are sized from the cycles of one IPv6 /64
+modify, the longest single-entry walk, under IPv6 lookups at one per clock
+with the minimum idle pattern. The breakdown below was traced in the test
+``meas_modify_rate64_short`` with four slots and three walks, which gave
+16.69 cycles per command. Each figure is the mean over 1,400 modifies.
+
+=========================================== =========== =====================
+Step                                        Cycles      Notes
+=========================================== =========== =====================
+Intake to the walk's first read             2.2
+One walk read, offered to word returned     6.0         5 to 13; hazard
+                                                        check, scheduler
+                                                        grant, three-cycle
+                                                        array read
+Word returned to the next read offered      0
+Walk of seven reads, levels 16 to 64        42.9
+Last word to the back taking the command    1.2
+Back, taken to commit                       10.0        replay of six walk
+                                                        words, range word
+Back, taken to end                          11.0
+Range write pushed to performed             7.3
+End to completion                           8.3
+Intake to completion (slot held)            65.6
+=========================================== =========== =====================
+
+With four slots at most one command can start every 65.6 / 4 = 16.4 cycles,
+and three walks of about 45 cycles allow one every 15 cycles, so both bound
+the rate close to the measured figure. The read round trip was not shortened
+instead, because the grant and the array read take five of its six cycles.
+Eight slots and six walks raise the two bounds to about 8.2 and 7.5 cycles.
+The back then bounds the rate at its 11 cycles per command, so a /64 modify
+is expected at about 12 cycles. Each slot keeps the eight words and eight
+read records of its walk, so a push is compared with up to 56 records of the
+seven younger commands. What restarts is unchanged. A stale command is
+walked again by the back alone, as are the commands that are not walked
+ahead.
 
 The back takes a command only once no read of its walk is in flight. Its
 walk logic is the one used for a serial walk, and the first reads it issues
@@ -473,6 +510,14 @@ operations write reachable state. The ordering rules are the following.
    next-hop index could meet that entry already rewritten by a later
    command and return a value of no version.
 
+The sequencer keeps one slot per command in flight, eight in all, indexed by
+the low bits of the sequence number. A slot counts the command's queued FRESH
+and LIVE operations. The pops of a cycle are counted into a register and
+taken off the counts in the next cycle, because a count that took them at
+once put the grant, the slot match and two adders on one path. A count is
+read as zero when it equals its pending pops, so head eligibility and
+completion see every pop in the cycle after it, as before.
+
 Bank scheduler
 --------------
 
@@ -541,13 +586,13 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 queued write to one array every       largest
                                 other cycle, and each level has its   level
                                 own header array
-Single-entry modify, 16 cycles  walks of up to three younger          IPv4 /24
+Single-entry modify, 16 cycles  walks of up to six younger            IPv4 /24
                                 commands overlap the plan of the      about 5,
                                 oldest, one range read and one        /32 about
-                                read-modify-write each, with a        6.5, IPv6
-                                sequencer slot held until the write   /48 about
-                                is performed                          9, /64
-                                                                      about 12
+                                read-modify-write each, with one of   6.5, IPv6
+                                eight sequencer slots held until the  /48 about
+                                write is performed, and the back      9, /64
+                                takes 11 cycles per walked command    about 12
 =============================== ===================================== ==========
 
 Ordering model
