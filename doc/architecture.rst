@@ -285,7 +285,10 @@ front issues the walk reads and the range read at once, with up to six such
 commands walking side by side and their reads interleaved on the read port.
 Each walk has at most one read in flight, its next read is offered to the
 read port in the cycle the word it follows arrives, and its words are kept
-in the command's slot. A readback of a root header is not walked ahead,
+in the command's slot. A walk read waiting for the port whose array is that
+of the front's last read is offered first, ahead of a new one, because the
+schedulers grant reads of one array on consecutive cycles but reads of
+different arrays only every other cycle. A readback of a root header is not walked ahead,
 because the root headers are registers that neither the hazard check nor the
 records cover. The back plans one command at a time, oldest first. It checks,
 commits and queues the writes of a walked command from the words the front
@@ -323,11 +326,36 @@ and three walks of about 45 cycles allow one every 15 cycles, so both bound
 the rate close to the measured figure. The read round trip was not shortened
 instead, because the grant and the array read take five of its six cycles.
 Eight slots and six walks raise the two bounds to about 8.2 and 7.5 cycles.
-The back then bounds the rate at its 11 cycles per command, so a /64 modify
-is expected at about 12 cycles. Each slot keeps the eight words and eight
-read records of its walk, so a push is compared with up to 56 records of the
-seven younger commands. What restarts is unchanged. A stale command is
-walked again by the back alone, as are the commands that are not walked
+
+With eight slots and six walks alone the same test gave 15.08 cycles. The
+read port was then offered a read in every cycle but granted 0.47 reads per
+cycle. A scheduler registers its candidates, so it grants a read one cycle
+after the read is offered, and only the scheduler that has just granted a
+read takes the port's next read as its following candidate. Consecutive
+reads of different arrays therefore go out one every other cycle, and the
+seven reads of a /64 modify take at least 14 cycles of the port. With the
+front offering a waiting read of its last read's array first, a third of
+the grants follow a grant of the same array and the port grants 0.56 reads
+per cycle. The figures of the final design, traced in the same test, are
+given below.
+
+=========================================== =========== =====================
+Step                                        Cycles      Notes
+=========================================== =========== =====================
+One walk read, offered to word returned     7.2 to 11.2 mean per level, waits
+                                                        in the read port
+Walk of seven reads, levels 16 to 64        66.6
+Last word to the back taking the command    9.4
+Back, taken to end                          11.3
+Intake to completion (slot held)            99.8
+Command to command                          12.6
+=========================================== =========== =====================
+
+The back, at 11.3 cycles per command, and the slots, at 99.8 / 8 = 12.5
+cycles, now bound the rate together. Each slot keeps the eight words and
+eight read records of its walk, so a push is compared with up to 56 records
+of the seven younger commands. What restarts is unchanged. A stale command
+is walked again by the back alone, as are the commands that are not walked
 ahead.
 
 The back takes a command only once no read of its walk is in flight. Its
