@@ -38,8 +38,8 @@ module hf_sequencer_formal
     output logic              cur_live_o
 );
 
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
   localparam int unsigned PEND_W = 5;
   localparam int unsigned FAIR_W = 4;
   localparam int unsigned WAIT_W = 8;
@@ -60,7 +60,7 @@ module hf_sequencer_formal
   logic                   root_done;
   logic                   cpl_push;
   hf_cpl_t                cpl;
-  logic      [       2:0] inflight;
+  logic      [       3:0] inflight;
   logic                   done_valid;
   logic      [ SEQ_W-1:0] done_seq;
   logic                   drained;
@@ -568,15 +568,18 @@ module hf_sequencer_formal
       if (done_now) begin
         slot_ok[s] &= !u_sequencer.active_q[s] && !u_sequencer.committed_q[s] &&
             !u_sequencer.aborted_q[s] && !u_sequencer.ended_q[s] &&
-            (u_sequencer.fresh_q[s] == '0) && (u_sequencer.live_q[s] == '0) &&
+            (u_sequencer.fresh_q[s] == u_sequencer.fresh_pops_q[s]) &&
+            (u_sequencer.live_q[s] == u_sequencer.live_pops_q[s]) &&
             h_ended_q[s] && (h_fresh_q[s] == '0) && (h_live_q[s] == '0);
       end else begin
         slot_ok[s] &= (u_sequencer.active_q[s] == h_started_q[s]) &&
             (u_sequencer.committed_q[s] == h_committed_q[s]) &&
             (u_sequencer.aborted_q[s] == h_aborted_q[s]) &&
             (u_sequencer.ended_q[s] == h_ended_q[s]) &&
-            (u_sequencer.fresh_q[s] == OPS_W'(h_fresh_q[s])) &&
-            (u_sequencer.live_q[s] == OPS_W'(h_live_q[s])) &&
+            (u_sequencer.fresh_pops_q[s] <= u_sequencer.fresh_q[s]) &&
+            (u_sequencer.live_pops_q[s] <= u_sequencer.live_q[s]) &&
+            (u_sequencer.fresh_q[s] - u_sequencer.fresh_pops_q[s] == OPS_W'(h_fresh_q[s])) &&
+            (u_sequencer.live_q[s] - u_sequencer.live_pops_q[s] == OPS_W'(h_live_q[s])) &&
             (!h_ended_q[s] || (u_sequencer.cpl_q[s] == h_cpl_q[s]));
       end
     end
@@ -586,7 +589,7 @@ module hf_sequencer_formal
   // Environment rules
   // ===========================================================================
 
-  // The planner works on one command at a time, with at most four commands
+  // The planner works on one command at a time, with at most SLOTS commands
   // in flight. It pushes FRESH before LIVE, never to a full queue, and
   // commits or aborts a command before its end.
   logic env_push_ok;

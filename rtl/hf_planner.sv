@@ -49,7 +49,7 @@ module hf_planner
     output logic                   cmd_end_o,
     output logic      [ SEQ_W-1:0] cmd_end_seq_o,
     output hf_cpl_t                cmd_end_cpl_o,
-    input  logic      [       2:0] inflight_i,
+    input  logic      [       3:0] inflight_i,
     input  logic                   done_valid_i,
     input  logic      [ SEQ_W-1:0] done_seq_i,
     input  logic                   drained_i,
@@ -81,7 +81,7 @@ module hf_planner
     output logic        restart_o
 );
 
-  localparam int unsigned SEQ_SLOTS = 4;
+  localparam int unsigned SEQ_SLOTS = 8;
   localparam int unsigned WQ_IDX_W = $clog2(NUM_WQ);
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
@@ -93,7 +93,7 @@ module hf_planner
 
   // Walks read ahead by the front, and the tag of their reads: a front bit,
   // the slot and a generation bit that drops answers to a walk left stale
-  localparam int unsigned WALKS = 3;
+  localparam int unsigned WALKS = 6;
   localparam int unsigned SLOT_W = $clog2(SEQ_SLOTS);
   localparam int unsigned FRONT_TAG_W = SLOT_W + 1;
 

@@ -152,7 +152,7 @@ module hf_planner_back
     output logic                cmd_end_o,
     output logic    [SEQ_W-1:0] cmd_end_seq_o,
     output hf_cpl_t             cmd_end_cpl_o,
-    input  logic    [      2:0] inflight_i,
+    input  logic    [      3:0] inflight_i,
     input  logic                drained_i,
 
     // Error reports

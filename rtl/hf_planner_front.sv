@@ -21,7 +21,7 @@ module hf_planner_front
     input  hf_cmd_t       cmd_i,
     output logic          cmd_ready_o,
     input  logic    [8:0] cpl_free_i,
-    input  logic    [2:0] inflight_i,
+    input  logic    [3:0] inflight_i,
 
     // Plan back
     output logic                     next_valid_o,
@@ -60,6 +60,7 @@ module hf_planner_front
 );
 
   localparam int unsigned OCC_W = $clog2(SLOTS + 1);
+  localparam int unsigned RESERVED_W = $clog2(2 * SLOTS + 2);
 
   // Words and records are indexed by 3-bit levels, so each slot has eight
   localparam int unsigned WORDS = 1 << LEVEL_W;
@@ -109,7 +110,7 @@ module hf_planner_front
   logic                                                      take_q;
   logic       [        SLOT_W-1:0]                           take_slot_q;
   logic       [         OCC_W-1:0]                           unseen;
-  logic       [               3:0]                           reserved;
+  logic       [    RESERVED_W-1:0]                           reserved;
   logic                                                      walkable;
   hf_rd_req_t                                                first_req;
 
@@ -140,7 +141,12 @@ module hf_planner_front
   logic                                                      issue_any;
   logic       [        SLOT_W-1:0]                           issue_slot;
   logic                                                      issue_fire;
+  logic                                                      issue_match;
+  logic       [        SLOT_W-1:0]                           read_slot;
+  logic       [        SLOT_W-1:0]                           match_slot;
   logic                                                      bypass;
+  logic                                                      bypass_want;
+  hf_array_e                                                 last_array_q;
   logic                                                      rsp_take;
   logic       [        SLOT_W-1:0]                           rsp_slot;
   logic                                                      pass_take;
@@ -166,9 +172,9 @@ module hf_planner_front
 
   assign tail_slot = tail_q[SLOT_W-1:0];
   assign head_slot = head_q[SLOT_W-1:0];
-  assign reserved = 4'(inflight_i) + 4'(unseen);
+  assign reserved = RESERVED_W'(inflight_i) + RESERVED_W'(unseen);
   assign take        = init_done_i && cmd_valid_i && !valid_q[tail_slot] &&
-      (reserved < 4'(SLOTS)) && (cpl_free_i > 9'(reserved));
+      (reserved < RESERVED_W'(SLOTS)) && (cpl_free_i > 9'(reserved));
   assign cmd_ready_o = take;
 
   hf_planner_decode u_decode (
@@ -223,8 +229,10 @@ module hf_planner_front
     walking    = '0;
     start_any  = 1'b0;
     start_slot = '0;
-    issue_any  = 1'b0;
-    issue_slot = '0;
+    issue_any   = 1'b0;
+    issue_slot  = '0;
+    issue_match = 1'b0;
+    match_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
     end
@@ -239,20 +247,28 @@ module hf_planner_front
       if (valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s]) begin
         issue_any  = 1'b1;
         issue_slot = s;
+        if (req_q[s].array == last_array_q) begin
+          issue_match = 1'b1;
+          match_slot  = s;
+        end
       end
     end
   end
 
   // The next read of a walk is offered in the cycle its word arrives
-  assign bypass     = rsp_take && rsp_next;
-  assign rd_valid_o = bypass || issue_any;
-  assign rd_tag_o   = bypass ? {rsp_slot, gen_q[rsp_slot]} : {issue_slot, gen_q[issue_slot]};
-  assign issue_fire = issue_any && !bypass && rd_ready_i;
+  // Reads of one array in a row are granted on consecutive cycles, so a
+  // waiting walk read of the last read's array goes ahead of the new one
+  assign read_slot   = issue_match ? match_slot : issue_slot;
+  assign bypass_want = rsp_take && rsp_next;
+  assign bypass      = bypass_want && (!issue_match || (rsp_req.array == last_array_q));
+  assign rd_valid_o  = bypass_want || issue_any;
+  assign rd_tag_o    = bypass ? {rsp_slot, gen_q[rsp_slot]} : {read_slot, gen_q[read_slot]};
+  assign issue_fire  = issue_any && !bypass && rd_ready_i;
 
   always_comb begin
     rd_req_o = req_q[0];
     for (int s = 1; s < SLOTS; s++) begin
-      if (issue_slot == SLOT_W'(s)) begin
+      if (read_slot == SLOT_W'(s)) begin
         rd_req_o = req_q[s];
       end
     end
@@ -366,6 +382,7 @@ module hf_planner_front
       head_q        <= '0;
       take_q        <= 1'b0;
       take_slot_q   <= '0;
+      last_array_q  <= ARR_ENT_L16;
       for (int s = 0; s < SLOTS; s++) begin
         walk_q[s] <= W_NONE;
         cmd_q[s]  <= '0;
@@ -375,7 +392,10 @@ module hf_planner_front
     end else begin
       take_q      <= take;
       take_slot_q <= tail_slot;
-      stale_q     <= stale_q | stale_set;
+      if (rd_valid_o && rd_ready_i) begin
+        last_array_q <= rd_req_o.array;
+      end
+      stale_q <= stale_q | stale_set;
 
       // Intake
       if (take) begin
@@ -408,13 +428,13 @@ module hf_planner_front
       end
 
       if (issue_fire) begin
-        walk_q[issue_slot] <= W_WAIT;
+        walk_q[read_slot] <= W_WAIT;
       end
 
       // A stale walk that has no read in flight stops at once
       for (int s = 0; s < SLOTS; s++) begin
         if ((stale_q[s] || stale_set[s]) && (walk_q[s] == W_ISSUE) &&
-            !(issue_fire && (issue_slot == SLOT_W'(s)))) begin
+            !(issue_fire && (read_slot == SLOT_W'(s)))) begin
           walk_q[s] <= W_DONE;
         end
       end
@@ -432,7 +452,7 @@ module hf_planner_front
         words_q[rsp_slot]           <= words_q[rsp_slot] + 1'b1;
         walk_q[rsp_slot]            <= W_DONE;
         if (rsp_next) begin
-          walk_q[rsp_slot]  <= rd_ready_i ? W_WAIT : W_ISSUE;
+          walk_q[rsp_slot]  <= (bypass && rd_ready_i) ? W_WAIT : W_ISSUE;
           level_q[rsp_slot] <= rsp_level + 1'b1;
           req_q[rsp_slot]   <= rsp_req;
         end

@@ -5,7 +5,7 @@
 `include "hf_assert.svh"
 
 // Sequence numbers start at zero after reset and step by one per command, and
-// at most four commands are in flight. A command counts as started from the
+// at most SLOTS commands are in flight. A command counts as started from the
 // first push, commit, abort or end that carries its number, so the planner
 // adds any command it has taken but not yet started to inflight_o. Every
 // FRESH op of a command is pushed before its first LIVE op, and LIVE ops
@@ -14,7 +14,10 @@
 
 module hf_sequencer
   import hf_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS      = 8,
+    parameter int unsigned INFLIGHT_W = $clog2(SLOTS + 2)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -38,16 +41,15 @@ module hf_sequencer
     input hf_cpl_t             cmd_end_cpl_i,
 
     // Completions and status
-    output logic                cpl_push_o,
-    output hf_cpl_t             cpl_o,
-    output logic    [      2:0] inflight_o,
-    output logic                done_valid_o,
-    output logic    [SEQ_W-1:0] done_seq_o,
-    output logic                drained_o
+    output logic                     cpl_push_o,
+    output hf_cpl_t                  cpl_o,
+    output logic    [INFLIGHT_W-1:0] inflight_o,
+    output logic                     done_valid_o,
+    output logic    [     SEQ_W-1:0] done_seq_o,
+    output logic                     drained_o
 );
 
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned OPS_W = $clog2(NUM_WQ * WQ_DEPTH + 1);
   localparam int unsigned AGE_W = $clog2(LOOKUP_LATENCY + 1);
   localparam int unsigned RANKS = 4;
@@ -86,6 +88,10 @@ module hf_sequencer
   logic    [ OPS_W-1:0]             fresh_d     [SLOTS];
   logic    [ OPS_W-1:0]             live_q      [SLOTS];
   logic    [ OPS_W-1:0]             live_d      [SLOTS];
+  logic    [ OPS_W-1:0]             fresh_pops_q[SLOTS];
+  logic    [ OPS_W-1:0]             live_pops_q [SLOTS];
+  logic    [ SLOTS-1:0]             fresh_zero;
+  logic    [ SLOTS-1:0]             live_zero;
   hf_cpl_t                          cpl_q       [SLOTS];
   logic    [ SEQ_W-1:0]             next_q;
   logic    [ SEQ_W-1:0]             next_d;
@@ -118,9 +124,18 @@ module hf_sequencer
     end
   end
 
+  // Pops reach the counts a cycle late, so a count is empty when it equals
+  // the pops still to be taken off it
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      fresh_zero[s] = (fresh_q[s] == fresh_pops_q[s]);
+      live_zero[s]  = (live_q[s] == live_pops_q[s]);
+    end
+  end
+
   // The oldest command completes once it has ended and every op is performed
-  assign cpl_ready = active_q[next_slot] && ended_q[next_slot] &&
-      (fresh_q[next_slot] == '0) && (live_q[next_slot] == '0);
+  assign cpl_ready = active_q[next_slot] && ended_q[next_slot] && fresh_zero[next_slot] &&
+      live_zero[next_slot];
 
   always_comb begin
     active_d    = active_q;
@@ -130,12 +145,8 @@ module hf_sequencer
     next_d      = next_q;
 
     for (int s = 0; s < SLOTS; s++) begin
-      logic [OPS_W-1:0] fresh_popped;
-      logic [OPS_W-1:0] live_popped;
-      fresh_popped = OPS_W'($countones(fresh_pop[s]));
-      live_popped  = OPS_W'($countones(live_pop[s]));
-      fresh_d[s]   = fresh_q[s] - fresh_popped;
-      live_d[s]    = live_q[s] - live_popped;
+      fresh_d[s] = fresh_q[s] - fresh_pops_q[s];
+      live_d[s]  = live_q[s] - live_pops_q[s];
 
       // Pushes
       if (any_push && (push_slot == SLOT_W'(s))) begin
@@ -184,8 +195,10 @@ module hf_sequencer
       ended_q     <= '0;
       next_q      <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        fresh_q[s] <= '0;
-        live_q[s]  <= '0;
+        fresh_q[s]      <= '0;
+        live_q[s]       <= '0;
+        fresh_pops_q[s] <= '0;
+        live_pops_q[s]  <= '0;
       end
     end else begin
       active_q    <= active_d;
@@ -194,8 +207,10 @@ module hf_sequencer
       ended_q     <= ended_d;
       next_q      <= next_d;
       for (int s = 0; s < SLOTS; s++) begin
-        fresh_q[s] <= fresh_d[s];
-        live_q[s]  <= live_d[s];
+        fresh_q[s]      <= fresh_d[s];
+        live_q[s]       <= live_d[s];
+        fresh_pops_q[s] <= OPS_W'($countones(fresh_pop[s]));
+        live_pops_q[s]  <= OPS_W'($countones(live_pop[s]));
       end
     end
   end
@@ -238,7 +253,7 @@ module hf_sequencer
   assign done_valid_o = cpl_push_q;
   assign done_seq_o   = done_seq_q;
   // A completion on its way into the FIFO still holds its room there
-  assign inflight_o   = 3'($countones(active_q)) + 3'(cpl_push_q);
+  assign inflight_o   = INFLIGHT_W'($countones(active_q)) + INFLIGHT_W'(cpl_push_q);
 
   // ===========================================================================
   // LIVE write ages
@@ -329,7 +344,7 @@ module hf_sequencer
       logic [SLOT_W-1:0] slot;
       slot          = next_slot + SLOT_W'(d);
       older_done[d] = done_so_far;
-      done_so_far   = done_so_far && active_q[slot] && ended_q[slot] && (live_q[slot] == '0);
+      done_so_far   = done_so_far && active_q[slot] && ended_q[slot] && live_zero[slot];
     end
   end
 
@@ -357,7 +372,7 @@ module hf_sequencer
 
       head_eligible_o[q] = head_valid_i[q] && committed_q[slot] && !aborted_q[slot] &&
           ((head_i[q].cls == WQ_FRESH) ||
-           ((fresh_q[slot] == '0) && older_done[distance] && rank_clear));
+           (fresh_zero[slot] && older_done[distance] && rank_clear));
     end
   end
 
@@ -405,8 +420,11 @@ module hf_sequencer
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
-    `HF_ASSERT(a_fresh_no_underflow, OPS_W'($countones(fresh_pop[s])) <= fresh_q[s])
-    `HF_ASSERT(a_live_no_underflow, OPS_W'($countones(live_pop[s])) <= live_q[s])
+    `HF_ASSERT(a_fresh_no_underflow, OPS_W'($countones(fresh_pop[s]
+               )) <= (fresh_q[s] - fresh_pops_q[s]))
+    `HF_ASSERT(a_live_no_underflow, OPS_W'($countones(live_pop[s])) <= (live_q[s] - live_pops_q[s]))
+    `HF_ASSERT(a_fresh_pops_held, fresh_pops_q[s] <= fresh_q[s])
+    `HF_ASSERT(a_live_pops_held, live_pops_q[s] <= live_q[s])
     `HF_ASSERT(a_popped_committed, (|(fresh_pop[s] | live_pop[s])) |-> committed_q[s])
   end
 
@@ -432,7 +450,8 @@ module hf_sequencer
   `HF_ASSERT(a_end_once, cmd_end_i |-> !ended_q[end_slot])
   `HF_ASSERT(a_live_one_command, !live_multi_seq)
   `HF_ASSERT(a_done_in_order, done_valid_o |-> (done_seq_o == expect_done_q))
-  `HF_ASSERT(a_inflight_range, inflight_o <= 3'(SLOTS + 1))
+  `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
+  `HF_ASSERT(a_inflight_range, inflight_o <= INFLIGHT_W'(SLOTS + 1))
   `HF_ASSERT_KNOWN(a_eligible_known, head_eligible_o)
   `HF_ASSERT_KNOWN(a_done_known, done_valid_o)
 `endif

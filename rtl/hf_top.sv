@@ -175,7 +175,7 @@ module hf_top
   logic                                 cmd_end;
   logic          [     SEQ_W-1:0]       cmd_end_seq;
   hf_cpl_t                              cmd_end_cpl;
-  logic          [           2:0]       inflight;
+  logic          [           3:0]       inflight;
   logic                                 done_valid;
   logic          [     SEQ_W-1:0]       done_seq;
   logic                                 drained;

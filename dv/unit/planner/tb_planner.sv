@@ -46,7 +46,7 @@ module tb_planner;
   logic                                 cmd_end;
   logic          [     SEQ_W-1:0]       cmd_end_seq;
   hf_cpl_t                              cmd_end_cpl;
-  logic          [           2:0]       inflight;
+  logic          [           3:0]       inflight;
   logic                                 done_valid;
   logic          [     SEQ_W-1:0]       done_seq;
   logic                                 drained;
@@ -629,7 +629,7 @@ module tb_planner;
       end
     end
     rd_gnt   = ($urandom_range(99) < grant_percent);
-    inflight = 3'(started.num());
+    inflight = 4'(started.num());
     drained  = (cycle - last_live > LOOKUP_LATENCY);
     for (int q = 0; q < NUM_WQ; q++) begin
       if (wq[q].size() != 0) drained = 1'b0;
@@ -1099,8 +1099,8 @@ module tb_planner;
       if (dut.u_front.rd_valid_o && dut.u_front.rd_ready_i) front_reads++;
       if (dut.u_front.stale_set != '0) front_stale_pushes++;
       // A restart follows a walk left stale, and a replayed walk was never hit
-      if (dut.take && dut.next_replay && (dut.u_front.stale_q[dut.next_seq[1:0]] ||
-                                           dut.u_front.stale_set[dut.next_seq[1:0]])) begin
+      if (dut.take && dut.next_replay && (dut.u_front.stale_q[dut.next_seq[2:0]] ||
+                                           dut.u_front.stale_set[dut.next_seq[2:0]])) begin
         fail_check("words of a stale walk replayed");
       end
     end
