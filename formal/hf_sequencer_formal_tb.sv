@@ -69,7 +69,7 @@ module hf_sequencer_formal_tb;
   // Legal planner and scheduler moves, drawn after each rising edge
   task automatic drive();
     logic cur_aborted;
-    cur_aborted = u_harness.h_aborted_q[cur_seq[1:0]];
+    cur_aborted = u_harness.h_aborted_q[u_harness.cur_slot];
     push       = 1'b0;
     push_queue = 2'($urandom_range(NUM_WQ - 1));
     push_cls   = (cur_live || ($urandom_range(2) == 0)) ? WQ_LIVE : WQ_FRESH;
