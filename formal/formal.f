@@ -7,6 +7,7 @@
 ../rtl/hf_sequencer.sv
 ../rtl/hf_root_hdr.sv
 ../rtl/hf_reclaim_wait.sv
+../rtl/hf_chunk_meta.sv
 ../rtl/hf_chunk_alloc.sv
 hf_write_queue_formal.sv
 hf_write_queue_formal_tb.sv

@@ -12,6 +12,7 @@ hf_write_queue.sv
 hf_sequencer.sv
 hf_root_hdr.sv
 hf_reclaim_wait.sv
+hf_chunk_meta.sv
 hf_chunk_alloc.sv
 hf_planner_read.sv
 hf_planner_eval.sv

@@ -63,17 +63,11 @@ module hf_chunk_alloc
   localparam int unsigned ID_W = (POOL > 1) ? $clog2(POOL) : 1;
   localparam int unsigned OCC_W = ID_W + 1;
   localparam int unsigned LIST_CODE_W = ID_W + secded_check_w(ID_W);
-  localparam int unsigned META_W = $bits(hf_meta_t);
-  localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W);
   localparam int unsigned WORD_IDX_W = (CHUNK_WORDS > 1) ? $clog2(CHUNK_WORDS) : 1;
   localparam int unsigned WORD_ROW_SHIFT = (WORD_IDX_W > BANK_W) ? WORD_IDX_W - BANK_W : 0;
   localparam int unsigned WAIT_SLOTS = 8;
-  localparam int unsigned WBUF_SLOTS = 4;
-  localparam int unsigned WBUF_IDX_W = $clog2(WBUF_SLOTS);
 
   localparam hf_array_e LIST_ARRAY = hf_array_e'(6'(int'(ARR_FREE_L24) + LEVEL - 1));
-  localparam hf_array_e META_ARRAY = hf_array_e'(6'(int'(ARR_META_L24) + LEVEL - 1));
-  localparam hf_meta_t FREE_META = '0;
 
   // ===========================================================================
   // Types
@@ -87,16 +81,6 @@ module hf_chunk_alloc
     LIST_APPEND,
     LIST_FETCH
   } list_op_e;
-
-  typedef enum logic [2:0] {
-    META_NONE,
-    META_INIT,
-    META_READ,
-    META_DRAIN,
-    META_POP,
-    META_CLEAN_RD,
-    META_CLEAN_WR
-  } meta_op_e;
 
   typedef enum logic [2:0] {
     POP_IDLE,
@@ -127,6 +111,7 @@ module hf_chunk_alloc
 
   // Free list and reclaim region pointers
   logic         [       ID_W-1:0] head_q;
+  logic         [       ID_W-1:0] head_prev_q;
   logic         [       ID_W-1:0] tail_q;
   logic         [       ID_W-1:0] rtail_q;
   logic         [      OCC_W-1:0] free_count_q;
@@ -141,7 +126,9 @@ module hf_chunk_alloc
   logic                           list_req;
   logic                           list_we;
   logic         [       ID_W-1:0] list_addr;
-  logic         [       ID_W-1:0] list_wid;
+  logic         [LIST_CODE_W-1:0] init_code;
+  logic         [LIST_CODE_W-1:0] push_code;
+  logic         [LIST_CODE_W-1:0] append_code;
   logic         [LIST_CODE_W-1:0] list_wcode;
   logic         [LIST_CODE_W-1:0] list_rcode;
   logic         [       ID_W-1:0] list_rid;
@@ -150,36 +137,14 @@ module hf_chunk_alloc
   logic                           list_double;
 
   // Metadata port
-  meta_op_e                       meta_op;
-  meta_op_e                       meta_rd_op_q;
-  logic         [       ID_W-1:0] meta_rd_row_q;
-  logic                           meta_req;
-  logic                           meta_we;
-  logic         [       ID_W-1:0] meta_addr;
-  hf_meta_t                       meta_wdata;
-  logic         [META_CODE_W-1:0] meta_wcode;
-  logic         [META_CODE_W-1:0] meta_rcode;
+  logic                           meta_pop_gnt;
+  logic                           meta_clean_rd_gnt;
+  logic                           meta_clean_wr_gnt;
+  // Only the allocated flag and the dirty mask are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   hf_meta_t                       meta_rdata;
-  logic         [     SYND_W-1:0] meta_syndrome;
-  logic                           meta_single;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           meta_double;
-  logic                           fwd_hit_q;
-  hf_meta_t                       fwd_data_q;
-
-  // Metadata write buffer
-  logic         [ WBUF_SLOTS-1:0] wbuf_valid_q;
-  logic         [       ID_W-1:0] wbuf_id_q       [WBUF_SLOTS];
-  hf_meta_t                       wbuf_data_q     [WBUF_SLOTS];
-  logic                           wbuf_any;
-  logic         [ WBUF_IDX_W-1:0] wbuf_head;
-  logic                           wbuf_drain;
-  logic                           wbuf_direct;
-  logic         [ WBUF_SLOTS-1:0] wbuf_wr_match;
-  logic         [ WBUF_SLOTS-1:0] wbuf_rd_match;
-  logic                           wbuf_free_any;
-  logic         [ WBUF_IDX_W-1:0] wbuf_free;
-  logic                           fwd_hit;
-  hf_meta_t                       fwd_data;
 
   // Pop
   pop_state_e                     pop_state_q;
@@ -210,10 +175,8 @@ module hf_chunk_alloc
   logic                           pop_fenced;
   logic                           popped_free_q;
 
-  // Error reports
+  // Error report
   hf_err_rpt_t                    err_list_q;
-  hf_err_rpt_t                    err_meta_q;
-  logic                           pop_taken;
 
   // ===========================================================================
   // Initialization sweep
@@ -261,25 +224,27 @@ module hf_chunk_alloc
     end
   end
 
+  // Each source is encoded before the choice, so the requests of this cycle
+  // only steer a multiplexer in front of the RAM
   always_comb begin
-    list_req  = (list_op != LIST_NONE);
-    list_we   = 1'b0;
-    list_addr = head_q;
-    list_wid  = init_idx_q;
+    list_req   = (list_op != LIST_NONE);
+    list_we    = 1'b0;
+    list_addr  = head_q;
+    list_wcode = init_code;
     unique case (list_op)
       LIST_INIT: begin
         list_we   = 1'b1;
         list_addr = init_idx_q;
       end
       LIST_PUSH: begin
-        list_we   = 1'b1;
-        list_addr = head_q - ID_W'(1);
-        list_wid  = ID_W'(push_id_i);
+        list_we    = 1'b1;
+        list_addr  = head_prev_q;
+        list_wcode = push_code;
       end
       LIST_APPEND: begin
-        list_we   = 1'b1;
-        list_addr = rtail_q;
-        list_wid  = wait_ready_id;
+        list_we    = 1'b1;
+        list_addr  = rtail_q;
+        list_wcode = append_code;
       end
       LIST_FETCH: begin
         list_addr = tail_q;
@@ -291,9 +256,23 @@ module hf_chunk_alloc
 
   hf_secded_enc #(
       .DATA_W(ID_W)
-  ) u_list_enc (
-      .data_i(list_wid),
-      .code_o(list_wcode)
+  ) u_init_enc (
+      .data_i(init_idx_q),
+      .code_o(init_code)
+  );
+
+  hf_secded_enc #(
+      .DATA_W(ID_W)
+  ) u_push_enc (
+      .data_i(ID_W'(push_id_i)),
+      .code_o(push_code)
+  );
+
+  hf_secded_enc #(
+      .DATA_W(ID_W)
+  ) u_append_enc (
+      .data_i(wait_ready_id),
+      .code_o(append_code)
   );
 
   hf_ram_sp #(
@@ -337,6 +316,7 @@ module hf_chunk_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
+      head_prev_q   <= '1;
       tail_q        <= '0;
       rtail_q       <= '0;
       free_count_q  <= '0;
@@ -344,10 +324,13 @@ module hf_chunk_alloc
       allocated_q   <= '0;
       reclaiming_q  <= '0;
     end else begin
+      // The slot in front of head is kept ready for a push
       if (list_op == LIST_PUSH) begin
-        head_q <= head_q - ID_W'(1);
+        head_q      <= head_prev_q;
+        head_prev_q <= head_prev_q - ID_W'(1);
       end else if (list_op == LIST_POP) begin
-        head_q <= head_q + ID_W'(1);
+        head_q      <= head_q + ID_W'(1);
+        head_prev_q <= head_q;
       end
       if (release_chunk) begin
         tail_q <= tail_q + ID_W'(1);
@@ -373,186 +356,37 @@ module hf_chunk_alloc
   assign reclaiming_o = 16'(reclaiming_q);
 
   // ===========================================================================
-  // Metadata write buffer
+  // Metadata records
   // ===========================================================================
 
-  // Planner reads always win the metadata port, so their latency is fixed.
-  // A planner write that meets a read waits here, one slot per chunk, and a
-  // later write to a waiting chunk replaces its data.
-  always_comb begin
-    wbuf_any      = |wbuf_valid_q;
-    wbuf_head     = '0;
-    wbuf_free_any = 1'b0;
-    wbuf_free     = '0;
-    for (int i = WBUF_SLOTS - 1; i >= 0; i--) begin
-      if (wbuf_valid_q[i]) begin
-        wbuf_head = WBUF_IDX_W'(i);
-      end else begin
-        wbuf_free_any = 1'b1;
-        wbuf_free     = WBUF_IDX_W'(i);
-      end
-    end
-    for (int i = 0; i < WBUF_SLOTS; i++) begin
-      wbuf_wr_match[i] = wbuf_valid_q[i] && (wbuf_id_q[i] == ID_W'(meta_wr_id_i));
-      wbuf_rd_match[i] = wbuf_valid_q[i] && (wbuf_id_q[i] == ID_W'(meta_rd_id_i));
-    end
-    fwd_hit  = |wbuf_rd_match;
-    fwd_data = '0;
-    for (int i = 0; i < WBUF_SLOTS; i++) begin
-      if (wbuf_rd_match[i]) begin
-        fwd_data = fwd_data | wbuf_data_q[i];
-      end
-    end
-  end
-
-  assign wbuf_drain  = (meta_op == META_DRAIN) && wbuf_any;
-  assign wbuf_direct = (meta_op == META_DRAIN) && !wbuf_any;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbuf_valid_q <= '0;
-      for (int i = 0; i < WBUF_SLOTS; i++) begin
-        wbuf_id_q[i]   <= '0;
-        wbuf_data_q[i] <= '0;
-      end
-    end else begin
-      if (wbuf_drain) begin
-        wbuf_valid_q[wbuf_head] <= 1'b0;
-      end
-      if (meta_wr_i && !wbuf_direct) begin
-        if (|(wbuf_wr_match & ~(WBUF_SLOTS'(wbuf_drain) << wbuf_head))) begin
-          for (int i = 0; i < WBUF_SLOTS; i++) begin
-            if (wbuf_wr_match[i]) begin
-              wbuf_data_q[i] <= meta_wr_data_i;
-            end
-          end
-        end else if (wbuf_free_any) begin
-          wbuf_valid_q[wbuf_free] <= 1'b1;
-          wbuf_id_q[wbuf_free]    <= ID_W'(meta_wr_id_i);
-          wbuf_data_q[wbuf_free]  <= meta_wr_data_i;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Metadata port
-  // ===========================================================================
-
-  always_comb begin
-    if (init_busy_q) begin
-      meta_op = META_INIT;
-    end else if (meta_rd_req_i) begin
-      meta_op = META_READ;
-    end else if (wbuf_any || meta_wr_i) begin
-      meta_op = META_DRAIN;
-    end else if (pop_state_q == POP_CHECK && !pop_fenced) begin
-      meta_op = META_POP;
-    end else if (clean_state_q == CLEAN_META_RD) begin
-      meta_op = META_CLEAN_RD;
-    end else if (clean_state_q == CLEAN_FREE) begin
-      meta_op = META_CLEAN_WR;
-    end else begin
-      meta_op = META_NONE;
-    end
-  end
-
-  always_comb begin
-    meta_req   = (meta_op != META_NONE);
-    meta_we    = 1'b0;
-    meta_addr  = init_idx_q;
-    meta_wdata = FREE_META;
-    unique case (meta_op)
-      META_INIT: begin
-        meta_we = 1'b1;
-      end
-      META_READ: begin
-        meta_addr = ID_W'(meta_rd_id_i);
-      end
-      META_DRAIN: begin
-        meta_we = 1'b1;
-        if (wbuf_any) begin
-          meta_addr  = wbuf_id_q[wbuf_head];
-          meta_wdata = wbuf_data_q[wbuf_head];
-        end else begin
-          meta_addr  = ID_W'(meta_wr_id_i);
-          meta_wdata = meta_wr_data_i;
-        end
-      end
-      META_POP: begin
-        meta_addr = pop_id_q;
-      end
-      META_CLEAN_RD: begin
-        meta_addr = clean_id_q;
-      end
-      META_CLEAN_WR: begin
-        meta_we   = 1'b1;
-        meta_addr = clean_id_q;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  hf_secded_enc #(
-      .DATA_W(META_W)
-  ) u_meta_enc (
-      .data_i(meta_wdata),
-      .code_o(meta_wcode)
+  hf_chunk_meta #(
+      .LEVEL(LEVEL),
+      .ID_W (ID_W)
+  ) u_meta (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_busy_i   (init_busy_q),
+      .init_idx_i    (init_idx_q),
+      .rd_req_i      (meta_rd_req_i),
+      .rd_id_i       (ID_W'(meta_rd_id_i)),
+      .rd_valid_o    (meta_rd_valid_o),
+      .rd_data_o     (meta_rd_data_o),
+      .rd_double_o   (meta_rd_double_o),
+      .wr_i          (meta_wr_i),
+      .wr_id_i       (ID_W'(meta_wr_id_i)),
+      .wr_data_i     (meta_wr_data_i),
+      .pop_req_i     (pop_state_q == POP_CHECK && !pop_fenced),
+      .pop_id_i      (pop_id_q),
+      .pop_gnt_o     (meta_pop_gnt),
+      .clean_rd_req_i(clean_state_q == CLEAN_META_RD),
+      .clean_wr_req_i(clean_state_q == CLEAN_FREE),
+      .clean_id_i    (clean_id_q),
+      .clean_rd_gnt_o(meta_clean_rd_gnt),
+      .clean_wr_gnt_o(meta_clean_wr_gnt),
+      .rdata_o       (meta_rdata),
+      .rdata_double_o(meta_double),
+      .err_o         (err_meta_o)
   );
-
-  hf_ram_sp #(
-      .ARRAY(META_ARRAY),
-      .BANK (0),
-      .WIDTH(META_CODE_W),
-      .DEPTH(POOL)
-  ) u_meta_ram (
-      .clk_i  (clk_i),
-      .req_i  (meta_req),
-      .we_i   (meta_we),
-      .addr_i (meta_addr),
-      .wdata_i(meta_wcode),
-      .rdata_o(meta_rcode)
-  );
-
-  hf_secded_dec #(
-      .DATA_W(META_W)
-  ) u_meta_dec (
-      .code_i    (meta_rcode),
-      .data_o    (meta_rdata),
-      .syndrome_o(meta_syndrome),
-      .single_o  (meta_single),
-      .double_o  (meta_double)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_rd_op_q  <= META_NONE;
-      meta_rd_row_q <= '0;
-      fwd_hit_q     <= 1'b0;
-      fwd_data_q    <= '0;
-    end else begin
-      meta_rd_op_q  <= meta_we ? META_NONE : meta_op;
-      meta_rd_row_q <= meta_addr;
-      fwd_hit_q     <= (meta_op == META_READ) && fwd_hit;
-      fwd_data_q    <= fwd_data;
-    end
-  end
-
-  // Planner reads: request in cycle t, data in cycle t+2
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_rd_valid_o  <= 1'b0;
-      meta_rd_data_o   <= '0;
-      meta_rd_double_o <= 1'b0;
-    end else begin
-      meta_rd_valid_o <= (meta_rd_op_q == META_READ);
-      if (meta_rd_op_q == META_READ) begin
-        meta_rd_data_o   <= fwd_hit_q ? fwd_data_q : meta_rdata;
-        meta_rd_double_o <= !fwd_hit_q && meta_double;
-      end
-    end
-  end
 
   // ===========================================================================
   // Pop
@@ -586,7 +420,7 @@ module hf_chunk_alloc
           end
         end
         POP_CHECK: begin
-          if (meta_op == META_POP) begin
+          if (meta_pop_gnt) begin
             pop_state_q <= POP_META;
           end
         end
@@ -634,10 +468,10 @@ module hf_chunk_alloc
       if (list_op == LIST_PUSH) begin
         free_map_q[ID_W'(push_id_i)] <= 1'b1;
       end
-      if (meta_op == META_CLEAN_WR) begin
+      if (meta_clean_wr_gnt) begin
         free_map_q[clean_id_q] <= 1'b1;
       end
-      if (meta_op == META_POP) begin
+      if (meta_pop_gnt) begin
         free_map_q[pop_id_q] <= 1'b0;
         popped_free_q        <= free_map_q[pop_id_q];
       end
@@ -682,8 +516,7 @@ module hf_chunk_alloc
 
   // A drained chunk whose list word is uncorrectable cannot be named, so its
   // slot is released uncleaned; the bad word then fails its pop.
-  assign release_chunk = (clean_state_q == CLEAN_FETCH && list_double) ||
-      (meta_op == META_CLEAN_WR);
+  assign release_chunk = (clean_state_q == CLEAN_FETCH && list_double) || meta_clean_wr_gnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -705,7 +538,7 @@ module hf_chunk_alloc
           clean_state_q <= list_double ? CLEAN_IDLE : CLEAN_META_RD;
         end
         CLEAN_META_RD: begin
-          if (meta_op == META_CLEAN_RD) begin
+          if (meta_clean_rd_gnt) begin
             clean_state_q <= CLEAN_META_WAIT;
           end
         end
@@ -729,7 +562,7 @@ module hf_chunk_alloc
           end
         end
         CLEAN_FREE: begin
-          if (meta_op == META_CLEAN_WR) begin
+          if (meta_clean_wr_gnt) begin
             clean_state_q <= CLEAN_IDLE;
           end
         end
@@ -756,7 +589,6 @@ module hf_chunk_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_list_q <= '0;
-      err_meta_q <= '0;
     end else begin
       err_list_q.valid <= (list_rd_op_q != LIST_NONE) && (list_single || list_double);
       err_list_q.source <= SRC_UPDATE;
@@ -765,24 +597,10 @@ module hf_chunk_alloc
       err_list_q.bank <= '0;
       err_list_q.row <= ROW_W'(list_rd_slot_q);
       err_list_q.syndrome <= list_syndrome;
-
-      // A popped chunk already marked allocated is logged as an uncorrectable
-      // metadata word, because the list that named it is corrupt
-      err_meta_q.valid <= (meta_rd_op_q != META_NONE) && !fwd_hit_q &&
-          (meta_single || meta_double || pop_taken);
-      err_meta_q.source <= (meta_rd_op_q == META_READ) ? SRC_PLANNER : SRC_UPDATE;
-      err_meta_q.double <= meta_double || pop_taken;
-      err_meta_q.array <= META_ARRAY;
-      err_meta_q.bank <= '0;
-      err_meta_q.row <= ROW_W'(meta_rd_row_q);
-      err_meta_q.syndrome <= meta_syndrome;
     end
   end
 
-  assign pop_taken  = (meta_rd_op_q == META_POP) && meta_rdata.allocated;
-
   assign err_list_o = err_list_q;
-  assign err_meta_o = err_meta_q;
 
   // The timer from completion already covers the drain
   logic unused_drained;
@@ -819,8 +637,6 @@ module hf_chunk_alloc
 
   // Responses
   `HF_ASSERT(a_pop_answer, pop_valid_o |-> $past(pop_state_q) inside {POP_LIST, POP_META})
-  `HF_ASSERT(a_meta_rd_latency, meta_rd_req_i |-> ##2 meta_rd_valid_o)
-  `HF_ASSERT(a_meta_rd_only, meta_rd_valid_o |-> $past(meta_rd_req_i, 2))
   `HF_ASSERT_KNOWN(a_pop_valid_known, pop_valid_o)
   `HF_ASSERT_KNOWN(a_meta_rd_valid_known, meta_rd_valid_o)
   `HF_ASSERT_KNOWN(a_counts_known, {free_count_o, reclaiming_o})
@@ -831,8 +647,7 @@ module hf_chunk_alloc
       a_list_no_overflow,
       list_op inside {LIST_PUSH, LIST_APPEND} |-> 32'(free_count_q) + 32'(ready_count_q) < POOL)
   `HF_ASSERT(a_fetch_not_empty, list_op == LIST_FETCH |-> ready_count_q != '0)
-  `HF_ASSERT(a_wbuf_no_overflow, meta_wr_i && !wbuf_direct |-> wbuf_free_any || (|wbuf_wr_match))
-  `HF_ASSERT(a_internal_read_clean, meta_op inside {META_POP, META_CLEAN_RD} |-> !wbuf_any)
+  `HF_ASSERT(a_head_prev, head_prev_q == head_q - ID_W'(1))
 
   // Pool accounting
   `HF_ASSERT(a_pool_invariant, init_done_q |-> 32'(free_count_q) + 32'(allocated_q) == POOL)
@@ -849,9 +664,9 @@ module hf_chunk_alloc
   `HF_ASSERT_KNOWN(a_clean_known, {clean_ent_o.req, clean_hdr_o.req})
 
   // Free map and scrub fence
-  `HF_ASSERT(a_pop_not_fenced, meta_op == META_POP |-> !pop_fenced)
+  `HF_ASSERT(a_pop_not_fenced, meta_pop_gnt |-> !pop_fenced)
   `HF_ASSERT(a_push_was_taken, list_op == LIST_PUSH |-> !free_map_q[ID_W'(push_id_i)])
-  `HF_ASSERT(a_release_was_taken, meta_op == META_CLEAN_WR |-> !free_map_q[clean_id_q])
+  `HF_ASSERT(a_release_was_taken, meta_clean_wr_gnt |-> !free_map_q[clean_id_q])
   `HF_ASSERT(a_pop_from_map, pop_valid_o && !pop_err_o |-> popped_free_q)
   `HF_ASSERT(a_scrub_ent_range, scrub_ent_i.req |-> 32'(scrub_ent_i.row >> WORD_ROW_SHIFT) < POOL)
   `HF_ASSERT(a_scrub_hdr_range, scrub_hdr_i.req |-> 32'(scrub_hdr_i.row) < POOL / NUM_BANKS)

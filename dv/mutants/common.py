@@ -38,6 +38,7 @@ UNIT_MAP = {
     "hf_push_frontier.sv": ("planner",  "planner"),
     "hf_push_level.sv":   ("planner",   "planner"),
     "hf_chunk_alloc.sv":  ("alloc",     "alloc"),
+    "hf_chunk_meta.sv":   ("alloc",     "alloc"),
     "hf_reclaim_wait.sv": ("alloc",     "alloc"),
     "hf_write_queue.sv":  ("sequencer", "array"),
     "hf_sequencer.sv":    ("sequencer", "array"),
