@@ -496,8 +496,14 @@ Errors and scrubbing
 
 Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. The scrubber compares each report with its pending
-repairs and the last logged address, logs each word once, and issues a
-correcting read-modify-write through the array's scrub slot. It also walks
+repairs and the last logged record, logs the rest, and issues a correcting
+read-modify-write through the array's scrub slot. It watches each array's
+scrub read-modify-write (the word, its scrub report and the chunk's free bit)
+to tell when a word is repaired or found clean. A repair and the last logged
+record go on filtering for 64 cycles after the repair write of their word,
+and the last record stops filtering at once when a scrub read finds its word
+clean. A live double-bit error is left in place, so its record keeps
+filtering and the word is logged once. It also walks
 every word of every array at the rate set in ``SCRUB_RATE``, bank first and
 then row, with one walk position per array. Each scrub read is a
 read-modify-write in the bank scheduler. A single-bit error is written back

@@ -16,6 +16,8 @@ module hf_scrubber
     input  hf_err_rpt_t                  err_i       [  NUM_ERR],
     output hf_bank_acc_t                 scrub_o     [NUM_SCHED],
     input  logic         [NUM_SCHED-1:0] scrub_gnt_i,
+    input  hf_bank_acc_t                 scrub_rmw_i [NUM_SCHED],
+    input  logic         [NUM_SCHED-1:0] scrub_free_i,
     output logic                         log_push_o,
     output hf_err_rpt_t                  log_o,
     output logic                         single_inc_o,
@@ -27,12 +29,12 @@ module hf_scrubber
   localparam int unsigned SCHED_W = $clog2(NUM_SCHED);
   localparam int unsigned REPAIR_W = (REPAIR_DEPTH > 1) ? $clog2(REPAIR_DEPTH) : 1;
 
-  // A repaired word stays in the queue this long after its scrub read is
-  // granted, so that reports of it already on their way are not logged again.
-  // It covers the array's read, correct and write-back plus one full round of
-  // the report arbiter.
-  localparam int unsigned RETIRE_CYCLES = NUM_ERR + 32;
-  localparam int unsigned TIMER_W = $clog2(RETIRE_CYCLES + 1);
+  // A repaired word stays in the repair queue, and the last logged record goes
+  // on filtering, this long after the repair write of the word, so that reports
+  // of it already on their way are not logged again. It covers one full round
+  // of the report arbiter.
+  localparam int unsigned REPEAT_HOLD = 64;
+  localparam int unsigned HOLD_W = $clog2(REPEAT_HOLD);
 
   // ===========================================================================
   // Array classes
@@ -212,11 +214,12 @@ module hf_scrubber
   // Deduplication and log
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    ENTRY_FREE    = 2'd0,
-    ENTRY_PENDING = 2'd1,
-    ENTRY_LOADED  = 2'd2,
-    ENTRY_ISSUED  = 2'd3
+  typedef enum logic [2:0] {
+    ENTRY_FREE    = 3'd0,
+    ENTRY_PENDING = 3'd1,
+    ENTRY_LOADED  = 3'd2,
+    ENTRY_ISSUED  = 3'd3,
+    ENTRY_HELD    = 3'd4
   } entry_state_e;
 
   typedef struct packed {
@@ -225,11 +228,12 @@ module hf_scrubber
     logic [SCHED_W-1:0] sched;
     logic [BANK_W-1:0]  bank;
     logic [ROW_W-1:0]   row;
-    logic [TIMER_W-1:0] timer;
+    logic [HOLD_W-1:0]  timer;
   } repair_t;
 
   repair_t                        repair_q     [REPAIR_DEPTH];
   hf_err_rpt_t                    last_log_q;
+  logic                           last_filter;
 
   logic        [REPAIR_DEPTH-1:0] repair_hit;
   logic        [REPAIR_DEPTH-1:0] repair_free;
@@ -258,7 +262,7 @@ module hf_scrubber
     end
   end
 
-  assign last_hit = last_log_q.valid && same_word(
+  assign last_hit = last_filter && same_word(
       cand_q, last_log_q
   ) && (cand_q.double == last_log_q.double);
   assign duplicate = (|repair_hit) || last_hit;
@@ -277,15 +281,147 @@ module hf_scrubber
       log_o        <= '0;
       single_inc_o <= 1'b0;
       double_inc_o <= 1'b0;
-      last_log_q   <= '0;
     end else begin
       log_push_o   <= take;
       single_inc_o <= take && !cand_q.double;
       double_inc_o <= take && cand_q.double;
       if (take) begin
-        log_o      <= cand_q;
-        last_log_q <= cand_q;
+        log_o <= cand_q;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Scrub read-modify-write watch
+  // ===========================================================================
+
+  // Each array holds one scrub read-modify-write at a time and shows its word
+  // until the write-back, or until the read finds the word clean. The scrub
+  // report of the read comes while the word shows, so at its end the outcome
+  // is known: no error, repaired (single-bit, or double-bit in a free chunk),
+  // or a live double-bit error left as it is.
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [HOLD_W-1:0] timer;
+  } fixed_t;
+
+  hf_bank_acc_t                 rmw_q        [NUM_SCHED];
+  logic         [NUM_SCHED-1:0] rmw_error_q;
+  logic         [NUM_SCHED-1:0] rmw_repair_q;
+  logic         [NUM_SCHED-1:0] rmw_end;
+  logic         [NUM_SCHED-1:0] scrub_report;
+  fixed_t                       fixed_q      [NUM_SCHED];
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_watch
+    assign scrub_report[s] = err_i[ERR_SCHED+s].valid && (err_i[ERR_SCHED+s].source == SRC_SCRUB);
+    assign rmw_end[s] = rmw_q[s].req && (!scrub_rmw_i[s].req || (scrub_rmw_i[s].bank != rmw_q[s].bank) ||
+                                         (scrub_rmw_i[s].row != rmw_q[s].row));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rmw_q[s]        <= '0;
+        rmw_error_q[s]  <= 1'b0;
+        rmw_repair_q[s] <= 1'b0;
+        fixed_q[s]      <= '0;
+      end else begin
+        rmw_q[s] <= scrub_rmw_i[s];
+
+        if (rmw_end[s]) begin
+          rmw_error_q[s]  <= 1'b0;
+          rmw_repair_q[s] <= 1'b0;
+        end
+        if (scrub_rmw_i[s].req && scrub_report[s]) begin
+          rmw_error_q[s]  <= 1'b1;
+          rmw_repair_q[s] <= !err_i[ERR_SCHED+s].double || scrub_free_i[s];
+        end
+
+        // Latest repaired word, kept for a record logged just after its repair
+        if (rmw_end[s] && rmw_repair_q[s]) begin
+          fixed_q[s] <= '{
+              valid: 1'b1,
+              bank: rmw_q[s].bank,
+              row: rmw_q[s].row,
+              timer: HOLD_W'(REPEAT_HOLD - 2)
+          };
+        end else if (fixed_q[s].valid) begin
+          fixed_q[s].timer <= fixed_q[s].timer - HOLD_W'(1);
+          if (fixed_q[s].timer == '0) begin
+            fixed_q[s].valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Last logged record
+  // ===========================================================================
+
+  // The repair write was granted in the cycle before the watch sees its end,
+  // so the hold counts from REPEAT_HOLD - 2 and the record stops filtering in
+  // the 64th cycle after the write.
+  target_t                 last_target;
+  logic    [NUM_SCHED-1:0] last_repaired;
+  logic    [NUM_SCHED-1:0] last_clean;
+  logic    [NUM_SCHED-1:0] last_kept;
+  logic                    cand_repaired_now;
+  logic                    cand_repaired_before;
+  logic    [   HOLD_W-1:0] cand_hold;
+  logic                    last_hold_q;
+  logic    [   HOLD_W-1:0] last_timer_q;
+
+  assign last_target = target_of(last_log_q.array);
+
+  always_comb begin
+    cand_repaired_now    = 1'b0;
+    cand_repaired_before = 1'b0;
+    cand_hold            = '0;
+    for (int unsigned s = 0; s < NUM_SCHED; s++) begin
+      logic last_word;
+      logic cand_word;
+      last_word = last_log_q.valid && last_target.repairable && (last_target.sched == SCHED_W'(s)) &&
+          (rmw_q[s].bank == last_log_q.bank) && (rmw_q[s].row == last_log_q.row);
+      last_repaired[s] = rmw_end[s] && rmw_repair_q[s] && last_word;
+      last_clean[s] = rmw_end[s] && !rmw_error_q[s] && last_word;
+      last_kept[s] = rmw_end[s] && rmw_error_q[s] && !rmw_repair_q[s] && last_word;
+
+      cand_word = cand_target.repairable && (cand_target.sched == SCHED_W'(s));
+      if (cand_word && rmw_end[s] && rmw_repair_q[s] && (rmw_q[s].bank == cand_q.bank) &&
+          (rmw_q[s].row == cand_q.row)) begin
+        cand_repaired_now = 1'b1;
+      end
+      if (cand_word && fixed_q[s].valid && (fixed_q[s].bank == cand_q.bank) &&
+          (fixed_q[s].row == cand_q.row)) begin
+        cand_repaired_before = 1'b1;
+        cand_hold            = fixed_q[s].timer;
+      end
+    end
+  end
+
+  assign last_filter = last_log_q.valid && !(last_hold_q && (last_timer_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_log_q   <= '0;
+      last_hold_q  <= 1'b0;
+      last_timer_q <= '0;
+    end else if (take) begin
+      last_log_q   <= cand_q;
+      last_hold_q  <= cand_repaired_now || cand_repaired_before;
+      last_timer_q <= cand_repaired_now ? HOLD_W'(REPEAT_HOLD - 2) : cand_hold;
+    end else if (|last_clean) begin
+      last_log_q.valid <= 1'b0;
+      last_hold_q      <= 1'b0;
+    end else if (|last_repaired) begin
+      last_hold_q  <= 1'b1;
+      last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
+    end else if (last_hold_q && (last_timer_q != '0)) begin
+      last_timer_q <= last_timer_q - HOLD_W'(1);
+    end else if (last_hold_q) begin
+      last_log_q.valid <= 1'b0;
+      last_hold_q      <= 1'b0;
     end
   end
 
@@ -427,6 +563,22 @@ module hf_scrubber
   // Repair queue
   // ===========================================================================
 
+  // An issued repair ends with the read-modify-write of its word, held on
+  // after a write and freed at once when the read found the word clean
+  logic [REPAIR_DEPTH-1:0] entry_end;
+
+  always_comb begin
+    for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
+      entry_end[e] = 1'b0;
+      for (int unsigned s = 0; s < NUM_SCHED; s++) begin
+        if ((repair_q[e].sched == SCHED_W'(s)) && rmw_end[s] &&
+            (rmw_q[s].bank == repair_q[e].bank) && (rmw_q[s].row == repair_q[e].row)) begin
+          entry_end[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
@@ -443,14 +595,19 @@ module hf_scrubber
           ENTRY_LOADED: begin
             if (entry_granted[e]) begin
               repair_q[e].state <= ENTRY_ISSUED;
-              repair_q[e].timer <= TIMER_W'(RETIRE_CYCLES);
             end
           end
           ENTRY_ISSUED: begin
+            if (entry_end[e]) begin
+              repair_q[e].state <= rmw_repair_q[repair_q[e].sched] ? ENTRY_HELD : ENTRY_FREE;
+              repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
+            end
+          end
+          ENTRY_HELD: begin
             if (repair_q[e].timer == '0) begin
               repair_q[e].state <= ENTRY_FREE;
             end else begin
-              repair_q[e].timer <= repair_q[e].timer - TIMER_W'(1);
+              repair_q[e].timer <= repair_q[e].timer - HOLD_W'(1);
             end
           end
           default: begin
@@ -501,6 +658,18 @@ module hf_scrubber
   `HF_ASSERT(a_grant_held, (grant & ~held_valid) == '0)
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
+
+  // Repeated reports: the last record stops filtering 64 cycles after the
+  // repair of its word, at once after a clean scrub read of it, and never
+  // because of a live double-bit error left in place
+  `HF_ASSERT(
+      a_repeat_hold_ends,
+      (|last_repaired) && !take ##1 (!take && !(|last_repaired)) [* REPEAT_HOLD - 2] |=> !last_filter)
+  `HF_ASSERT(a_repeat_hold_kept, (|last_repaired) && !take |=> last_filter)
+  `HF_ASSERT(a_repeat_clean_ends, (|last_clean) && !take |=> !last_filter)
+  `HF_ASSERT(a_repeat_double_kept,
+             (|last_kept) && last_filter && !last_hold_q && !take |=> last_filter)
+  `HF_ASSERT(a_repeat_one_watch, $onehot0(last_repaired | last_clean | last_kept))
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sva
     `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub_o[s].req)

@@ -436,11 +436,6 @@ module hf_top
   assign scrub_free[SCHED_GROUP]  = 1'b0;
   assign scrub_free[SCHED_BUCKET] = 1'b0;
 
-  logic unused_scrub_rmw;
-  assign unused_scrub_rmw = ^{
-      scrub_rmw[0], scrub_rmw[SCHED_NH], scrub_rmw[SCHED_GROUP], scrub_rmw[SCHED_BUCKET]
-  };
-
   // ===========================================================================
   // Write queues and sequencer
   // ===========================================================================
@@ -815,6 +810,8 @@ module hf_top
       .err_i       (err_rpt),
       .scrub_o     (scrub_acc),
       .scrub_gnt_i (scrub_gnt),
+      .scrub_rmw_i (scrub_rmw),
+      .scrub_free_i(scrub_free),
       .log_push_o  (log_push),
       .log_o       (log_rec),
       .single_inc_o(err_single_inc),

@@ -20,8 +20,12 @@ module tb_scrubber;
   logic                                 init_done;
   logic         [                 15:0] scrub_rate;
   hf_err_rpt_t                          err        [  NUM_ERR];
+  hf_err_rpt_t                          model_err  [NUM_SCHED];
+  hf_err_rpt_t                          dut_err    [  NUM_ERR];
   hf_bank_acc_t                         scrub      [NUM_SCHED];
   logic         [        NUM_SCHED-1:0] scrub_gnt;
+  hf_bank_acc_t                         scrub_rmw  [NUM_SCHED];
+  logic         [        NUM_SCHED-1:0] scrub_free;
   logic                                 log_push;
   hf_err_rpt_t                          log_rec;
   logic                                 single_inc;
@@ -33,9 +37,11 @@ module tb_scrubber;
       .rst_ni      (rst_n),
       .init_done_i (init_done),
       .scrub_rate_i(scrub_rate),
-      .err_i       (err),
+      .err_i       (dut_err),
       .scrub_o     (scrub),
       .scrub_gnt_i (scrub_gnt),
+      .scrub_rmw_i (scrub_rmw),
+      .scrub_free_i(scrub_free),
       .log_push_o  (log_push),
       .log_o       (log_rec),
       .single_inc_o(single_inc),
@@ -62,18 +68,29 @@ module tb_scrubber;
   // Monitors and array responders
   // ===========================================================================
 
+  typedef enum int {
+    WORD_CLEAN,
+    WORD_SINGLE,
+    WORD_DOUBLE_LIVE,
+    WORD_DOUBLE_FREE
+  } word_state_e;
+
+  word_state_e word_state      [int];
+  int unsigned rmw_seen        [NUM_SCHED];
+  int          rmw_step        [NUM_SCHED];
+  int          repair_write_at = -1;
+  int unsigned repair_writes = 0;
+
   hf_err_rpt_t  logged            [        $];
   int unsigned  singles = 0;
   int unsigned  doubles = 0;
   int unsigned  overflows = 0;
   hf_bank_acc_t granted           [NUM_SCHED] [$];
   bit           auto_grant = 1'b1;
+  bit           rmw_exclusive = 1'b0;
   int unsigned  grant_delay = 0;
   int unsigned  waited            [NUM_SCHED];
 
-  // The array answers a scrub read of a word with an error 3 cycles later
-  hf_err_rpt_t  echo_word;
-  int           echo_at = -1;
   int           cycle = 0;
 
   always @(posedge clk) begin
@@ -92,7 +109,9 @@ module tb_scrubber;
   always @(negedge clk) begin
     for (int s = 0; s < NUM_SCHED; s++) begin
       scrub_gnt[s] <= 1'b0;
-      if (scrub[s].req && auto_grant && !scrub_gnt[s]) begin
+      // As in the scheduler, no scrub read while one is between read and write
+      if (scrub[s].req && auto_grant && !scrub_gnt[s] && !(rmw_exclusive && scrub_rmw[s].req))
+      begin
         if (waited[s] >= grant_delay) begin
           scrub_gnt[s] <= 1'b1;
           waited[s] = 0;
@@ -132,8 +151,77 @@ module tb_scrubber;
     singles   = 0;
     doubles   = 0;
     overflows = 0;
-    for (int s = 0; s < NUM_SCHED; s++) granted[s].delete();
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      granted[s].delete();
+      rmw_seen[s] = 0;
+    end
   endtask
+
+  // Array model for scrub read-modify-writes: the word shows from the cycle
+  // after the grant, the read result comes two cycles later with a scrub
+  // report if the word holds an error, and a repaired word is written one
+  // cycle after that. A clean word or a live double-bit word ends the
+  // read-modify-write without a write.
+  function automatic int word_key(int unsigned sched, int unsigned bank, int unsigned row);
+    return (sched << 24) | (bank << 20) | row;
+  endfunction
+
+  function automatic word_state_e state_of(int unsigned sched, int unsigned bank, int unsigned row);
+    int key = word_key(sched, bank, row);
+    return word_state.exists(key) ? word_state[key] : WORD_CLEAN;
+  endfunction
+
+  function automatic hf_array_e array_of(int unsigned s);
+    if (s < NUM_LEVELS) return entry_array(s);
+    if (s < SCHED_NH) return hf_array_e'(6'(int'(ARR_HDR_ROOT) + s - NUM_LEVELS + 1));
+    if (s == SCHED_NH) return ARR_NH;
+    if (s == SCHED_GROUP) return ARR_GROUP;
+    return ARR_BUCKET;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      model_err[s] = '0;
+      if (!rst_n) begin
+        rmw_step[s]   = -1;
+        scrub_rmw[s]  = '0;
+        scrub_free[s] = 1'b0;
+      end else if (rmw_step[s] < 0 && granted[s].size() > rmw_seen[s]) begin
+        rmw_seen[s]  = granted[s].size();
+        rmw_step[s]  = 0;
+        scrub_rmw[s] = '{req: 1'b1, bank: granted[s][$].bank, row: granted[s][$].row};
+      end else if (rmw_step[s] >= 0) begin
+        word_state_e state;
+        state = state_of(s, scrub_rmw[s].bank, scrub_rmw[s].row);
+        rmw_step[s]++;
+        scrub_free[s] = (state == WORD_DOUBLE_FREE);
+        if (rmw_step[s] == 2 && state != WORD_CLEAN) begin
+          model_err[s] = report(
+              SRC_SCRUB, state != WORD_SINGLE, array_of(s), scrub_rmw[s].bank, scrub_rmw[s].row
+          );
+        end
+        if ((rmw_step[s] == 3 && state inside {WORD_CLEAN, WORD_DOUBLE_LIVE}) || rmw_step[s] == 4)
+        begin
+          if (rmw_step[s] == 4) begin
+            word_state.delete(word_key(s, scrub_rmw[s].bank, scrub_rmw[s].row));
+            repair_write_at = cycle - 1;
+            repair_writes++;
+          end
+          scrub_rmw[s]  = '0;
+          scrub_free[s] = 1'b0;
+          rmw_step[s]   = -1;
+        end
+      end
+    end
+  end
+
+  // Scheduler reports of scrub reads come from the array model
+  always_comb begin
+    for (int s = 0; s < NUM_ERR; s++) dut_err[s] = err[s];
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (model_err[s].valid) dut_err[ERR_SCHED+s] = model_err[s];
+    end
+  end
 
   // Rows per bank of each scheduler index, from the array shapes
   function automatic int unsigned rows_of(int unsigned s);
@@ -155,18 +243,16 @@ module tb_scrubber;
     reset_counts();
     grant_delay = 60;
     word = report(SRC_LOOKUP, 1'b0, ARR_ENT_L32, 3, 17);
+    word_state[word_key(2, 3, 17)] = WORD_SINGLE;
+    repair_write_at = -1;
     for (int t = 0; t < 300; t++) begin
       @(negedge clk);
       clear_reports();
       // Lookups keep seeing the error until the write-back after the scrub read
-      if (granted[2].size() == 0 || cycle <= echo_at) err[ERR_LK_ENT+2] = word;
+      if (repair_write_at < 0) err[ERR_LK_ENT+2] = word;
 
       // Another word logged in between must not let the hammered one in again
       if (t == 20) err[ERR_LK_NH] = report(SRC_LOOKUP, 1'b1, ARR_NH, 1, 2);
-      if (granted[2].size() == 1 && echo_at < 0) echo_at = cycle + 3;
-      if (cycle == echo_at) begin
-        err[ERR_SCHED+2] = report(SRC_SCRUB, 1'b0, ARR_ENT_L32, 3, 17);
-      end
     end
     @(negedge clk);
     clear_reports();
@@ -181,7 +267,6 @@ module tb_scrubber;
       check("hammer repair bank", granted[2][0].bank, 3);
       check("hammer repair row", granted[2][0].row, 17);
     end
-    echo_at = -1;
     grant_delay = 0;
   endtask
 
@@ -321,6 +406,133 @@ module tb_scrubber;
   endtask
 
   // ===========================================================================
+  // Repeated reports
+  // ===========================================================================
+
+  localparam int unsigned REPEAT_SCHED = 2;
+  localparam hf_array_e REPEAT_ARRAY = ARR_ENT_L32;
+  localparam int unsigned REPEAT_HOLD = 64;
+
+  // Cycles with the array model running and an optional lookup report
+  task automatic repeat_cycles(int unsigned cycles, hf_err_rpt_t lookup = '0);
+    repeat (cycles) begin
+      @(negedge clk);
+      clear_reports();
+      if (lookup.valid) err[ERR_LK_ENT+REPEAT_SCHED] = lookup;
+    end
+  endtask
+
+  // Walk until the array of REPEAT_SCHED has had one more scrub read
+  task automatic walk_once();
+    int unsigned reads = granted[REPEAT_SCHED].size();
+    int unsigned waited_cycles = 0;
+    scrub_rate = 16'd40;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 200) begin
+      repeat_cycles(1);
+      waited_cycles++;
+    end
+    check("repeat: walk read granted", granted[REPEAT_SCHED].size(), reads + 1);
+    scrub_rate = '0;
+    repeat_cycles(20);
+  endtask
+
+  // Cycles until the next repair write, at most 200
+  task automatic wait_repair_write(string what, hf_err_rpt_t lookup = '0);
+    int unsigned waited_cycles = 0;
+    repair_write_at = -1;
+    while (repair_write_at < 0 && waited_cycles < 200) begin
+      repeat_cycles(1, lookup);
+      waited_cycles++;
+    end
+    check({what, ": repair written"}, repair_write_at >= 0, 1);
+  endtask
+
+  task automatic test_repeat();
+    hf_err_rpt_t word;
+    hf_err_rpt_t clean_word;
+    hf_err_rpt_t live_word;
+    hf_err_rpt_t free_word;
+    int          first_write;
+
+    // Reset for a known walk position: bank 0, then 1, then 2 of row 0
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    reset_counts();
+    grant_delay   = 0;
+    repair_writes = 0;
+    rmw_exclusive = 1'b1;
+
+    // A hammered single-bit word: lookups report it until 20 cycles after its
+    // repair write, and those late reports are not logged
+    word = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 5, 9);
+    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
+    wait_repair_write("repeat: hammered word", word);
+    repeat_cycles(20, word);
+    repeat_cycles(REPEAT_HOLD + 30);
+    check("repeat: hammered word logged once", logged.size(), 1);
+    check("repeat: hammered word repaired once", repair_writes, 1);
+
+    // A new upset of the word after the hold is logged and counted again
+    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
+    repeat_cycles(3, word);
+    wait_repair_write("repeat: new upset");
+    first_write = repair_write_at;
+    check("repeat: new upset after repair logged", logged.size(), 2);
+    check("repeat: new upset after repair counted", singles, 2);
+
+    // Within the hold a report of the word is still filtered, after it not
+    while (cycle < first_write + REPEAT_HOLD - 6) repeat_cycles(1);
+    repeat_cycles(1, word);
+    repeat_cycles(10);
+    check("repeat: report within the hold filtered", logged.size(), 2);
+    while (cycle < first_write + REPEAT_HOLD + 2) repeat_cycles(1);
+    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
+    repeat_cycles(1, word);
+    repeat_cycles(30);
+    check("repeat: report after the hold logged", logged.size(), 3);
+
+    // A double-bit record stops filtering when a scrub read finds its word
+    // clean, because the word has been rewritten since
+    clean_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
+    repeat_cycles(3, clean_word);
+    repeat_cycles(10);
+    check("repeat: double-bit record logged", logged.size(), 4);
+    repeat_cycles(3, clean_word);
+    repeat_cycles(10);
+    check("repeat: double-bit record filters", logged.size(), 4);
+    walk_once();
+    repeat_cycles(3, clean_word);
+    repeat_cycles(10);
+    check("repeat: new error after a clean scrub read logged", logged.size(), 5);
+
+    // A live double-bit error found by the walk is logged once, and the
+    // read that leaves it in place does not end the filter
+    live_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 1, 0);
+    word_state[word_key(REPEAT_SCHED, 1, 0)] = WORD_DOUBLE_LIVE;
+    walk_once();
+    check("repeat: live double-bit word logged", logged.size(), 6);
+    repeat_cycles(REPEAT_HOLD + 10, live_word);
+    check("repeat: live double-bit word logged once", logged.size(), 6);
+
+    // A double-bit error in a free chunk is rewritten, which is its repair
+    free_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 2, 0);
+    word_state[word_key(REPEAT_SCHED, 2, 0)] = WORD_DOUBLE_FREE;
+    repair_write_at = -1;
+    walk_once();
+    check("repeat: free-chunk double logged", logged.size(), 7);
+    check("repeat: free-chunk double rewritten", repair_write_at >= 0, 1);
+    while (cycle < repair_write_at + REPEAT_HOLD + 2) repeat_cycles(1);
+    repeat_cycles(3, free_word);
+    repeat_cycles(10);
+    check("repeat: new error after the rewrite logged", logged.size(), 8);
+    check("repeat: double count", doubles, 5);
+    check("repeat: single count", singles, 3);
+    repeat_cycles(20);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -328,6 +540,8 @@ module tb_scrubber;
     init_done  = 1'b0;
     scrub_rate = '0;
     scrub_gnt  = '0;
+    scrub_free = '0;
+    foreach (scrub_rmw[s]) scrub_rmw[s] = '0;
     foreach (waited[s]) waited[s] = 0;
     clear_reports();
     repeat (3) @(negedge clk);
@@ -340,6 +554,7 @@ module tb_scrubber;
     test_overflow();
     test_walk();
     test_random();
+    test_repeat();
 
     if (errors == 0 && checks > 20) begin
       $display("tb_scrubber: %0d checks", checks);
