@@ -2,6 +2,7 @@
 ../rtl/hf_pkg.sv
 ../rtl/hf_secded_enc.sv
 ../rtl/hf_secded_dec.sv
+../rtl/hf_ram_tiles.sv
 ../rtl/hf_ram_sp.sv
 ../rtl/hf_write_queue.sv
 ../rtl/hf_sequencer.sv

@@ -3,6 +3,7 @@ hf_pkg.sv
 hf_rst_sync.sv
 hf_secded_enc.sv
 hf_secded_dec.sv
+hf_ram_tiles.sv
 hf_ram_sp.sv
 hf_ram_1r1w.sv
 hf_banked_ram.sv
@@ -20,6 +21,7 @@ hf_planner_port.sv
 hf_planner_front.sv
 hf_planner_back.sv
 hf_planner.sv
+hf_ecc_fifo.sv
 hf_cmd_fifo.sv
 hf_cmd_axi.sv
 hf_cpl_fifo.sv

@@ -7,10 +7,7 @@
 module hf_ram_1r1w
   import hf_pkg::*;
 #(
-    // Names the memory for the testbench backdoor only
-    /* verilator lint_off UNUSEDPARAM */
     parameter hf_array_e   ARRAY  = ARR_NONE,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned WIDTH  = 64,
     parameter int unsigned DEPTH  = 128,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -24,155 +21,26 @@ module hf_ram_1r1w
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // ===========================================================================
-  // Macro choice
-  // ===========================================================================
-
-  localparam bit USE_FLOPS = (WIDTH * DEPTH <= RAM_FLOP_LIMIT);
-  localparam int unsigned KIND = macro_kind(MACRO_REGFILE, DEPTH, WIDTH);
-  localparam int unsigned MACRO_DEPTH = macro_info(MACRO_REGFILE, KIND).depth;
-  localparam int unsigned MACRO_W = macro_info(MACRO_REGFILE, KIND).width;
-  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int unsigned DEEP = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int unsigned WIDE = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned DEEP_W = (DEEP > 1) ? $clog2(DEEP) : 1;
-
-  if (USE_FLOPS) begin : g_flops
-
-    // =========================================================================
-    // Flop array
-    // =========================================================================
-
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
-
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
-      end
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-    end
-
-    assign rdata_o = rdata_q;
-
-  end else begin : g_macro
-
-    // =========================================================================
-    // Register-file tiles
-    // =========================================================================
-
-    logic [MACRO_ADDR_W-1:0] macro_waddr;
-    logic [MACRO_ADDR_W-1:0] macro_raddr;
-    logic [      DEEP_W-1:0] deep_wsel;
-    logic [      DEEP_W-1:0] deep_rsel;
-    logic [WIDE*MACRO_W-1:0] wdata_pad;
-    logic [WIDE*MACRO_W-1:0] rdata_pad   [DEEP];
-
-    if (DEEP > 1) begin : g_deep_addr
-      assign macro_waddr = waddr_i[MACRO_ADDR_W-1:0];
-      assign macro_raddr = raddr_i[MACRO_ADDR_W-1:0];
-      assign deep_wsel   = waddr_i[MACRO_ADDR_W+:DEEP_W];
-      assign deep_rsel   = raddr_i[MACRO_ADDR_W+:DEEP_W];
-    end else begin : g_shallow_addr
-      assign macro_waddr = MACRO_ADDR_W'(waddr_i);
-      assign macro_raddr = MACRO_ADDR_W'(raddr_i);
-      assign deep_wsel   = '0;
-      assign deep_rsel   = '0;
-    end
-
-    assign wdata_pad = (WIDE * MACRO_W)'(wdata_i);
-
-    for (genvar d = 0; d < DEEP; d++) begin : g_deep
-      logic wen;
-      logic ren;
-
-      assign wen = we_i && (deep_wsel == DEEP_W'(d));
-      assign ren = re_i && (deep_rsel == DEEP_W'(d));
-
-      for (genvar w = 0; w < WIDE; w++) begin : g_wide
-        logic [MACRO_W-1:0] wd;
-        logic [MACRO_W-1:0] rd;
-
-        assign wd = wdata_pad[w*MACRO_W+:MACRO_W];
-        assign rdata_pad[d][w*MACRO_W+:MACRO_W] = rd;
-
-        case (KIND)
-          0: begin : g_kind
-            fakeregfile_128x64 u_macro (
-                .rclk     (clk_i),
-                .wclk     (clk_i),
-                .ren_in   (ren),
-                .wen_in   (wen),
-                .raddr_in (macro_raddr),
-                .waddr_in (macro_waddr),
-                .wdata_in (wd),
-                .wmask_in ('1),
-                .rdata_out(rd)
-            );
-          end
-          1: begin : g_kind
-            fakeregfile_64x64 u_macro (
-                .rclk     (clk_i),
-                .wclk     (clk_i),
-                .ren_in   (ren),
-                .wen_in   (wen),
-                .raddr_in (macro_raddr),
-                .waddr_in (macro_waddr),
-                .wdata_in (wd),
-                .wmask_in ('1),
-                .rdata_out(rd)
-            );
-          end
-          default:
-          begin : g_kind
-            fakeregfile_32x46 u_macro (
-                .rclk     (clk_i),
-                .wclk     (clk_i),
-                .ren_in   (ren),
-                .wen_in   (wen),
-                .raddr_in (macro_raddr),
-                .waddr_in (macro_waddr),
-                .wdata_in (wd),
-                .wmask_in ('1),
-                .rdata_out(rd)
-            );
-          end
-        endcase
-      end
-    end
-
-    // Spare bits of the last column are dropped here
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [WIDE*MACRO_W-1:0] rdata_sel;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    if (DEEP > 1) begin : g_deep_mux
-      logic [DEEP_W-1:0] deep_rsel_q;
-
-      // Output mux select; a datapath flop, so it is not reset
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
-          deep_rsel_q <= deep_rsel;
-        end
-      end
-
-      assign rdata_sel = rdata_pad[deep_rsel_q];
-    end else begin : g_shallow_mux
-      assign rdata_sel = rdata_pad[0];
-    end
-
-    assign rdata_o = rdata_sel[WIDTH-1:0];
-
-  end
+  hf_ram_tiles #(
+      .FAMILY(MACRO_REGFILE),
+      .ARRAY (ARRAY),
+      .BANK  (0),
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_tiles (
+      .clk_i  (clk_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  `HF_ASSERT_STATIC(a_depth_nonzero, DEPTH >= 1)
-  `HF_ASSERT_STATIC(a_addr_width, (1 << ADDR_W) >= DEPTH)
 
   // The wrapper has no reset, so these hold from the first clock
   `HF_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < DEPTH) && !$isunknown(wdata_i), clk_i, 1'b1)

@@ -1,13 +1,12 @@
 // =============================================================================
-// hf_ram_backdoor.sv : backdoor for one RAM wrapper of either kind
+// hf_ram_backdoor.sv : backdoor for the tiles of one RAM wrapper
 // =============================================================================
 
 // Each instance has its own ARRAY and BANK, so every class below belongs to
 // exactly one wrapper instance. The upward names into the wrapper sit in module
 // functions that the classes call, because Verilator resolves upward names only
-// outside a class. They start at the wrapper's generate blocks rather than at
-// its module name, so that both wrappers share this module. No scope here may
-// be named g_flops or g_macro, as it would hide the wrapper's own.
+// outside a class. They start at the tile module's generate blocks, and no
+// scope here may be named g_flops or g_macro, as it would hide those.
 module hf_ram_backdoor
   import hf_pkg::*;
 #(
@@ -70,11 +69,11 @@ module hf_ram_backdoor
       for (genvar w = 0; w < WIDE; w++) begin : g_wide
         function automatic hf_mem_backdoor_pkg::word_t read_tile(int unsigned row);
           return hf_mem_backdoor_pkg::word_t'(
-              g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row]);
+              g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.mem[row]);
         endfunction
 
         function automatic void write_tile(int unsigned row, hf_mem_backdoor_pkg::word_t value);
-          g_macro.g_deep[d].g_wide[w].g_kind.u_macro.u_array.mem[row] =
+          g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.mem[row] =
               value[MACRO_W-1:0];
         endfunction
 

@@ -20,6 +20,7 @@ UNIT_MAP = {
     "hf_cmd_fifo.sv":     ("cmd",       "cmd_axi"),
     "hf_csr.sv":          ("cmd",       "csr"),
     "hf_cpl_fifo.sv":     ("cmd",       "csr"),
+    "hf_ecc_fifo.sv":     ("cmd",       "csr"),
     "hf_fifo_head.sv":    ("cmd",       "cmd_axi"),
     "hf_errlog.sv":       ("cmd",       "csr"),
     "hf_planner.sv":      ("planner",   "planner"),
@@ -54,6 +55,7 @@ UNIT_MAP = {
     "hf_scrubber.sv":     ("ecc",       "scrubber"),
     "hf_ram_sp.sv":       ("memory",    "ram"),
     "hf_ram_1r1w.sv":     ("memory",    "ram"),
+    "hf_ram_tiles.sv":    ("memory",    "ram"),
     "hf_banked_ram.sv":   ("memory",    "ram"),
 }
 
