@@ -39,8 +39,9 @@ Command and register interface          ``hf_cmd_axi``, ``hf_csr``    AXI4 windo
                                                                       completion FIFO, error log, interrupt
 Update planner                          ``hf_planner``                validation, walk, range reads, entry
                                                                       rules, splits, header rewrites
-Chunk allocator                         ``hf_chunk_alloc``            free lists, chunk metadata, deferred
-                                                                      reclamation and cleaning
+Chunk allocator                         ``hf_chunk_alloc``,           free lists, chunk metadata, deferred
+                                        ``hf_chunk_meta``,            reclamation and cleaning
+                                        ``hf_reclaim_wait``
 Write queues and sequencer              ``hf_write_queue``,           per-level queues, commit and abort,
                                         ``hf_sequencer``,             ordering, in-order completion, root
                                         ``hf_root_hdr``               headers
@@ -439,6 +440,15 @@ with ECC_ERROR and is logged. A chunk unlinked by a command is cleaned only
 after that command has completed and 32 more cycles have passed, by
 rewriting its dirty words and header at a priority below command writes, and
 it returns to its free list after its last cleaning write.
+
+The metadata port (``hf_chunk_meta``) gives planner reads the port first, so
+their answer always comes two cycles after the request. A record write is
+first taken into a register and then written in the next cycle that has no
+read, or held in a four-entry buffer, one entry per chunk, while reads take
+the port. Reads are answered from the register and the buffer, so a read sees
+every write of the cycles before it. The write data of both RAMs comes from
+registers, and the requests of the current cycle only choose between encoded
+words.
 
 The allocator also keeps a free map, one flop per chunk (19,456 in the full
 configuration and 1,216 in the reduced one), set while the chunk is in the
