@@ -39,8 +39,9 @@ Command and register interface          ``hf_cmd_axi``, ``hf_csr``    AXI4 windo
                                                                       completion FIFO, error log, interrupt
 Update planner                          ``hf_planner``                validation, walk, range reads, entry
                                                                       rules, splits, header rewrites
-Chunk allocator                         ``hf_chunk_alloc``            free lists, chunk metadata, deferred
-                                                                      reclamation and cleaning
+Chunk allocator                         ``hf_chunk_alloc``,           free lists, chunk metadata, deferred
+                                        ``hf_chunk_meta``,            reclamation and cleaning
+                                        ``hf_reclaim_wait``
 Write queues and sequencer              ``hf_write_queue``,           per-level queues, commit and abort,
                                         ``hf_sequencer``,             ordering, in-order completion, root
                                         ``hf_root_hdr``               headers
@@ -505,6 +506,15 @@ after that command has completed and 32 more cycles have passed, by
 rewriting its dirty words and header at a priority below command writes, and
 it returns to its free list after its last cleaning write.
 
+The metadata port (``hf_chunk_meta``) gives planner reads the port first, so
+their answer always comes two cycles after the request. A record write is
+first taken into a register and then written in the next cycle that has no
+read, or held in a four-entry buffer, one entry per chunk, while reads take
+the port. Reads are answered from the register and the buffer, so a read sees
+every write of the cycles before it. The write data of both RAMs comes from
+registers, and the requests of the current cycle only choose between encoded
+words.
+
 The allocator also keeps a free map, one flop per chunk (19,456 in the full
 configuration and 1,216 in the reduced one), set while the chunk is in the
 free list. It is set for every chunk when initialization ends and for a
@@ -569,8 +579,14 @@ Errors and scrubbing
 
 Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. The scrubber compares each report with its pending
-repairs and the last logged address, logs each word once, and issues a
-correcting read-modify-write through the array's scrub slot. It also walks
+repairs and the last logged record, logs the rest, and issues a correcting
+read-modify-write through the array's scrub slot. It watches each array's
+scrub read-modify-write (the word, its scrub report and the chunk's free bit)
+to tell when a word is repaired or found clean. A repair and the last logged
+record go on filtering for 64 cycles after the repair write of their word,
+and the last record stops filtering at once when a scrub read finds its word
+clean. A live double-bit error is left in place, so its record keeps
+filtering and the word is logged once. It also walks
 every word of every array at the rate set in ``SCRUB_RATE``, bank first and
 then row, with one walk position per array. Each scrub read is a
 read-modify-write in the bank scheduler. A single-bit error is written back
