@@ -22,6 +22,9 @@ module hf_ecmp
   // The bucket index is bits [PRODUCT_W-1:HASH_W] of (base << HASH_W) + hash * count
   localparam int unsigned PRODUCT_W = BUCKET_W + HASH_W;
   localparam int unsigned PP_ROWS = COUNT_W + 1;
+  localparam int unsigned BLOCK_W = 4;
+  localparam int unsigned BLOCKS = (PRODUCT_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PADDED_W = BLOCKS * BLOCK_W;
 
   typedef logic [PRODUCT_W-1:0] row_t;
 
@@ -156,19 +159,37 @@ module hf_ecmp
     {carry_d, sum_d} = compress(stage4[0], stage4[1], stage4[2]);
   end
 
-  hf_res_ctx_t sum_ctx_q;
-  row_t        sum_q;
-  row_t        carry_q;
+  // The two rows are added in 4-bit blocks here, each block without the carry
+  // from below. The final add then only ripples a block carry through nine
+  // blocks, which keeps the bucket address within one cycle at the slow corner.
+  logic [PADDED_W-1:0] sum_wide;
+  logic [PADDED_W-1:0] carry_wide;
+  logic [PADDED_W-1:0] block_sum_d;
+  logic [  BLOCKS-1:0] block_carry_d;
+
+  assign sum_wide   = PADDED_W'(sum_d);
+  assign carry_wide = PADDED_W'(carry_d);
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      {block_carry_d[b], block_sum_d[b*BLOCK_W+:BLOCK_W]} =
+          (BLOCK_W + 1)'(sum_wide[b*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(carry_wide[b*BLOCK_W+:BLOCK_W]);
+    end
+  end
+
+  hf_res_ctx_t                sum_ctx_q;
+  logic        [PADDED_W-1:0] block_sum_q;
+  logic        [  BLOCKS-1:0] block_carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_ctx_q <= '0;
-      sum_q     <= '0;
-      carry_q   <= '0;
+      sum_ctx_q     <= '0;
+      block_sum_q   <= '0;
+      block_carry_q <= '0;
     end else begin
-      sum_ctx_q <= product_ctx_q;
-      sum_q     <= sum_d;
-      carry_q   <= carry_d;
+      sum_ctx_q     <= product_ctx_q;
+      block_sum_q   <= block_sum_d;
+      block_carry_q <= block_carry_d;
     end
   end
 
@@ -176,11 +197,31 @@ module hf_ecmp
   // Final add
   // ===========================================================================
 
+  // A block that carries out on its own cannot be all ones, so its carry to
+  // the next block is an OR of its own carry and the one passed through it.
+  logic        [  BLOCKS-1:0] carry_in;
+  logic        [PADDED_W-1:0] total_wide;
   row_t                       total;
   hf_res_ctx_t                index_ctx_q;
   logic        [BUCKET_W-1:0] index_q;
 
-  assign total = sum_q + carry_q;
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      carry_in[b] = carry;
+      carry = block_carry_q[b] || (carry && (&block_sum_q[b*BLOCK_W+:BLOCK_W]));
+    end
+    for (int b = 0; b < BLOCKS; b++) begin
+      total_wide[b*BLOCK_W+:BLOCK_W] = block_sum_q[b*BLOCK_W+:BLOCK_W] + BLOCK_W'(carry_in[b]);
+    end
+  end
+
+  assign total = total_wide[PRODUCT_W-1:0];
+
+  // The padding above the product is always zero
+  logic unused_padding;
+  assign unused_padding = ^total_wide[PADDED_W-1:PRODUCT_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
