@@ -310,15 +310,36 @@ module hf_csr
 
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
 
-  // Reports the scrubber could not take count as lost records too
-  logic [  COUNTER_W:0] ovfl_add;
-  logic [  COUNTER_W:0] ovfl_sum;
-  logic [COUNTER_W-1:0] ovfl_next;
+  // Reports the scrubber could not take count as lost records too. The late
+  // increment is added to the low bits only, and their carry selects the high
+  // bits or their increment, which is formed from the register alone.
+  localparam int unsigned OVFL_LOW_W = LOST_W + 1;
+  localparam int unsigned OVFL_HIGH_W = COUNTER_W - OVFL_LOW_W;
 
-  assign ovfl_add = (COUNTER_W + 1)'(log_drop) + (COUNTER_W + 1)'(err_lost_i);
-  assign ovfl_sum = {1'b0, err_ovfl_q} + ovfl_add;
-  assign ovfl_next = counter_clear ? COUNTER_W'(ovfl_add) :
-      (ovfl_sum[COUNTER_W] ? '1 : ovfl_sum[COUNTER_W-1:0]);
+  logic [ OVFL_LOW_W-1:0] ovfl_add;
+  logic [   OVFL_LOW_W:0] ovfl_low;
+  logic [OVFL_HIGH_W-1:0] ovfl_high;
+  logic [OVFL_HIGH_W-1:0] ovfl_high_inc;
+  logic                   ovfl_high_full;
+  logic [  COUNTER_W-1:0] ovfl_next;
+
+  assign ovfl_add = OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
+  assign ovfl_low = (OVFL_LOW_W + 1)'(err_ovfl_q[OVFL_LOW_W-1:0]) + (OVFL_LOW_W + 1)'(ovfl_add);
+  assign ovfl_high = err_ovfl_q[COUNTER_W-1:OVFL_LOW_W];
+  assign ovfl_high_inc = ovfl_high + 1'b1;
+  assign ovfl_high_full = &ovfl_high;
+
+  always_comb begin
+    if (counter_clear) begin
+      ovfl_next = COUNTER_W'(ovfl_add);
+    end else if (!ovfl_low[OVFL_LOW_W]) begin
+      ovfl_next = {ovfl_high, ovfl_low[OVFL_LOW_W-1:0]};
+    end else if (ovfl_high_full) begin
+      ovfl_next = '1;
+    end else begin
+      ovfl_next = {ovfl_high_inc, ovfl_low[OVFL_LOW_W-1:0]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

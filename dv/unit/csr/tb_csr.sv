@@ -927,6 +927,16 @@ module tb_csr;
     read_expect(A_ERR_OVFL, 32'd0, "ERR_OVFL after counter clear");
   endtask
 
+  // Three records lost in each of the given number of cycles
+  task automatic lose_records(int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      err_lost = LOST_W'(3);
+    end
+    @(negedge clk);
+    idle_engine();
+  endtask
+
   task automatic test_counters();
     int unsigned singles;
     singles = 0;
@@ -974,6 +984,23 @@ module tb_csr;
     read_expect(A_CMD_DONE, 32'h1, "CMD_DONE wraps");
     read_expect(A_LOOKUPS, 32'h1, "LOOKUPS wraps");
     repeat (3) csr_read(A_CPL_HI, data_unused, resp_unused);
+    write_ok(A_CTRL, 32'h1);
+
+    // Lost records carried into the high half of ERR_OVFL, then saturating
+    @(negedge clk);
+    force dut.err_ovfl_q = 32'h0fff_fffe;
+    #1;
+    release dut.err_ovfl_q;
+    m_ovfl = 32'h0fff_fffe;
+    lose_records(3);
+    read_expect(A_ERR_OVFL, 32'h1000_0007, "ERR_OVFL carry into the high bits");
+    @(negedge clk);
+    force dut.err_ovfl_q = 32'hffff_fffa;
+    #1;
+    release dut.err_ovfl_q;
+    m_ovfl = 32'hffff_fffa;
+    lose_records(3);
+    read_expect(A_ERR_OVFL, 32'hffff_ffff, "ERR_OVFL saturates");
     write_ok(A_CTRL, 32'h1);
   endtask
 
