@@ -241,6 +241,7 @@ module hf_write_queue_formal
       p_tail : assert (u_queue.wr_ptr_q == u_queue.rd_ptr_q + PTR_W'(ref_count_q));
       for (int i = 0; i < DEPTH; i++) begin
         assert (!ref_valid[i] || (u_queue.entry_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_q[i]));
+        assert (u_queue.occupied_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_valid[i]);
       end
 
       c_full : cover (full_o);
@@ -274,6 +275,7 @@ module hf_write_queue_formal
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_slot
     `HF_ASSERT(s_slot, ref_valid[i] |-> (u_queue.entry_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_q[i]))
+    `HF_ASSERT(s_occupied, u_queue.occupied_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_valid[i])
   end
 
   c_full : cover property (@(posedge clk_i) disable iff (!rst_ni) full_o);

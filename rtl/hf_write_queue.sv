@@ -42,9 +42,11 @@ module hf_write_queue
   logic      [FILL_W-1:0] count_q;
   logic      [FILL_W-1:0] count_d;
 
-  logic      [ DEPTH-1:0] occupied;
+  logic      [ DEPTH-1:0] occupied_q;
+  logic      [ DEPTH-1:0] occupied_d;
   logic      [ DEPTH-1:0] abort_match;
   logic      [ DEPTH-1:0] abort_first;
+  logic      [ DEPTH-1:0] kept;
   logic      [ PTR_W-1:0] first_ptr;
   logic      [ PTR_W-1:0] tail_ptr;
   logic      [ DEPTH-1:0] tail_slot;
@@ -52,22 +54,13 @@ module hf_write_queue
   logic      [FILL_W-1:0] kept_count;
   logic                   do_push;
 
-  // Slot i holds an op when its distance from the read pointer is below count
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      logic [PTR_W-1:0] distance;
-      distance    = PTR_W'(i) - rd_ptr_q;
-      occupied[i] = (FILL_W'(distance) < count_q);
-    end
-  end
-
   // Aborted ops sit at the tail, so dropping them rewinds the write pointer to
   // the first aborted slot. That slot is found from the matches of each slot
   // and its neighbour, not by counting the matches, which keeps the compare
   // short of the pointers and of the write enables of every entry.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      abort_match[i] = abort_i && occupied[i] && (entry_q[i].seq == abort_seq_i);
+      abort_match[i] = abort_i && occupied_q[i] && (entry_q[i].seq == abort_seq_i);
     end
     for (int i = 0; i < DEPTH; i++) begin
       abort_first[i] = abort_match[i] && !abort_match[PTR_W'(i+DEPTH-1)];
@@ -82,6 +75,7 @@ module hf_write_queue
   end
 
   // A full queue of one aborted command has no first slot, and empties
+  assign kept       = occupied_q & ~abort_match;
   assign tail_ptr   = (|abort_first) ? first_ptr : wr_ptr_q;
   assign tail_slot  = (|abort_first) ? abort_first : (DEPTH'(1) << wr_ptr_q);
   assign kept_span  = tail_ptr - rd_ptr_q;
@@ -89,27 +83,35 @@ module hf_write_queue
   assign do_push    = push_i && !(abort_i && (push_op_i.seq == abort_seq_i));
 
   always_comb begin
-    rd_ptr_d = rd_ptr_q;
-    wr_ptr_d = tail_ptr;
+    rd_ptr_d   = rd_ptr_q;
+    wr_ptr_d   = tail_ptr;
+    occupied_d = kept;
 
     if (pop_i) begin
-      rd_ptr_d = rd_ptr_q + 1'b1;
+      rd_ptr_d             = rd_ptr_q + 1'b1;
+      occupied_d[rd_ptr_q] = 1'b0;
     end
     if (do_push) begin
-      wr_ptr_d = tail_ptr + 1'b1;
+      wr_ptr_d   = tail_ptr + 1'b1;
+      occupied_d = occupied_d | tail_slot;
     end
     count_d = kept_count + FILL_W'(do_push) - FILL_W'(pop_i);
   end
 
+  // Each slot's occupancy is held in a flop of its own rather than decoded
+  // from the pointers, because the hazard compare and the head load both
+  // start from it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
+      rd_ptr_q   <= '0;
+      wr_ptr_q   <= '0;
+      count_q    <= '0;
+      occupied_q <= '0;
     end else begin
-      rd_ptr_q <= rd_ptr_d;
-      wr_ptr_q <= wr_ptr_d;
-      count_q  <= count_d;
+      rd_ptr_q   <= rd_ptr_d;
+      wr_ptr_q   <= wr_ptr_d;
+      count_q    <= count_d;
+      occupied_q <= occupied_d;
     end
   end
 
@@ -131,11 +133,13 @@ module hf_write_queue
 
   assign next_ptr = rd_ptr_q + 1'b1;
 
+  // Kept slots run on from the read pointer, so a push lands at the head slot
+  // exactly when that slot is not kept.
   always_comb begin
     head_d = head_q;
     if (pop_i) begin
-      head_d = (do_push && tail_slot[next_ptr]) ? push_op_i : entry_q[next_ptr];
-    end else if (do_push && (kept_count == '0)) begin
+      head_d = kept[next_ptr] ? entry_q[next_ptr] : push_op_i;
+    end else if (do_push && !kept[rd_ptr_q]) begin
       head_d = push_op_i;
     end
   end
@@ -156,7 +160,7 @@ module hf_write_queue
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      hz_match[i] = occupied[i] &&
+      hz_match[i] = occupied_q[i] &&
           (entry_q[i].array == hz_req_i.array) &&
           (entry_q[i].bank == hz_req_i.bank) &&
           (entry_q[i].row == hz_req_i.row);
@@ -170,6 +174,17 @@ module hf_write_queue
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Slot i holds an op when its distance from the read pointer is below count
+  logic [DEPTH-1:0] occupied_span;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [PTR_W-1:0] distance;
+      distance         = PTR_W'(i) - rd_ptr_q;
+      occupied_span[i] = (FILL_W'(distance) < count_q);
+    end
+  end
+
   // Every aborted op lies within the last abort_count slots before the tail
   logic [FILL_W-1:0] abort_count;
   logic              abort_is_tail;
@@ -204,6 +219,7 @@ module hf_write_queue
   `HF_ASSERT(a_tail_rewind, tail_ptr == (wr_ptr_q - PTR_W'(abort_count)))
   `HF_ASSERT(a_kept_count, kept_count == (count_q - abort_count))
   `HF_ASSERT(a_head_copy, head_valid_o |-> (head_q == entry_q[rd_ptr_q]))
+  `HF_ASSERT(a_occupied_span, occupied_q == occupied_span)
   `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
 
 endmodule
