@@ -78,6 +78,16 @@ module tb_ram;
       return model.exists(key) ? model[key] : 'x;
     endfunction
 
+    // A two-state simulator turns the unknown word of an unwritten row into an
+    // arbitrary constant, so only written rows are compared there
+    function automatic bit compared(int unsigned bank, int unsigned row);
+`ifdef HF_TWO_STATE
+      return model.exists(bank * ROWS + row);
+`else
+      return 1'b1;
+`endif
+    endfunction
+
     function automatic void written_rows(ref int unsigned keys[$]);
       int unsigned key;
       keys.delete();
@@ -102,7 +112,9 @@ module tb_ram;
     logic [NUM_BANKS-1:0] sw_expect_gnt;
     logic [NUM_BANKS-1:0] sw_pending[$];
     logic [NUM_BANKS-1:0][WIDTH-1:0] sw_expect[$];
+    logic [NUM_BANKS-1:0] sw_compare[$];
     int unsigned sw_reads = 0;
+    int unsigned sw_compared = 0;
 
     task automatic run(int unsigned cycles, int unsigned write_percent);
       int unsigned lk_bank;
@@ -114,22 +126,26 @@ module tb_ram;
       up_expect  = '{2{'0}};
       sw_pending = '{2{'0}};
       sw_expect  = '{2{'0}};
+      sw_compare = '{2{'0}};
       sw_req = '0;
       sw_row = '0;
       sw_expect_gnt = '0;
       for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
         logic [NUM_BANKS-1:0][WIDTH-1:0] sw_words;
         logic [NUM_BANKS-1:0] sw_done;
+        logic [NUM_BANKS-1:0] sw_known;
         @(negedge clk);
 
         // Sweep grants of the accesses still applied, then their data
         check($sformatf("%s sweep grants", ARRAY.name()), sw_gnt, sw_expect_gnt);
         sw_done = sw_pending.pop_front();
         sw_words = sw_expect.pop_front();
+        sw_known = sw_compare.pop_front();
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (sw_done[b]) begin
+          if (sw_done[b]) sw_reads++;
+          if (sw_done[b] && sw_known[b]) begin
             check($sformatf("%s sweep read bank %0d", ARRAY.name(), b), sw_rdata[b], sw_words[b]);
-            sw_reads++;
+            sw_compared++;
           end
         end
 
@@ -152,7 +168,7 @@ module tb_ram;
           row = $urandom_range(ROWS - 1);
           lk_acc = '{req: 1'b1, bank: BANK_W'(lk_bank), row: ROW_W'(row)};
           lk_expect.push_back(expected(lk_bank, row));
-          lk_pending.push_back(1'b1);
+          lk_pending.push_back(compared(lk_bank, row));
         end else begin
           lk_expect.push_back('0);
           lk_pending.push_back(1'b0);
@@ -168,7 +184,7 @@ module tb_ram;
             up_pending.push_back(1'b0);
           end else begin
             up_expect.push_back(expected(up_bank, row));
-            up_pending.push_back(1'b1);
+            up_pending.push_back(compared(up_bank, row));
           end
         end else begin
           up_expect.push_back('0);
@@ -179,16 +195,19 @@ module tb_ram;
         sw_req = NUM_BANKS'($urandom());
         sw_expect_gnt = '0;
         sw_words = '0;
+        sw_known = '0;
         for (int b = 0; b < NUM_BANKS; b++) begin
           sw_row[b] = ROW_W'($urandom_range(ROWS - 1));
           if (SWEEP && sw_req[b] && !(lk_acc.req && lk_bank == b) &&
               !(up_acc.req && up_bank == b)) begin
             sw_expect_gnt[b] = 1'b1;
             sw_words[b] = expected(b, sw_row[b]);
+            sw_known[b] = compared(b, sw_row[b]);
           end
         end
         sw_pending.push_back(sw_expect_gnt);
         sw_expect.push_back(sw_words);
+        sw_compare.push_back(sw_known);
       end
       @(negedge clk);
       check($sformatf("%s sweep grants", ARRAY.name()), sw_gnt, sw_expect_gnt);
@@ -312,7 +331,11 @@ module tb_ram;
         do raddr = ADDR_W'($urandom_range(DEPTH - 1)); while (we && raddr == waddr);
         for (int unsigned b = 0; b < WIDTH; b++) wdata[b] = 1'($urandom());
         if (re) begin
+`ifdef HF_TWO_STATE
+          pending = model.exists(raddr);
+`else
           pending = 1'b1;
+`endif
           want = model.exists(raddr) ? model[raddr] : 'x;
         end
         if (we) model[waddr] = wdata;
@@ -373,7 +396,8 @@ module tb_ram;
       g_rf[1].run(500);
       g_rf[2].run(1000);
     join
-    $display("tb_ram: %0d sweep reads checked", g_banked[0].sw_reads);
+    $display("tb_ram: %0d sweep reads, %0d of them compared", g_banked[0].sw_reads,
+             g_banked[0].sw_compared);
     check("sweep reads made", g_banked[0].sw_reads > 1000, 1);
     g_banked[0].backdoor();
     g_banked[1].backdoor();
