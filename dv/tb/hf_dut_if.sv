@@ -10,6 +10,9 @@ interface hf_dut_if (
 
   logic                             rst_n;
 
+  // Set by the harness once reset has been applied with an edge
+  logic                             armed;
+
   // Lookup and result ports
   logic                             lookup_valid;
   logic            [   TABLE_W-1:0] lookup_table;

@@ -12,8 +12,13 @@ module hf_top_sva
 
   logic clk;
   logic rst_n;
+  logic armed;
   assign clk   = dif.clk;
-  assign rst_n = dif.rst_n;
+  assign armed = dif.armed;
+
+  // Until the harness has applied reset with an edge the block holds its
+  // power-up state, so the checks and their own registers stay in reset
+  assign rst_n = dif.rst_n && armed;
 
   // ===========================================================================
   // Accepted lookups, 32 cycles deep
@@ -49,7 +54,7 @@ module hf_top_sva
   // ===========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(dif.result_valid || dif.cmd_awready ||
+  assert property (@(posedge clk) disable iff (!armed) !dif.rst_n |-> !(dif.result_valid || dif.cmd_awready ||
                    dif.cmd_wready || dif.cmd_bvalid || dif.cmd_arready || dif.cmd_rvalid ||
                    dif.csr_awready || dif.csr_wready || dif.csr_bvalid || dif.csr_arready ||
                    dif.csr_rvalid || dif.irq))
@@ -71,11 +76,11 @@ module hf_top_sva
   // ===========================================================================
 
   a_known_irq :
-  assert property (@(posedge clk) !$isunknown(dif.irq))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(dif.irq))
   else $error("irq_o unknown");
 
   a_known_handshakes :
-  assert property (@(posedge clk) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         dif.result_valid,
         dif.cmd_awready,
@@ -93,7 +98,7 @@ module hf_top_sva
   else $error("handshake output unknown");
 
   a_known_result :
-  assert property (@(posedge clk) dif.result_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) dif.result_valid |-> !$isunknown(
       {dif.result_tag, dif.result_action, dif.result_adj, dif.result_length}
   ))
   else $error("result fields unknown");
@@ -112,7 +117,7 @@ module hf_top_sva
   else $error("result_tag_o differs from the lookup 32 cycles earlier");
 
   a_idle_slot :
-  assert property (@(posedge clk) busy_run_q <= MAX_BUSY_RUN)
+  assert property (@(posedge clk) disable iff (!armed) busy_run_q <= MAX_BUSY_RUN)
   else $error("lookup source left no idle slot in 128 cycles");
 
   // ===========================================================================
@@ -202,6 +207,11 @@ module hf_top_sva
   // ===========================================================================
 
 `define HF_DUT tb_top.u_dut
+
+  // The port checks are off only at edges where the block's own reset holds
+  a_unarmed_in_reset :
+  assert property (@(posedge clk) !armed |-> !`HF_DUT.rst_n)
+  else $error("block out of reset before the port checks were armed");
 
   localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned RANKS = 3;

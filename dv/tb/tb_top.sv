@@ -8,9 +8,6 @@ module tb_top;
 
   logic clk = 1'b0;
 
-  // The clock starts once reset has been asserted by an edge, so that a
-  // design started from random register values is reset before its first
-  // clock edge
   initial begin
     #2;
     forever #1 clk = ~clk;
@@ -86,7 +83,14 @@ module tb_top;
   // Inputs at reset
   // ===========================================================================
 
+  // From a random start the reset synchronizer's output can already be low,
+  // so asserting rst_ni would give the registers behind it no falling edge.
+  // A pulse on rst_ni clears the synchronizer, two edges with rst_ni high
+  // raise its output, and rst_ni is then asserted with an edge that every
+  // register sees. The block's own reset is low at both of those edges, and
+  // the port checks are armed with the final assertion.
   initial begin
+    dif.armed = 1'b0;
     dif.rst_n = 1'b1;
     dif.lookup_valid = 1'b0;
     dif.lookup_table = '0;
@@ -121,6 +125,11 @@ module tb_top;
     dif.csr_arvalid = 1'b0;
     dif.csr_rready = 1'b0;
     #1 dif.rst_n = 1'b0;
+    #1 dif.rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    dif.rst_n = 1'b0;
+    dif.armed = 1'b1;
   end
 
   // ===========================================================================
@@ -137,6 +146,7 @@ module tb_top;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("TIMEOUT_CYCLES=%d", limit)) limit = 3_000_000;
     $display("test %s", name);
+    wait (dif.armed === 1'b1);
     fork
       begin
         env   = new(dif);
