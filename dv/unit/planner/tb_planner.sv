@@ -641,7 +641,7 @@ module tb_planner;
   end
 
   // ===========================================================================
-  // Reference model
+  // Reference model and command stream state
   // ===========================================================================
 
   // Prefix set per table, keyed by length and masked prefix
@@ -655,193 +655,16 @@ module tb_planner;
   bit                  chunks     [NUM_TABLES] [int][logic [63:0]];
   int                  chunks_used[NUM_LEVELS];
 
-  function automatic logic [63:0] mask_prefix(logic [63:0] prefix, int length);
-    return (length == 0) ? 64'd0 : prefix & ~(64'hffff_ffff_ffff_ffff >> length);
-  endfunction
-
-  function automatic int depth_of(int level);
-    return ROOT_BITS + STRIDE * level;
-  endfunction
-
-  function automatic int target_of(int length);
-    return (length <= ROOT_BITS) ? 0 : (length - ROOT_BITS + STRIDE - 1) / STRIDE;
-  endfunction
-
-  function automatic route_t lpm(int tbl, logic [63:0] key, int max_length);
-    route_t best;
-    best.length = -1;
-    best.prefix = '0;
-    best.nh     = '0;
-    for (int length = max_length; length >= 0; length--) begin
-      logic [63:0] masked;
-      masked = mask_prefix(key, length);
-      if (routes[tbl].exists(length) && routes[tbl][length].exists(masked)) begin
-        best.length = length;
-        best.prefix = masked;
-        best.nh     = routes[tbl][length][masked];
-        return best;
-      end
-    end
-    return best;
-  endfunction
-
-  // Status by the routes that hold the entries of the range
-  function automatic hf_status_e expect_status(int op, int tbl, logic [63:0] prefix, int length);
-    int target;
-    int entry_depth;
-    int entries;
-    bit held;
-    bit shorter;
-    target      = target_of(length);
-    entry_depth = depth_of(target);
-    entries     = 1 << (entry_depth - length);
-    held        = 0;
-    shorter     = 0;
-    for (int e = 0; e < entries; e++) begin
-      logic [63:0] block;
-      route_t route;
-      block = prefix | (64'(e) << (64 - entry_depth));
-      route = lpm(tbl, block, entry_depth);
-      if (route.length == length) held = 1;
-      if (route.length < length) shorter = 1;
-    end
-    if (op == OP_ADD) return held ? ST_EXISTS : ST_OK;
-    if (held) return ST_OK;
-    return shorter ? ST_NOT_FOUND : ST_OK;
-  endfunction
-
-  // A chunk exists while some route below its path is longer than the
-  // depth above it; collapse keeps the design to that rule.
-  function automatic void recount_chunks();
-    for (int level = 1; level < NUM_LEVELS; level++) chunks_used[level] = 0;
-    for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
-      chunks[tbl].delete();
-      foreach (routes[tbl][length]) begin
-        foreach (routes[tbl][length][prefix]) begin
-          for (int level = 1; level <= target_of(length) && level < NUM_LEVELS; level++) begin
-            logic [63:0] path;
-            path = mask_prefix(prefix, depth_of(level - 1));
-            if (!(chunks[tbl].exists(level) && chunks[tbl][level].exists(path))) begin
-              chunks[tbl][level][path] = 1;
-              chunks_used[level]++;
-            end
-          end
-        end
-      end
-    end
-  endfunction
-
-  function automatic bit pools_cover(int tbl, logic [63:0] prefix, int length);
-    for (int level = 1; level <= target_of(length); level++) begin
-      logic [63:0] path;
-      path = mask_prefix(prefix, depth_of(level - 1));
-      if (!(chunks[tbl].exists(
-              level
-          ) && chunks[tbl][level].exists(
-              path
-          )) && chunks_used[level] >= pool_chunks(
-              level
-          )) begin
-        return 0;
-      end
-    end
-    return 1;
-  endfunction
-
-  // ===========================================================================
-  // Command stream
-  // ===========================================================================
-
-  hf_cmd_t cmd_fifo     [$];
-  hf_cpl_t expect_cpl   [$];
-  int      tag_next = 1;
-
-  function automatic hf_cmd_t base_cmd(hf_opcode_e opcode, int tbl);
-    hf_cmd_t c;
-    c        = '0;
-    c.opcode = 8'(opcode);
-    c.tbl    = TABLE_W'(tbl);
-    c.tag    = SWTAG_W'(tag_next);
-    tag_next++;
-    return c;
-  endfunction
-
-  int status_seen[int][int];
-  int default_route_cmds = 0;
-  int wide_range_cmds = 0;
-
-  function automatic void queue_cmd(hf_cmd_t c, hf_status_e status, logic [31:0] data = '0);
-    hf_cpl_t e;
-    status_seen[int'(c.opcode)][int'(status)]++;
-    if (c.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)}) begin
-      if (c.length == 0) default_route_cmds++;
-      else if (depth_of(target_of(int'(c.length))) - int'(c.length) > 2) wide_range_cmds++;
-    end
-    e        = '0;
-    e.tag    = c.tag;
-    e.opcode = c.opcode;
-    e.status = status;
-    e.data   = data;
-    cmd_fifo.push_back(c);
-    expect_cpl.push_back(e);
-  endfunction
-
-  // Prefix command with its expected status; the reference applies it
-  function automatic bit prefix_cmd(hf_opcode_e opcode, int tbl, logic [63:0] prefix, int length,
-                                    int nh);
-    hf_cmd_t    c;
-    hf_status_e status;
-    route_t     repl;
-    int         max_length;
-    max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
-    prefix     = mask_prefix(prefix, length);
-    c          = base_cmd(opcode, tbl);
-    c.prefix   = prefix;
-    c.length   = PLEN_W'(length);
-    c.nh       = NH_IDX_W'(nh);
-    if (length > max_length) begin
-      queue_cmd(c, ST_BAD_ARG);
-      return 1;
-    end
-    if (length == 0) begin
-      bit present;
-      present = routes[tbl].exists(0) && routes[tbl][0].exists(64'd0);
-      if (opcode == OP_ADD) status = present ? ST_EXISTS : ST_OK;
-      else status = present ? ST_OK : ST_NOT_FOUND;
-    end else begin
-      status = expect_status(opcode, tbl, prefix, length);
-    end
-    if (opcode == OP_DELETE) begin
-      // Replacement: longest remaining route that covers the prefix
-      repl          = lpm(tbl, prefix, length - 1);
-      c.repl_valid  = (repl.length >= 0);
-      c.repl_length = PLEN_W'(repl.length < 0 ? 0 : repl.length);
-      c.nh          = repl.length < 0 ? '0 : repl.nh;
-    end
-    if (opcode == OP_ADD && status == ST_OK && length > 0 && !pools_cover(
-            tbl, prefix, length
-        )) begin
-      status = ST_NO_SPACE;
-    end
-    queue_cmd(c, status);
-    if (status == ST_OK) begin
-      unique case (opcode)
-        OP_ADD: begin
-          routes[tbl][length][prefix] = NH_IDX_W'(nh);
-        end
-        OP_DELETE: begin
-          if (routes[tbl].exists(length)) routes[tbl][length].delete(prefix);
-        end
-        default: begin
-          if (routes[tbl].exists(length) && routes[tbl][length].exists(prefix)) begin
-            routes[tbl][length][prefix] = NH_IDX_W'(nh);
-          end
-        end
-      endcase
-      recount_chunks();
-    end
-    return 1;
-  endfunction
+  hf_cmd_t            cmd_fifo          [$];
+  hf_cpl_t            expect_cpl        [$];
+  int                 tag_next = 1;
+  int                 status_seen       [int][int];
+  int                 default_route_cmds = 0;
+  int                 wide_range_cmds = 0;
+  int                 lookups_checked = 0;
+  int                 meta_checked = 0;
+  logic        [63:0] bases             [8];
+  hf_err_rpt_t        err_log           [$];
 
   // Cycle-level command source
   assign cmd_valid = (cmd_fifo.size() > 0);
@@ -854,213 +677,9 @@ module tb_planner;
     end
   end
 
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-
-  function automatic void check_completions();
-    while (cpl_log.size() > 0) begin
-      hf_cpl_t got;
-      hf_cpl_t want;
-      got = cpl_log.pop_front();
-      if (expect_cpl.size() == 0) begin
-        fail_check("completion without a command");
-        return;
-      end
-      want = expect_cpl.pop_front();
-      if (got !== want) begin
-        fail_check($sformatf(
-                   "completion tag %0d op %0d: got status %s data %h, want %s data %h",
-                   want.tag,
-                   want.opcode,
-                   got.status.name(),
-                   got.data,
-                   want.status.name(),
-                   want.data
-                   ));
-      end
-    end
-  endfunction
-
-  // Walk the array model as a lookup would
-  function automatic route_t walk(int tbl, logic [63:0] key);
-    route_t     route;
-    int         level;
-    int         chunk;
-    hf_entry_t  entry;
-    hf_header_t header;
-    route.length = -1;
-    route.prefix = '0;
-    route.nh     = '0;
-    level        = 0;
-    chunk        = 0;
-    forever begin
-      logic     [15:0] index;
-      hf_word_t        word;
-      int              key_row;
-      if (level == 0) begin
-        index   = key[63:48];
-        key_row = int'({TABLE_W'(tbl), index[15:5]});
-      end else begin
-        index   = 16'(8'(key >> (48 - 8 * level)));
-        key_row = chunk * 8 + int'(index[7:5]);
-      end
-      word  = ent_read(level, key_row * NUM_BANKS + int'(index[4:2]));
-      entry = word[index[1:0]];
-      if (entry.child) begin
-        if (level == NUM_LEVELS - 1) begin
-          route.length = -2;
-          return route;
-        end
-        level++;
-        chunk = int'(entry.payload);
-        continue;
-      end
-      if (!entry.inherited) begin
-        route.length = (level == 0) ? int'(entry.length) : depth_of(level - 1) + int'(entry.length);
-        route.nh = entry.payload;
-        return route;
-      end
-      header = (level == 0) ? root_q[tbl] : hdr_read(level, chunk);
-      if (header.valid) begin
-        route.length = int'(header.length);
-        route.nh     = header.nh;
-      end
-      return route;
-    end
-  endfunction
-
-  int lookups_checked = 0;
-
-  function automatic void check_key(int tbl, logic [63:0] key);
-    route_t want;
-    route_t got;
-    int     max_length;
-    max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
-    if (!table_cfg[tbl].ipv6) key[31:0] = '0;
-    want = lpm(tbl, key, max_length);
-    got  = walk(tbl, key);
-    lookups_checked++;
-    if (want.length != got.length || (want.length >= 0 && want.nh != got.nh)) begin
-      fail_check($sformatf(
-                 "lookup table %0d key %h: got /%0d nh %0d, want /%0d nh %0d",
-                 tbl,
-                 key,
-                 got.length,
-                 got.nh,
-                 want.length,
-                 want.nh
-                 ));
-    end
-  endfunction
-
-  function automatic void check_lookups(int random_keys);
-    for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
-      foreach (routes[tbl][length]) begin
-        foreach (routes[tbl][length][prefix]) begin
-          check_key(tbl, prefix);
-          check_key(tbl, prefix | (64'hffff_ffff_ffff_ffff >> length));
-          check_key(tbl, prefix | ({$urandom, $urandom} >> length));
-        end
-      end
-      for (int i = 0; i < random_keys; i++) begin
-        check_key(tbl, {$urandom, $urandom});
-      end
-    end
-  endfunction
-
-  // Chunk records against the array model, and allocated against reachable
-  int meta_checked = 0;
-
-  function automatic void mark_reachable(int level, int chunk, ref bit seen[NUM_LEVELS][int]);
-    if (level >= NUM_LEVELS) begin
-      fail_check("pivot below the last level");
-      return;
-    end
-    if (seen[level].exists(chunk))
-      fail_check($sformatf("chunk %0d/%0d linked twice", level, chunk));
-    seen[level][chunk] = 1;
-    for (int w = 0; w < CHUNK_WORDS; w++) begin
-      hf_word_t word;
-      word = ent_read(level, chunk_word_key(chunk, w));
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (word[lane].child) mark_reachable(level + 1, int'(word[lane].payload), seen);
-      end
-    end
-  endfunction
-
-  function automatic void check_structure();
-    bit seen[NUM_LEVELS][int];
-    foreach (ent_mem[0][key]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (ent_mem[0][key][lane].child)
-          mark_reachable(1, int'(ent_mem[0][key][lane].payload), seen);
-      end
-    end
-    for (int l = 1; l < NUM_LEVELS; l++) begin
-      foreach (seen[l][id]) begin
-        if (!allocated[l].exists(id) || reclaiming(l, id))
-          fail_check($sformatf("reachable chunk %0d/%0d not allocated", l, id));
-      end
-      foreach (allocated[l][id]) begin
-        hf_meta_t want;
-        hf_meta_t got;
-        if (reclaiming(l, id)) continue;
-        if (!seen[l].exists(id)) begin
-          fail_check($sformatf("allocated chunk %0d/%0d unreachable", l, id));
-          continue;
-        end
-        want = '0;
-        for (int w = 0; w < CHUNK_WORDS; w++) begin
-          hf_word_t word;
-          word = ent_read(l, chunk_word_key(id, w));
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (word[lane].child) want.pivots++;
-            else if (!word[lane].inherited) want.owns++;
-            if (word[lane].child && word[lane].inherited) want.inherit_mask[w] = 1'b1;
-          end
-          if (word != CLEAN_WORD) want.dirty_mask[w] = 1'b1;
-        end
-        // The planner takes header routes from the header array, so the
-        // record's header copy is not compared
-        want.header = hdr_read(l, id);
-        got = meta_mem[l].exists(id) ? meta_mem[l][id] : '0;
-        meta_checked++;
-        if (got.pivots != want.pivots || got.owns != want.owns ||
-            got.inherit_mask != want.inherit_mask ||
-            (want.dirty_mask & ~got.dirty_mask) != '0 || !got.allocated) begin
-          fail_check($sformatf(
-                     "record %0d/%0d: got piv %0d own %0d inh %h hdr %h dirty %h, want piv %0d own %0d inh %h hdr %h dirty %h",
-                     l,
-                     id,
-                     got.pivots,
-                     got.owns,
-                     got.inherit_mask,
-                     got.header,
-                     got.dirty_mask,
-                     want.pivots,
-                     want.owns,
-                     want.inherit_mask,
-                     want.header,
-                     want.dirty_mask
-                     ));
-        end
-      end
-    end
-  endfunction
-
-  task automatic wait_quiet();
-    int guard;
-    guard = 0;
-    while ((cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) && guard < 2_000_000) begin
-      @(posedge clk);
-      guard++;
-    end
-    repeat (4) @(posedge clk);
-    if (guard >= 2_000_000) fail_check("time-out waiting for completions");
-    check_completions();
-    check_structure();
-  endtask
+  always @(posedge clk) begin
+    if (rst_n && err.valid) err_log.push_back(err);
+  end
 
   // ===========================================================================
   // Walk front
@@ -1106,600 +725,996 @@ module tb_planner;
     end
   end
 
-  // Back-to-back commands on one word: the younger walks read the word
-  // before the older writes it, so they must be restarted and still end
-  // with the right routes
-  task automatic test_walk_restarts(int count);
-    logic [63:0] prefixes[$];
-    int restarts_before;
-    int replays_before;
-    $display("[tb] dependent commands read ahead: %0d", count);
-    for (int i = 0; i < 4; i++) begin
-      logic [63:0] p;
-      p = {8'd120, 8'd7, 8'(i), 40'd0};
-      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
-    end
-    wait_quiet();
-    restarts_before = restarts;
-    replays_before  = replays;
-    for (int i = 0; i < count; i++) begin
-      // Lanes of one level-24 word, and one route modified over and over
-      void'(prefix_cmd(OP_MODIFY, 0, prefixes[i % 4], 24, $urandom_range(1, NUM_NH - 1)));
-      if (i % 16 == 15) begin
-        void'(prefix_cmd(OP_DELETE, 0, prefixes[0], 24, 0));
-        void'(prefix_cmd(OP_ADD, 0, prefixes[0], 24, $urandom_range(1, NUM_NH - 1)));
-      end
-    end
-    wait_quiet();
-    $display("[tb] restarts %0d, replayed walks %0d", restarts - restarts_before,
-             replays - replays_before);
-    if (restarts == restarts_before) fail_check("no walk restarted behind a write to its word");
-  endtask
-
   // ===========================================================================
-  // Tests
+  // Reference model, checks and tests
   // ===========================================================================
 
-  // Prefixes near a few bases so that routes nest and share chunks
-  logic [63:0] bases[8];
+  // The checks and tests are methods of a class because Verilator inlines
+  // every module task and function into its caller, which turned the main
+  // initial block into one routine too large to compile
+  class hf_planner_tests;
 
-  function automatic logic [63:0] near_prefix(int tbl);
-    logic [63:0] p;
-    p = bases[$urandom_range(7)];
-    if (tbl == 0) begin
-      p[47:32] = 16'($urandom_range(3)) << 8 | 16'($urandom_range(255));
-      p[31:0]  = '0;
-    end else begin
-      p[31:0] = {8'($urandom_range(3)), 24'($urandom)};
-    end
-    return p;
-  endfunction
+    // =========================================================================
+    // Reference model
+    // =========================================================================
 
-  function automatic int pick_length(int tbl);
-    int r;
-    r = $urandom_range(99);
-    if (tbl == 0) begin
-      if (r < 3) return 0;
-      if (r < 10) return $urandom_range(15, 8);
-      if (r < 25) return 16;
-      if (r < 45) return $urandom_range(23, 17);
-      if (r < 75) return 24;
-      return $urandom_range(32, 25);
-    end
-    if (r < 20) return $urandom_range(32, 17);
-    if (r < 40) return $urandom_range(48, 33);
-    return $urandom_range(64, 49);
-  endfunction
+    function logic [63:0] mask_prefix(logic [63:0] prefix, int length);
+      return (length == 0) ? 64'd0 : prefix & ~(64'hffff_ffff_ffff_ffff >> length);
+    endfunction
 
-  task automatic test_resolver_writes();
-    hf_cmd_t c;
-    $display("[tb] resolver writes, readback and argument checks");
-    c = base_cmd(OP_NH_WRITE, 0);
-    c.index = 24'd1234;
-    c.data = 32'h0003_0abc;
-    queue_cmd(c, ST_OK);
-    c = base_cmd(OP_NH_WRITE, 0);
-    c.index = 24'(NUM_NH);
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_NH_WRITE, 0);
-    c.index = 24'd7;
-    c.data = {12'd0, 2'(NH_ECMP), 18'(NUM_GROUPS)};
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_GROUP_WRITE, 0);
-    c.index = 24'd33;
-    c.data = {3'd0, 11'd64, 18'd100};
-    queue_cmd(c, ST_OK);
-    c = base_cmd(OP_GROUP_WRITE, 0);
-    c.index = 24'd34;
-    c.data = {3'd0, 11'd15, 18'd0};
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_GROUP_WRITE, 0);
-    c.index = 24'd35;
-    c.data = {3'd0, 11'd16, 18'(NUM_BUCKETS - 8)};
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_BUCKET_WRITE, 0);
-    c.index = 24'd9999;
-    c.data = 32'h0002_5555;
-    queue_cmd(c, ST_OK);
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'(ARR_NH);
-    c.index = 24'd1234;
-    queue_cmd(c, ST_OK, 32'h0003_0abc);
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'(ARR_GROUP);
-    c.index = 24'd33;
-    queue_cmd(c, ST_OK, {3'd0, 11'd64, 18'd100});
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'(ARR_BUCKET);
-    c.index = 24'd9999;
-    queue_cmd(c, ST_OK, 32'h0002_5555);
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'h13;
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'(ARR_HDR_L24);
-    c.index = 24'(pool_chunks(1));
-    queue_cmd(c, ST_BAD_ARG);
-    c = base_cmd(OP_BARRIER, 0);
-    c.opcode = 8'h2a;
-    queue_cmd(c, ST_BAD_OPCODE);
-    c = base_cmd(OP_BARRIER, 0);
-    queue_cmd(c, ST_OK);
-    wait_quiet();
-  endtask
+    function int depth_of(int level);
+      return ROOT_BITS + STRIDE * level;
+    endfunction
 
-  task automatic test_random_prefixes(int count);
-    int issued;
-    issued = 0;
-    $display("[tb] random prefix commands: %0d", count);
-    while (issued < count) begin
-      int                tbl;
-      int                length;
-      int                r;
-      hf_opcode_e        opcode;
-      logic       [63:0] prefix;
-      tbl    = $urandom_range(1);
-      length = pick_length(tbl);
-      prefix = near_prefix(tbl);
-      r      = $urandom_range(99);
-      opcode = (r < 55) ? OP_ADD : (r < 80) ? OP_DELETE : OP_MODIFY;
-      // Deletes and modifies mostly hit existing routes
-      if (opcode != OP_ADD && $urandom_range(
-              3
-          ) != 0 && routes[tbl].exists(
-              length
-          ) && routes[tbl][length].num() > 0) begin
-        int pick;
-        int i;
-        pick = $urandom_range(routes[tbl][length].num() - 1);
-        i = 0;
-        foreach (routes[tbl][length][p]) begin
-          if (i == pick) prefix = p;
-          i++;
+    function int target_of(int length);
+      return (length <= ROOT_BITS) ? 0 : (length - ROOT_BITS + STRIDE - 1) / STRIDE;
+    endfunction
+
+    function route_t lpm(int tbl, logic [63:0] key, int max_length);
+      route_t best;
+      best.length = -1;
+      best.prefix = '0;
+      best.nh     = '0;
+      for (int length = max_length; length >= 0; length--) begin
+        logic [63:0] masked;
+        masked = mask_prefix(key, length);
+        if (routes[tbl].exists(length) && routes[tbl][length].exists(masked)) begin
+          best.length = length;
+          best.prefix = masked;
+          best.nh     = routes[tbl][length][masked];
+          return best;
         end
       end
-      if (prefix_cmd(opcode, tbl, prefix, length, $urandom_range(NUM_NH - 1))) begin
-        issued++;
+      return best;
+    endfunction
+
+    // Status by the routes that hold the entries of the range
+    function hf_status_e expect_status(int op, int tbl, logic [63:0] prefix, int length);
+      int target;
+      int entry_depth;
+      int entries;
+      bit held;
+      bit shorter;
+      target      = target_of(length);
+      entry_depth = depth_of(target);
+      entries     = 1 << (entry_depth - length);
+      held        = 0;
+      shorter     = 0;
+      for (int e = 0; e < entries; e++) begin
+        logic [63:0] block;
+        route_t route;
+        block = prefix | (64'(e) << (64 - entry_depth));
+        route = lpm(tbl, block, entry_depth);
+        if (route.length == length) held = 1;
+        if (route.length < length) shorter = 1;
       end
-      if (cmd_fifo.size() > 64) begin
-        wait_quiet();
+      if (op == OP_ADD) return held ? ST_EXISTS : ST_OK;
+      if (held) return ST_OK;
+      return shorter ? ST_NOT_FOUND : ST_OK;
+    endfunction
+
+    // A chunk exists while some route below its path is longer than the
+    // depth above it; collapse keeps the design to that rule.
+    function void recount_chunks();
+      for (int level = 1; level < NUM_LEVELS; level++) chunks_used[level] = 0;
+      for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
+        chunks[tbl].delete();
+        foreach (routes[tbl][length]) begin
+          foreach (routes[tbl][length][prefix]) begin
+            for (int level = 1; level <= target_of(length) && level < NUM_LEVELS; level++) begin
+              logic [63:0] path;
+              path = mask_prefix(prefix, depth_of(level - 1));
+              if (!(chunks[tbl].exists(level) && chunks[tbl][level].exists(path))) begin
+                chunks[tbl][level][path] = 1;
+                chunks_used[level]++;
+              end
+            end
+          end
+        end
       end
-    end
-    wait_quiet();
-    check_lookups(200);
-  endtask
+    endfunction
 
-  task automatic test_errors();
-    hf_cmd_t        c;
-    logic    [63:0] prefix;
-    int             key;
-    $display("[tb] uncorrectable words and pool errors");
-    // Double-bit error in the level-16 word on the walk
-    prefix = 64'h0a63_0500_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, prefix, 24, 77));
-    wait_quiet();
-    key             = int'({2'd0, prefix[63:53]}) * NUM_BANKS + int'(prefix[52:50]);
-    ent_bad[0][key] = 1;
-    c               = base_cmd(OP_MODIFY, 0);
-    c.prefix        = prefix;
-    c.length        = 7'd24;
-    c.nh            = 15'd5;
-    queue_cmd(c, ST_ECC_ERROR);
-    c = base_cmd(OP_READBACK, 0);
-    c.array = 6'(ARR_ENT_L16);
-    c.index = 24'(prefix[63:48]);
-    queue_cmd(c, ST_ECC_ERROR);
-    wait_quiet();
-    ent_bad[0].delete(key);
-    // Pop error on a split returns the other chunk
-    pop_err_next[2] = 1;
-    c               = base_cmd(OP_ADD, 0);
-    c.prefix        = 64'h0b0c_0d0e_0000_0000;
-    c.length        = 7'd32;
-    c.nh            = 15'd9;
-    queue_cmd(c, ST_ECC_ERROR);
-    wait_quiet();
-    if (allocated[1].num() != chunks_used[1] + reclaim_count(1))
-      fail_check("popped chunk not returned");
-
-    // Double-bit error in an inheriting-pivot word that a header push reads
-    push_word_error();
-  endtask
-
-  task automatic push_word_error();
-    logic [63:0] covering;
-    logic [63:0] leaf;
-    int          chunk;
-    int          key;
-    bit          logged;
-    covering = 64'h2e00_0000_0000_0000;
-    leaf  = 64'h2e01_0203_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, covering, 8, 50));
-    void'(prefix_cmd(OP_ADD, 0, leaf, 32, 60));
-    wait_quiet();
-    chunk = chunk_at(0, leaf, 1);
-    if (chunk < 0) begin
-      fail_check("no level-24 chunk under the /32");
-      return;
-    end
-
-    // Word 0 of the level-24 chunk holds the inheriting pivot of entry 2
-    key             = addr_key(BANK_W'(0), ROW_W'(chunk * 8));
-    ent_bad[1][key] = 1;
-    err_log.delete();
-    void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 51));
-    wait_quiet();
-    logged = 0;
-    foreach (err_log[i]) begin
-      if (err_log[i].array == ARR_ENT_L24 && err_log[i].bank == '0 &&
-          int'(err_log[i].row) == chunk * 8 && err_log[i].source == SRC_PLANNER) begin
-        logged = 1;
-        if (!err_log[i].double) fail_check("push word error logged as a single-bit error");
+    function bit pools_cover(int tbl, logic [63:0] prefix, int length);
+      for (int level = 1; level <= target_of(length); level++) begin
+        logic [63:0] path;
+        path = mask_prefix(prefix, depth_of(level - 1));
+        if (!(chunks[tbl].exists(
+                level
+            ) && chunks[tbl][level].exists(
+                path
+            )) && chunks_used[level] >= pool_chunks(
+                level
+            )) begin
+          return 0;
+        end
       end
-    end
-    if (!logged) fail_check("push word error not logged");
-    ent_bad[1].delete(key);
+      return 1;
+    endfunction
 
-    // A second change pushes through the readable word again
-    void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 52));
-    wait_quiet();
-    err_log.delete();
-  endtask
+    // =========================================================================
+    // Command stream
+    // =========================================================================
 
-  // Default route over level-24 chunks, with a flap
-  task automatic test_default_route();
-    logic [63:0] base;
-    $display("[tb] default route changes");
-    base = 64'h2d00_0000_0000_0000;
-    for (int i = 0; i < 40; i++) begin
-      logic [63:0] p;
-      int          length;
-      p      = base | (64'($urandom_range(15)) << 52) | (64'($urandom) << 32);
-      length = (i % 3 == 0) ? $urandom_range(16, 9) : $urandom_range(24, 17);
-      void'(prefix_cmd(OP_ADD, 2, p, length, 100 + i));
-    end
-    void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 5));
-    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 6));
-    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 7));
-    void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 8));
-    wait_quiet();
-    check_lookups(100);
-    void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
-    void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
-    wait_quiet();
-    check_lookups(100);
-    void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 9));
-    void'(prefix_cmd(OP_ADD, 2, base, 20, 10));
-    wait_quiet();
-    check_lookups(100);
-  endtask
+    function hf_cmd_t base_cmd(hf_opcode_e opcode, int tbl);
+      hf_cmd_t c;
+      c        = '0;
+      c.opcode = 8'(opcode);
+      c.tbl    = TABLE_W'(tbl);
+      c.tag    = SWTAG_W'(tag_next);
+      tag_next++;
+      return c;
+    endfunction
 
-  // Chains of inheriting chunks three and more levels deep under /8 and /0
-  task automatic test_deep_push();
-    logic [63:0] base;
-    $display("[tb] header pushes through inheriting chains");
-    base = 64'h3c00_0000_0000_0000;
-    for (int i = 0; i < 24; i++) begin
-      logic [63:0] p;
-      p = base | (64'($urandom_range(3)) << 48) | (64'($urandom_range(7)) << 40) |
-          (64'($urandom) << 8);
-      void'(prefix_cmd(OP_ADD, 1, p, (i % 2 == 0) ? 40 : $urandom_range(64, 49), 300 + i));
-    end
-    wait_quiet();
-    check_lookups(50);
-    void'(prefix_cmd(OP_ADD, 1, base, 8, 21));
-    wait_quiet();
-    check_lookups(50);
-    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 22));
-    void'(prefix_cmd(OP_ADD, 1, 64'd0, 0, 23));
-    wait_quiet();
-    check_lookups(50);
-    void'(prefix_cmd(OP_DELETE, 1, base, 8, 0));
-    wait_quiet();
-    check_lookups(50);
-    void'(prefix_cmd(OP_MODIFY, 1, 64'd0, 0, 24));
-    void'(prefix_cmd(OP_ADD, 1, base | (64'd1 << 48), 24, 25));
-    wait_quiet();
-    check_lookups(50);
-    void'(prefix_cmd(OP_DELETE, 1, 64'd0, 0, 0));
-    wait_quiet();
-    check_lookups(50);
-  endtask
 
-  // Fill the level-56 pool, fail a split in its middle, then collapse one
-  // chunk and take it again at once while it is still being reclaimed
-  task automatic test_collapse_reuse();
-    logic [63:0] base;
-    logic [63:0] taken      [         $];
-    int          pool;
-    int          free_before[NUM_LEVELS];
-    int          pick;
-    $display("[tb] collapse, pool exhaustion and reuse");
-    base = 64'h5a5a_0000_0000_0000;
-    pool = pool_chunks(5) - chunks_used[5];
-    for (int i = 0; i < pool; i++) begin
-      logic [63:0] p;
-      p = base | (64'(i) << 16) | 64'h00ab_0000_0000_0000;
-      void'(prefix_cmd(OP_ADD, 1, p, 56, 400 + i));
-      taken.push_back(mask_prefix(p, 56));
-    end
-    wait_quiet();
-    if (free_list[5].size() != 0) fail_check("level-56 pool not exhausted");
-    for (int l = 1; l < NUM_LEVELS; l++) free_before[l] = free_list[l].size();
-    // Needs new chunks at 24 to 56: the last level has none
-    void'(prefix_cmd(OP_ADD, 1, 64'h6b00_1122_3344_5566, 60, 77));
-    wait_quiet();
-    for (int l = 1; l < NUM_LEVELS; l++) begin
-      if (free_list[l].size() != free_before[l])
-        fail_check($sformatf("level %0d pool changed by NO_SPACE", l));
-    end
-    // Collapse one chunk, then split into the chunk being reclaimed. Earlier
-    // tests may leave fewer than four chunks of the pool to take.
-    if (taken.size() == 0) begin
-      fail_check("level-56 pool already exhausted");
-      return;
-    end
-    pick = (taken.size() > 3) ? 3 : 0;
-    void'(prefix_cmd(OP_DELETE, 1, taken[pick], 56, 0));
-    void'(prefix_cmd(OP_ADD, 1, base | 64'h00ab_7700_0000_0000, 56, 78));
-    wait_quiet();
-    if (reuse_last[5] < 0) fail_check("collapsed chunk never reclaimed");
-    check_lookups(50);
-    // Delete everything below the base so the whole chain collapses
-    foreach (taken[i]) begin
-      if (i != pick) void'(prefix_cmd(OP_DELETE, 1, taken[i], 56, 0));
-    end
-    void'(prefix_cmd(OP_DELETE, 1, base | 64'h00ab_7700_0000_0000, 56, 0));
-    wait_quiet();
-    check_lookups(50);
-    while (reclaim_list.size() != 0) @(posedge clk);
-    for (int l = 1; l < NUM_LEVELS; l++) begin
-      if (allocated[l].num() != chunks_used[l])
-        fail_check(
-            $sformatf(
-            "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(), chunks_used[l]));
-    end
-  endtask
+    function void queue_cmd(hf_cmd_t c, hf_status_e status, logic [31:0] data = '0);
+      hf_cpl_t e;
+      status_seen[int'(c.opcode)][int'(status)]++;
+      if (c.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)}) begin
+        if (c.length == 0) default_route_cmds++;
+        else if (depth_of(target_of(int'(c.length))) - int'(c.length) > 2) wide_range_cmds++;
+      end
+      e        = '0;
+      e.tag    = c.tag;
+      e.opcode = c.opcode;
+      e.status = status;
+      e.data   = data;
+      cmd_fifo.push_back(c);
+      expect_cpl.push_back(e);
+    endfunction
 
-  // ===========================================================================
-  // Uncorrectable chunk records
-  // ===========================================================================
-
-  hf_err_rpt_t err_log[$];
-
-  always @(posedge clk) begin
-    if (rst_n && err.valid) err_log.push_back(err);
-  end
-
-  // Chunk that holds the key at a level, or -1 when the walk ends above it
-  function automatic int chunk_at(int tbl, logic [63:0] key, int level);
-    int chunk;
-    chunk = 0;
-    for (int l = 0; l < level; l++) begin
-      logic      [15:0] index;
-      int               key_row;
-      hf_word_t         word;
-      hf_entry_t        entry;
-      if (l == 0) begin
-        index   = key[63:48];
-        key_row = int'({TABLE_W'(tbl), index[15:5]});
+    // Prefix command with its expected status; the reference applies it
+    function bit prefix_cmd(hf_opcode_e opcode, int tbl, logic [63:0] prefix, int length,
+                                      int nh);
+      hf_cmd_t    c;
+      hf_status_e status;
+      route_t     repl;
+      int         max_length;
+      max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
+      prefix     = mask_prefix(prefix, length);
+      c          = base_cmd(opcode, tbl);
+      c.prefix   = prefix;
+      c.length   = PLEN_W'(length);
+      c.nh       = NH_IDX_W'(nh);
+      if (length > max_length) begin
+        queue_cmd(c, ST_BAD_ARG);
+        return 1;
+      end
+      if (length == 0) begin
+        bit present;
+        present = routes[tbl].exists(0) && routes[tbl][0].exists(64'd0);
+        if (opcode == OP_ADD) status = present ? ST_EXISTS : ST_OK;
+        else status = present ? ST_OK : ST_NOT_FOUND;
       end else begin
-        index   = 16'(8'(key >> (48 - 8 * l)));
-        key_row = chunk * 8 + int'(index[7:5]);
+        status = expect_status(opcode, tbl, prefix, length);
       end
-      word  = ent_read(l, key_row * NUM_BANKS + int'(index[4:2]));
-      entry = word[index[1:0]];
-      if (!entry.child) return -1;
-      chunk = int'(entry.payload);
-    end
-    return chunk;
-  endfunction
+      if (opcode == OP_DELETE) begin
+        // Replacement: longest remaining route that covers the prefix
+        repl          = lpm(tbl, prefix, length - 1);
+        c.repl_valid  = (repl.length >= 0);
+        c.repl_length = PLEN_W'(repl.length < 0 ? 0 : repl.length);
+        c.nh          = repl.length < 0 ? '0 : repl.nh;
+      end
+      if (opcode == OP_ADD && status == ST_OK && length > 0 && !pools_cover(
+              tbl, prefix, length
+          )) begin
+        status = ST_NO_SPACE;
+      end
+      queue_cmd(c, status);
+      if (status == ST_OK) begin
+        unique case (opcode)
+          OP_ADD: begin
+            routes[tbl][length][prefix] = NH_IDX_W'(nh);
+          end
+          OP_DELETE: begin
+            if (routes[tbl].exists(length)) routes[tbl][length].delete(prefix);
+          end
+          default: begin
+            if (routes[tbl].exists(length) && routes[tbl][length].exists(prefix)) begin
+              routes[tbl][length][prefix] = NH_IDX_W'(nh);
+            end
+          end
+        endcase
+        recount_chunks();
+      end
+      return 1;
+    endfunction
 
-  // Double-bit error in a record, with its stored bits scrambled as well so
-  // that a design that used them would fail the record check
-  function automatic int upset_record(int tbl, logic [63:0] key, int level);
-    int id;
-    id = chunk_at(tbl, key, level);
-    if (id < 0) begin
-      fail_check($sformatf("no level-%0d chunk under %h", depth_of(level), key));
-      return -1;
-    end
-    meta_mem[level][id] = meta_mem[level][id] ^ hf_meta_t'({8{$urandom}});
-    meta_bad[level][id] = 1;
-    err_log.delete();
-    return id;
-  endfunction
+    // =========================================================================
+    // Checks
+    // =========================================================================
 
-  function automatic void expect_rebuilt(int level, int id, string what);
-    bit logged;
-    logged = 0;
-    foreach (err_log[i]) begin
-      if (err_log[i].array == hf_array_e'(int'(ARR_META_L24) + level - 1) &&
-          int'(err_log[i].row) == id && err_log[i].double && err_log[i].source == SRC_PLANNER)
-        logged = 1;
-    end
-    if (!logged) fail_check($sformatf("%s: record %0d/%0d not logged", what, level, id));
-    if (meta_bad[level].exists(id))
-      fail_check($sformatf("%s: record %0d/%0d not rewritten", what, level, id));
-    err_log.delete();
-  endfunction
+    function void check_completions();
+      while (cpl_log.size() > 0) begin
+        hf_cpl_t got;
+        hf_cpl_t want;
+        got = cpl_log.pop_front();
+        if (expect_cpl.size() == 0) begin
+          fail_check("completion without a command");
+          return;
+        end
+        want = expect_cpl.pop_front();
+        if (got !== want) begin
+          fail_check($sformatf(
+                     "completion tag %0d op %0d: got status %s data %h, want %s data %h",
+                     want.tag,
+                     want.opcode,
+                     got.status.name(),
+                     got.data,
+                     want.status.name(),
+                     want.data
+                     ));
+        end
+      end
+    endfunction
 
-  function automatic void expect_pools(string what);
-    for (int l = 1; l < NUM_LEVELS; l++) begin
-      if (allocated[l].num() != chunks_used[l])
+    // Walk the array model as a lookup would
+    function route_t walk(int tbl, logic [63:0] key);
+      route_t     route;
+      int         level;
+      int         chunk;
+      hf_entry_t  entry;
+      hf_header_t header;
+      route.length = -1;
+      route.prefix = '0;
+      route.nh     = '0;
+      level        = 0;
+      chunk        = 0;
+      forever begin
+        logic     [15:0] index;
+        hf_word_t        word;
+        int              key_row;
+        if (level == 0) begin
+          index   = key[63:48];
+          key_row = int'({TABLE_W'(tbl), index[15:5]});
+        end else begin
+          index   = 16'(8'(key >> (48 - 8 * level)));
+          key_row = chunk * 8 + int'(index[7:5]);
+        end
+        word  = ent_read(level, key_row * NUM_BANKS + int'(index[4:2]));
+        entry = word[index[1:0]];
+        if (entry.child) begin
+          if (level == NUM_LEVELS - 1) begin
+            route.length = -2;
+            return route;
+          end
+          level++;
+          chunk = int'(entry.payload);
+          continue;
+        end
+        if (!entry.inherited) begin
+          route.length = (level == 0) ? int'(entry.length) : depth_of(level - 1) + int'(entry.length);
+          route.nh = entry.payload;
+          return route;
+        end
+        header = (level == 0) ? root_q[tbl] : hdr_read(level, chunk);
+        if (header.valid) begin
+          route.length = int'(header.length);
+          route.nh     = header.nh;
+        end
+        return route;
+      end
+    endfunction
+
+
+    function void check_key(int tbl, logic [63:0] key);
+      route_t want;
+      route_t got;
+      int     max_length;
+      max_length = table_cfg[tbl].ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
+      if (!table_cfg[tbl].ipv6) key[31:0] = '0;
+      want = lpm(tbl, key, max_length);
+      got  = walk(tbl, key);
+      lookups_checked++;
+      if (want.length != got.length || (want.length >= 0 && want.nh != got.nh)) begin
         fail_check($sformatf(
-                   "%s: level %0d has %0d chunks allocated, %0d in use",
-                   what,
-                   l,
-                   allocated[l].num(),
-                   chunks_used[l]
+                   "lookup table %0d key %h: got /%0d nh %0d, want /%0d nh %0d",
+                   tbl,
+                   key,
+                   got.length,
+                   got.nh,
+                   want.length,
+                   want.nh
                    ));
-    end
-  endfunction
+      end
+    endfunction
 
-  task automatic test_record_rebuild();
-    logic [63:0] base;
-    int          id;
-    $display("[tb] rebuild of uncorrectable chunk records");
+    function void check_lookups(int random_keys);
+      for (int tbl = 0; tbl < NUM_TABLES; tbl++) begin
+        foreach (routes[tbl][length]) begin
+          foreach (routes[tbl][length][prefix]) begin
+            check_key(tbl, prefix);
+            check_key(tbl, prefix | (64'hffff_ffff_ffff_ffff >> length));
+            check_key(tbl, prefix | ({$urandom, $urandom} >> length));
+          end
+        end
+        for (int i = 0; i < random_keys; i++) begin
+          check_key(tbl, {$urandom, $urandom});
+        end
+      end
+    endfunction
 
-    // Push through a level-32 and then a level-24 record
-    base = 64'h4e00_0000_0000_0000;
-    for (int i = 0; i < 12; i++) begin
+    // Chunk records against the array model, and allocated against reachable
+
+    function void mark_reachable(int level, int chunk, ref bit seen[NUM_LEVELS][int]);
+      if (level >= NUM_LEVELS) begin
+        fail_check("pivot below the last level");
+        return;
+      end
+      if (seen[level].exists(chunk))
+        fail_check($sformatf("chunk %0d/%0d linked twice", level, chunk));
+      seen[level][chunk] = 1;
+      for (int w = 0; w < CHUNK_WORDS; w++) begin
+        hf_word_t word;
+        word = ent_read(level, chunk_word_key(chunk, w));
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (word[lane].child) mark_reachable(level + 1, int'(word[lane].payload), seen);
+        end
+      end
+    endfunction
+
+    function void check_structure();
+      bit seen[NUM_LEVELS][int];
+      foreach (ent_mem[0][key]) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (ent_mem[0][key][lane].child)
+            mark_reachable(1, int'(ent_mem[0][key][lane].payload), seen);
+        end
+      end
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        foreach (seen[l][id]) begin
+          if (!allocated[l].exists(id) || reclaiming(l, id))
+            fail_check($sformatf("reachable chunk %0d/%0d not allocated", l, id));
+        end
+        foreach (allocated[l][id]) begin
+          hf_meta_t want;
+          hf_meta_t got;
+          if (reclaiming(l, id)) continue;
+          if (!seen[l].exists(id)) begin
+            fail_check($sformatf("allocated chunk %0d/%0d unreachable", l, id));
+            continue;
+          end
+          want = '0;
+          for (int w = 0; w < CHUNK_WORDS; w++) begin
+            hf_word_t word;
+            word = ent_read(l, chunk_word_key(id, w));
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (word[lane].child) want.pivots++;
+              else if (!word[lane].inherited) want.owns++;
+              if (word[lane].child && word[lane].inherited) want.inherit_mask[w] = 1'b1;
+            end
+            if (word != CLEAN_WORD) want.dirty_mask[w] = 1'b1;
+          end
+          // The planner takes header routes from the header array, so the
+          // record's header copy is not compared
+          want.header = hdr_read(l, id);
+          got = meta_mem[l].exists(id) ? meta_mem[l][id] : '0;
+          meta_checked++;
+          if (got.pivots != want.pivots || got.owns != want.owns ||
+              got.inherit_mask != want.inherit_mask ||
+              (want.dirty_mask & ~got.dirty_mask) != '0 || !got.allocated) begin
+            fail_check($sformatf(
+                       "record %0d/%0d: got piv %0d own %0d inh %h hdr %h dirty %h, want piv %0d own %0d inh %h hdr %h dirty %h",
+                       l,
+                       id,
+                       got.pivots,
+                       got.owns,
+                       got.inherit_mask,
+                       got.header,
+                       got.dirty_mask,
+                       want.pivots,
+                       want.owns,
+                       want.inherit_mask,
+                       want.header,
+                       want.dirty_mask
+                       ));
+          end
+        end
+      end
+    endfunction
+
+    task wait_quiet();
+      int guard;
+      guard = 0;
+      while ((cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) && guard < 2_000_000) begin
+        @(posedge clk);
+        guard++;
+      end
+      repeat (4) @(posedge clk);
+      if (guard >= 2_000_000) fail_check("time-out waiting for completions");
+      check_completions();
+      check_structure();
+    endtask
+
+    // Back-to-back commands on one word: the younger walks read the word
+    // before the older writes it, so they must be restarted and still end
+    // with the right routes
+    task test_walk_restarts(int count);
+      logic [63:0] prefixes[$];
+      int restarts_before;
+      int replays_before;
+      $display("[tb] dependent commands read ahead: %0d", count);
+      for (int i = 0; i < 4; i++) begin
+        logic [63:0] p;
+        p = {8'd120, 8'd7, 8'(i), 40'd0};
+        if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
+      end
+      wait_quiet();
+      restarts_before = restarts;
+      replays_before  = replays;
+      for (int i = 0; i < count; i++) begin
+        // Lanes of one level-24 word, and one route modified over and over
+        void'(prefix_cmd(OP_MODIFY, 0, prefixes[i % 4], 24, $urandom_range(1, NUM_NH - 1)));
+        if (i % 16 == 15) begin
+          void'(prefix_cmd(OP_DELETE, 0, prefixes[0], 24, 0));
+          void'(prefix_cmd(OP_ADD, 0, prefixes[0], 24, $urandom_range(1, NUM_NH - 1)));
+        end
+      end
+      wait_quiet();
+      $display("[tb] restarts %0d, replayed walks %0d", restarts - restarts_before,
+               replays - replays_before);
+      if (restarts == restarts_before) fail_check("no walk restarted behind a write to its word");
+    endtask
+
+    // =========================================================================
+    // Tests
+    // =========================================================================
+
+    // Prefixes near a few bases so that routes nest and share chunks
+
+    function logic [63:0] near_prefix(int tbl);
       logic [63:0] p;
-      p = base | (64'($urandom_range(1)) << 48) | (64'($urandom_range(3)) << 40) |
-          (64'(16'($urandom)) << 24);
-      if (i == 0) p[48:40] = '0;
-      void'(prefix_cmd(OP_ADD, 1, p, 40, 500 + i));
-    end
-    void'(prefix_cmd(OP_ADD, 1, base, 8, 520));
-    wait_quiet();
-    id = upset_record(1, base, 2);
-    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 521));
-    wait_quiet();
-    expect_rebuilt(2, id, "push at level 32");
-    check_lookups(20);
-    id = upset_record(1, base, 1);
-    void'(prefix_cmd(OP_MODIFY, 1, base, 8, 522));
-    wait_quiet();
-    expect_rebuilt(1, id, "push at level 24");
-    check_lookups(20);
+      p = bases[$urandom_range(7)];
+      if (tbl == 0) begin
+        p[47:32] = 16'($urandom_range(3)) << 8 | 16'($urandom_range(255));
+        p[31:0]  = '0;
+      end else begin
+        p[31:0] = {8'($urandom_range(3)), 24'($urandom)};
+      end
+      return p;
+    endfunction
 
-    // Range chunk of an add, one word and several words, and of a delete
-    base = 64'h4f01_0000_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0700_0000_0000, 32, 530));
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4000_0000_0000, 24, 531));
-    wait_quiet();
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 532));
-    wait_quiet();
-    expect_rebuilt(1, id, "single-word add");
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_8000_0000_0000, 20, 533));
-    wait_quiet();
-    expect_rebuilt(1, id, "multi-word add");
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0900_0000_0000, 24, 0));
-    wait_quiet();
-    expect_rebuilt(1, id, "delete");
-    check_lookups(20);
+    function int pick_length(int tbl);
+      int r;
+      r = $urandom_range(99);
+      if (tbl == 0) begin
+        if (r < 3) return 0;
+        if (r < 10) return $urandom_range(15, 8);
+        if (r < 25) return 16;
+        if (r < 45) return $urandom_range(23, 17);
+        if (r < 75) return 24;
+        return $urandom_range(32, 25);
+      end
+      if (r < 20) return $urandom_range(32, 17);
+      if (r < 40) return $urandom_range(48, 33);
+      return $urandom_range(64, 49);
+    endfunction
 
-    // Leaf chunk of a split
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4005_0000_0000, 32, 534));
-    wait_quiet();
-    expect_rebuilt(1, id, "split leaf");
-    check_lookups(20);
+    task test_resolver_writes();
+      hf_cmd_t c;
+      $display("[tb] resolver writes, readback and argument checks");
+      c = base_cmd(OP_NH_WRITE, 0);
+      c.index = 24'd1234;
+      c.data = 32'h0003_0abc;
+      queue_cmd(c, ST_OK);
+      c = base_cmd(OP_NH_WRITE, 0);
+      c.index = 24'(NUM_NH);
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_NH_WRITE, 0);
+      c.index = 24'd7;
+      c.data = {12'd0, 2'(NH_ECMP), 18'(NUM_GROUPS)};
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_GROUP_WRITE, 0);
+      c.index = 24'd33;
+      c.data = {3'd0, 11'd64, 18'd100};
+      queue_cmd(c, ST_OK);
+      c = base_cmd(OP_GROUP_WRITE, 0);
+      c.index = 24'd34;
+      c.data = {3'd0, 11'd15, 18'd0};
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_GROUP_WRITE, 0);
+      c.index = 24'd35;
+      c.data = {3'd0, 11'd16, 18'(NUM_BUCKETS - 8)};
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_BUCKET_WRITE, 0);
+      c.index = 24'd9999;
+      c.data = 32'h0002_5555;
+      queue_cmd(c, ST_OK);
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'(ARR_NH);
+      c.index = 24'd1234;
+      queue_cmd(c, ST_OK, 32'h0003_0abc);
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'(ARR_GROUP);
+      c.index = 24'd33;
+      queue_cmd(c, ST_OK, {3'd0, 11'd64, 18'd100});
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'(ARR_BUCKET);
+      c.index = 24'd9999;
+      queue_cmd(c, ST_OK, 32'h0002_5555);
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'h13;
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'(ARR_HDR_L24);
+      c.index = 24'(pool_chunks(1));
+      queue_cmd(c, ST_BAD_ARG);
+      c = base_cmd(OP_BARRIER, 0);
+      c.opcode = 8'h2a;
+      queue_cmd(c, ST_BAD_OPCODE);
+      c = base_cmd(OP_BARRIER, 0);
+      queue_cmd(c, ST_OK);
+      wait_quiet();
+    endtask
 
-    // A delete that empties a chunk with a bad record collapses it
-    base = 64'h5f02_0000_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0600_0000_0000, 24, 540));
-    wait_quiet();
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0600_0000_0000, 24, 0));
-    wait_quiet();
-    expect_rebuilt(1, id, "collapsed range chunk");
-    check_lookups(20);
-
-    // Collapse parent with a bad record, itself emptied and collapsed
-    base = 64'h6f03_0000_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 550));
-    wait_quiet();
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
-    wait_quiet();
-    expect_rebuilt(1, id, "collapse parent");
-    check_lookups(20);
-
-    // Collapse parent with a bad record that keeps other routes
-    base = 64'h6f04_0000_0000_0000;
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 551));
-    void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 552));
-    wait_quiet();
-    id = upset_record(0, base, 1);
-    void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
-    wait_quiet();
-    expect_rebuilt(1, id, "kept collapse parent");
-    check_lookups(20);
-
-    while (reclaim_list.size() != 0) @(posedge clk);
-    expect_pools("record rebuild");
-  endtask
-
-  // Default route change over many inheriting level-24 children
-  task automatic test_default_time(int children);
-    int start_cycle;
-    int done_before;
-    $display("[tb] default route with %0d inheriting level-24 children", children);
-    for (int i = 0; i < children; i++) begin
-      logic [63:0] p;
-      p = {16'(i * 7 + 3), 8'($urandom), 40'd0};
-      void'(prefix_cmd(OP_ADD, 3, p, 24, 1 + i % 1000));
-      if (cmd_fifo.size() > 64) wait_quiet();
-    end
-    wait_quiet();
-    done_before = cpl_log.size();
-    start_cycle = cycle;
-    void'(prefix_cmd(OP_ADD, 3, 64'd0, 0, 5));
-    while (cpl_log.size() == done_before) @(posedge clk);
-    $display("[tb] default route change: %0d cycles", cycle - start_cycle);
-    if (cycle - start_cycle > 20_000) fail_check("default route change over 20,000 cycles");
-    wait_quiet();
-    check_lookups(200);
-  endtask
-
-  // Change of a /8 over 256 inheriting level-24 children, each with an
-  // inheriting pivot to a level-32 chunk
-  task automatic test_wide_push();
-    int start_cycle;
-    int done_before;
-    $display("[tb] /8 change over 256 level-24 and 256 level-32 chunks");
-    for (int i = 0; i < 256; i++) begin
-      void'(prefix_cmd(OP_ADD, 3, {8'h0a, 8'(i), 8'h01, 8'h05, 32'd0}, 32, 1 + i));
-      if (cmd_fifo.size() > 64) wait_quiet();
-    end
-    wait_quiet();
-    foreach (status_seen[op, st]) begin
-      if (op == int'(OP_ADD) && st != int'(ST_OK)) fail_check("set-up add failed");
-    end
-    for (int round = 0; round < 2; round++) begin
-      done_before = cpl_log.size();
-      start_cycle = cycle;
-      void'(prefix_cmd(
-          round == 0 ? OP_ADD : OP_MODIFY, 3, 64'h0a00_0000_0000_0000, 8, 700 + round
-      ));
-      while (cpl_log.size() == done_before) @(posedge clk);
-      $display("[tb] /8 %s over 512 chunks: %0d cycles", round == 0 ? "add" : "modify",
-               cycle - start_cycle);
+    task test_random_prefixes(int count);
+      int issued;
+      issued = 0;
+      $display("[tb] random prefix commands: %0d", count);
+      while (issued < count) begin
+        int                tbl;
+        int                length;
+        int                r;
+        hf_opcode_e        opcode;
+        logic       [63:0] prefix;
+        tbl    = $urandom_range(1);
+        length = pick_length(tbl);
+        prefix = near_prefix(tbl);
+        r      = $urandom_range(99);
+        opcode = (r < 55) ? OP_ADD : (r < 80) ? OP_DELETE : OP_MODIFY;
+        // Deletes and modifies mostly hit existing routes
+        if (opcode != OP_ADD && $urandom_range(
+                3
+            ) != 0 && routes[tbl].exists(
+                length
+            ) && routes[tbl][length].num() > 0) begin
+          int pick;
+          int i;
+          pick = $urandom_range(routes[tbl][length].num() - 1);
+          i = 0;
+          foreach (routes[tbl][length][p]) begin
+            if (i == pick) prefix = p;
+            i++;
+          end
+        end
+        if (prefix_cmd(opcode, tbl, prefix, length, $urandom_range(NUM_NH - 1))) begin
+          issued++;
+        end
+        if (cmd_fifo.size() > 64) begin
+          wait_quiet();
+        end
+      end
       wait_quiet();
       check_lookups(200);
-    end
-  endtask
+    endtask
 
-  task automatic test_modify_rate(int count);
-    logic [63:0] prefixes    [$];
-    int          start_cycle;
-    int          cpl_start;
-    $display("[tb] modify rate over %0d single-entry modifies", count);
-    for (int i = 0; i < 64; i++) begin
-      logic [63:0] p;
-      p = {8'd100 + 8'(i % 4), 8'($urandom), 8'($urandom), 40'd0};
-      if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
-    end
-    wait_quiet();
-    cpl_start   = cpl_log.size();
-    start_cycle = cycle;
-    for (int i = 0; i < count; i++) begin
-      void'(prefix_cmd(OP_MODIFY, 0, prefixes[$urandom_range(prefixes.size()-1)], 24,
-                       $urandom_range(NUM_NH - 1)));
-    end
-    while (cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) @(posedge clk);
-    $display("[tb] modify rate: %0d commands in %0d cycles, %0.2f cycles each", count,
-             cycle - start_cycle, real'(cycle - start_cycle) / count);
-    if (cycle - start_cycle > 16 * count) fail_check("modify rate below one per 16 cycles");
-    wait_quiet();
-  endtask
+    task test_errors();
+      hf_cmd_t        c;
+      logic    [63:0] prefix;
+      int             key;
+      $display("[tb] uncorrectable words and pool errors");
+      // Double-bit error in the level-16 word on the walk
+      prefix = 64'h0a63_0500_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, prefix, 24, 77));
+      wait_quiet();
+      key             = int'({2'd0, prefix[63:53]}) * NUM_BANKS + int'(prefix[52:50]);
+      ent_bad[0][key] = 1;
+      c               = base_cmd(OP_MODIFY, 0);
+      c.prefix        = prefix;
+      c.length        = 7'd24;
+      c.nh            = 15'd5;
+      queue_cmd(c, ST_ECC_ERROR);
+      c = base_cmd(OP_READBACK, 0);
+      c.array = 6'(ARR_ENT_L16);
+      c.index = 24'(prefix[63:48]);
+      queue_cmd(c, ST_ECC_ERROR);
+      wait_quiet();
+      ent_bad[0].delete(key);
+      // Pop error on a split returns the other chunk
+      pop_err_next[2] = 1;
+      c               = base_cmd(OP_ADD, 0);
+      c.prefix        = 64'h0b0c_0d0e_0000_0000;
+      c.length        = 7'd32;
+      c.nh            = 15'd9;
+      queue_cmd(c, ST_ECC_ERROR);
+      wait_quiet();
+      if (allocated[1].num() != chunks_used[1] + reclaim_count(1))
+        fail_check("popped chunk not returned");
+
+      // Double-bit error in an inheriting-pivot word that a header push reads
+      push_word_error();
+    endtask
+
+    task push_word_error();
+      logic [63:0] covering;
+      logic [63:0] leaf;
+      int          chunk;
+      int          key;
+      bit          logged;
+      covering = 64'h2e00_0000_0000_0000;
+      leaf  = 64'h2e01_0203_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, covering, 8, 50));
+      void'(prefix_cmd(OP_ADD, 0, leaf, 32, 60));
+      wait_quiet();
+      chunk = chunk_at(0, leaf, 1);
+      if (chunk < 0) begin
+        fail_check("no level-24 chunk under the /32");
+        return;
+      end
+
+      // Word 0 of the level-24 chunk holds the inheriting pivot of entry 2
+      key             = addr_key(BANK_W'(0), ROW_W'(chunk * 8));
+      ent_bad[1][key] = 1;
+      err_log.delete();
+      void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 51));
+      wait_quiet();
+      logged = 0;
+      foreach (err_log[i]) begin
+        if (err_log[i].array == ARR_ENT_L24 && err_log[i].bank == '0 &&
+            int'(err_log[i].row) == chunk * 8 && err_log[i].source == SRC_PLANNER) begin
+          logged = 1;
+          if (!err_log[i].double) fail_check("push word error logged as a single-bit error");
+        end
+      end
+      if (!logged) fail_check("push word error not logged");
+      ent_bad[1].delete(key);
+
+      // A second change pushes through the readable word again
+      void'(prefix_cmd(OP_MODIFY, 0, covering, 8, 52));
+      wait_quiet();
+      err_log.delete();
+    endtask
+
+    // Default route over level-24 chunks, with a flap
+    task test_default_route();
+      logic [63:0] base;
+      $display("[tb] default route changes");
+      base = 64'h2d00_0000_0000_0000;
+      for (int i = 0; i < 40; i++) begin
+        logic [63:0] p;
+        int          length;
+        p      = base | (64'($urandom_range(15)) << 52) | (64'($urandom) << 32);
+        length = (i % 3 == 0) ? $urandom_range(16, 9) : $urandom_range(24, 17);
+        void'(prefix_cmd(OP_ADD, 2, p, length, 100 + i));
+      end
+      void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 5));
+      void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 6));
+      void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 7));
+      void'(prefix_cmd(OP_MODIFY, 2, 64'd0, 0, 8));
+      wait_quiet();
+      check_lookups(100);
+      void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
+      void'(prefix_cmd(OP_DELETE, 2, 64'd0, 0, 0));
+      wait_quiet();
+      check_lookups(100);
+      void'(prefix_cmd(OP_ADD, 2, 64'd0, 0, 9));
+      void'(prefix_cmd(OP_ADD, 2, base, 20, 10));
+      wait_quiet();
+      check_lookups(100);
+    endtask
+
+    // Chains of inheriting chunks three and more levels deep under /8 and /0
+    task test_deep_push();
+      logic [63:0] base;
+      $display("[tb] header pushes through inheriting chains");
+      base = 64'h3c00_0000_0000_0000;
+      for (int i = 0; i < 24; i++) begin
+        logic [63:0] p;
+        p = base | (64'($urandom_range(3)) << 48) | (64'($urandom_range(7)) << 40) |
+            (64'($urandom) << 8);
+        void'(prefix_cmd(OP_ADD, 1, p, (i % 2 == 0) ? 40 : $urandom_range(64, 49), 300 + i));
+      end
+      wait_quiet();
+      check_lookups(50);
+      void'(prefix_cmd(OP_ADD, 1, base, 8, 21));
+      wait_quiet();
+      check_lookups(50);
+      void'(prefix_cmd(OP_MODIFY, 1, base, 8, 22));
+      void'(prefix_cmd(OP_ADD, 1, 64'd0, 0, 23));
+      wait_quiet();
+      check_lookups(50);
+      void'(prefix_cmd(OP_DELETE, 1, base, 8, 0));
+      wait_quiet();
+      check_lookups(50);
+      void'(prefix_cmd(OP_MODIFY, 1, 64'd0, 0, 24));
+      void'(prefix_cmd(OP_ADD, 1, base | (64'd1 << 48), 24, 25));
+      wait_quiet();
+      check_lookups(50);
+      void'(prefix_cmd(OP_DELETE, 1, 64'd0, 0, 0));
+      wait_quiet();
+      check_lookups(50);
+    endtask
+
+    // Fill the level-56 pool, fail a split in its middle, then collapse one
+    // chunk and take it again at once while it is still being reclaimed
+    task test_collapse_reuse();
+      logic [63:0] base;
+      logic [63:0] taken      [         $];
+      int          pool;
+      int          free_before[NUM_LEVELS];
+      int          pick;
+      $display("[tb] collapse, pool exhaustion and reuse");
+      base = 64'h5a5a_0000_0000_0000;
+      pool = pool_chunks(5) - chunks_used[5];
+      for (int i = 0; i < pool; i++) begin
+        logic [63:0] p;
+        p = base | (64'(i) << 16) | 64'h00ab_0000_0000_0000;
+        void'(prefix_cmd(OP_ADD, 1, p, 56, 400 + i));
+        taken.push_back(mask_prefix(p, 56));
+      end
+      wait_quiet();
+      if (free_list[5].size() != 0) fail_check("level-56 pool not exhausted");
+      for (int l = 1; l < NUM_LEVELS; l++) free_before[l] = free_list[l].size();
+      // Needs new chunks at 24 to 56: the last level has none
+      void'(prefix_cmd(OP_ADD, 1, 64'h6b00_1122_3344_5566, 60, 77));
+      wait_quiet();
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        if (free_list[l].size() != free_before[l])
+          fail_check($sformatf("level %0d pool changed by NO_SPACE", l));
+      end
+      // Collapse one chunk, then split into the chunk being reclaimed. Earlier
+      // tests may leave fewer than four chunks of the pool to take.
+      if (taken.size() == 0) begin
+        fail_check("level-56 pool already exhausted");
+        return;
+      end
+      pick = (taken.size() > 3) ? 3 : 0;
+      void'(prefix_cmd(OP_DELETE, 1, taken[pick], 56, 0));
+      void'(prefix_cmd(OP_ADD, 1, base | 64'h00ab_7700_0000_0000, 56, 78));
+      wait_quiet();
+      if (reuse_last[5] < 0) fail_check("collapsed chunk never reclaimed");
+      check_lookups(50);
+      // Delete everything below the base so the whole chain collapses
+      foreach (taken[i]) begin
+        if (i != pick) void'(prefix_cmd(OP_DELETE, 1, taken[i], 56, 0));
+      end
+      void'(prefix_cmd(OP_DELETE, 1, base | 64'h00ab_7700_0000_0000, 56, 0));
+      wait_quiet();
+      check_lookups(50);
+      while (reclaim_list.size() != 0) @(posedge clk);
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        if (allocated[l].num() != chunks_used[l])
+          fail_check(
+              $sformatf(
+              "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(), chunks_used[l]));
+      end
+    endtask
+
+    // =========================================================================
+    // Uncorrectable chunk records
+    // =========================================================================
+
+    // Chunk that holds the key at a level, or -1 when the walk ends above it
+    function int chunk_at(int tbl, logic [63:0] key, int level);
+      int chunk;
+      chunk = 0;
+      for (int l = 0; l < level; l++) begin
+        logic      [15:0] index;
+        int               key_row;
+        hf_word_t         word;
+        hf_entry_t        entry;
+        if (l == 0) begin
+          index   = key[63:48];
+          key_row = int'({TABLE_W'(tbl), index[15:5]});
+        end else begin
+          index   = 16'(8'(key >> (48 - 8 * l)));
+          key_row = chunk * 8 + int'(index[7:5]);
+        end
+        word  = ent_read(l, key_row * NUM_BANKS + int'(index[4:2]));
+        entry = word[index[1:0]];
+        if (!entry.child) return -1;
+        chunk = int'(entry.payload);
+      end
+      return chunk;
+    endfunction
+
+    // Double-bit error in a record, with its stored bits scrambled as well so
+    // that a design that used them would fail the record check
+    function int upset_record(int tbl, logic [63:0] key, int level);
+      int id;
+      id = chunk_at(tbl, key, level);
+      if (id < 0) begin
+        fail_check($sformatf("no level-%0d chunk under %h", depth_of(level), key));
+        return -1;
+      end
+      meta_mem[level][id] = meta_mem[level][id] ^ hf_meta_t'({8{$urandom}});
+      meta_bad[level][id] = 1;
+      err_log.delete();
+      return id;
+    endfunction
+
+    function void expect_rebuilt(int level, int id, string what);
+      bit logged;
+      logged = 0;
+      foreach (err_log[i]) begin
+        if (err_log[i].array == hf_array_e'(int'(ARR_META_L24) + level - 1) &&
+            int'(err_log[i].row) == id && err_log[i].double && err_log[i].source == SRC_PLANNER)
+          logged = 1;
+      end
+      if (!logged) fail_check($sformatf("%s: record %0d/%0d not logged", what, level, id));
+      if (meta_bad[level].exists(id))
+        fail_check($sformatf("%s: record %0d/%0d not rewritten", what, level, id));
+      err_log.delete();
+    endfunction
+
+    function void expect_pools(string what);
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        if (allocated[l].num() != chunks_used[l])
+          fail_check($sformatf(
+                     "%s: level %0d has %0d chunks allocated, %0d in use",
+                     what,
+                     l,
+                     allocated[l].num(),
+                     chunks_used[l]
+                     ));
+      end
+    endfunction
+
+    task test_record_rebuild();
+      logic [63:0] base;
+      int          id;
+      $display("[tb] rebuild of uncorrectable chunk records");
+
+      // Push through a level-32 and then a level-24 record
+      base = 64'h4e00_0000_0000_0000;
+      for (int i = 0; i < 12; i++) begin
+        logic [63:0] p;
+        p = base | (64'($urandom_range(1)) << 48) | (64'($urandom_range(3)) << 40) |
+            (64'(16'($urandom)) << 24);
+        if (i == 0) p[48:40] = '0;
+        void'(prefix_cmd(OP_ADD, 1, p, 40, 500 + i));
+      end
+      void'(prefix_cmd(OP_ADD, 1, base, 8, 520));
+      wait_quiet();
+      id = upset_record(1, base, 2);
+      void'(prefix_cmd(OP_MODIFY, 1, base, 8, 521));
+      wait_quiet();
+      expect_rebuilt(2, id, "push at level 32");
+      check_lookups(20);
+      id = upset_record(1, base, 1);
+      void'(prefix_cmd(OP_MODIFY, 1, base, 8, 522));
+      wait_quiet();
+      expect_rebuilt(1, id, "push at level 24");
+      check_lookups(20);
+
+      // Range chunk of an add, one word and several words, and of a delete
+      base = 64'h4f01_0000_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0700_0000_0000, 32, 530));
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4000_0000_0000, 24, 531));
+      wait_quiet();
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 532));
+      wait_quiet();
+      expect_rebuilt(1, id, "single-word add");
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_8000_0000_0000, 20, 533));
+      wait_quiet();
+      expect_rebuilt(1, id, "multi-word add");
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0900_0000_0000, 24, 0));
+      wait_quiet();
+      expect_rebuilt(1, id, "delete");
+      check_lookups(20);
+
+      // Leaf chunk of a split
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4005_0000_0000, 32, 534));
+      wait_quiet();
+      expect_rebuilt(1, id, "split leaf");
+      check_lookups(20);
+
+      // A delete that empties a chunk with a bad record collapses it
+      base = 64'h5f02_0000_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0600_0000_0000, 24, 540));
+      wait_quiet();
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0600_0000_0000, 24, 0));
+      wait_quiet();
+      expect_rebuilt(1, id, "collapsed range chunk");
+      check_lookups(20);
+
+      // Collapse parent with a bad record, itself emptied and collapsed
+      base = 64'h6f03_0000_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 550));
+      wait_quiet();
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
+      wait_quiet();
+      expect_rebuilt(1, id, "collapse parent");
+      check_lookups(20);
+
+      // Collapse parent with a bad record that keeps other routes
+      base = 64'h6f04_0000_0000_0000;
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 551));
+      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 552));
+      wait_quiet();
+      id = upset_record(0, base, 1);
+      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
+      wait_quiet();
+      expect_rebuilt(1, id, "kept collapse parent");
+      check_lookups(20);
+
+      while (reclaim_list.size() != 0) @(posedge clk);
+      expect_pools("record rebuild");
+    endtask
+
+    // Default route change over many inheriting level-24 children
+    task test_default_time(int children);
+      int start_cycle;
+      int done_before;
+      $display("[tb] default route with %0d inheriting level-24 children", children);
+      for (int i = 0; i < children; i++) begin
+        logic [63:0] p;
+        p = {16'(i * 7 + 3), 8'($urandom), 40'd0};
+        void'(prefix_cmd(OP_ADD, 3, p, 24, 1 + i % 1000));
+        if (cmd_fifo.size() > 64) wait_quiet();
+      end
+      wait_quiet();
+      done_before = cpl_log.size();
+      start_cycle = cycle;
+      void'(prefix_cmd(OP_ADD, 3, 64'd0, 0, 5));
+      while (cpl_log.size() == done_before) @(posedge clk);
+      $display("[tb] default route change: %0d cycles", cycle - start_cycle);
+      if (cycle - start_cycle > 20_000) fail_check("default route change over 20,000 cycles");
+      wait_quiet();
+      check_lookups(200);
+    endtask
+
+    // Change of a /8 over 256 inheriting level-24 children, each with an
+    // inheriting pivot to a level-32 chunk
+    task test_wide_push();
+      int start_cycle;
+      int done_before;
+      $display("[tb] /8 change over 256 level-24 and 256 level-32 chunks");
+      for (int i = 0; i < 256; i++) begin
+        void'(prefix_cmd(OP_ADD, 3, {8'h0a, 8'(i), 8'h01, 8'h05, 32'd0}, 32, 1 + i));
+        if (cmd_fifo.size() > 64) wait_quiet();
+      end
+      wait_quiet();
+      foreach (status_seen[op, st]) begin
+        if (op == int'(OP_ADD) && st != int'(ST_OK)) fail_check("set-up add failed");
+      end
+      for (int round = 0; round < 2; round++) begin
+        done_before = cpl_log.size();
+        start_cycle = cycle;
+        void'(prefix_cmd(
+            round == 0 ? OP_ADD : OP_MODIFY, 3, 64'h0a00_0000_0000_0000, 8, 700 + round
+        ));
+        while (cpl_log.size() == done_before) @(posedge clk);
+        $display("[tb] /8 %s over 512 chunks: %0d cycles", round == 0 ? "add" : "modify",
+                 cycle - start_cycle);
+        wait_quiet();
+        check_lookups(200);
+      end
+    endtask
+
+    task test_modify_rate(int count);
+      logic [63:0] prefixes    [$];
+      int          start_cycle;
+      int          cpl_start;
+      $display("[tb] modify rate over %0d single-entry modifies", count);
+      for (int i = 0; i < 64; i++) begin
+        logic [63:0] p;
+        p = {8'd100 + 8'(i % 4), 8'($urandom), 8'($urandom), 40'd0};
+        if (prefix_cmd(OP_ADD, 0, p, 24, i + 1)) prefixes.push_back(mask_prefix(p, 24));
+      end
+      wait_quiet();
+      cpl_start   = cpl_log.size();
+      start_cycle = cycle;
+      for (int i = 0; i < count; i++) begin
+        void'(prefix_cmd(OP_MODIFY, 0, prefixes[$urandom_range(prefixes.size()-1)], 24,
+                         $urandom_range(NUM_NH - 1)));
+      end
+      while (cmd_fifo.size() > 0 || expect_cpl.size() > cpl_log.size()) @(posedge clk);
+      $display("[tb] modify rate: %0d commands in %0d cycles, %0.2f cycles each", count,
+               cycle - start_cycle, real'(cycle - start_cycle) / count);
+      if (cycle - start_cycle > 16 * count) fail_check("modify rate below one per 16 cycles");
+      wait_quiet();
+    endtask
+
+  endclass
 
   initial begin
+    hf_planner_tests tests;
     int seed;
     bit quick;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1732,21 +1747,22 @@ module tb_planner;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    tests = new();
     if ($test$plusargs("default_time")) begin
-      test_default_time(1000);
+      tests.test_default_time(1000);
     end else if ($test$plusargs("wide_push")) begin
-      test_wide_push();
+      tests.test_wide_push();
     end else begin
-      test_resolver_writes();
-      test_collapse_reuse();
-      test_record_rebuild();
-      test_random_prefixes(quick ? 300 : 3000);
-      test_deep_push();
-      test_errors();
-      test_default_route();
-      test_modify_rate(quick ? 200 : 2000);
-      test_walk_restarts(quick ? 64 : 400);
-      check_lookups(500);
+      tests.test_resolver_writes();
+      tests.test_collapse_reuse();
+      tests.test_record_rebuild();
+      tests.test_random_prefixes(quick ? 300 : 3000);
+      tests.test_deep_push();
+      tests.test_errors();
+      tests.test_default_route();
+      tests.test_modify_rate(quick ? 200 : 2000);
+      tests.test_walk_restarts(quick ? 64 : 400);
+      tests.check_lookups(500);
     end
 
     $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
