@@ -141,8 +141,8 @@ gls: synth-reduced
 	cd $(BUILD)/gls/smoke && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/gls/tb.f \
 	  $(CURDIR)/dv/tb/hf_regs_dpi.c --top tb_top --seed 1 +TEST=smoke +SEED=1 > sim.log 2>&1; \
 	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls smoke"; exit 1; }
-	cd $(BUILD)/gls/reset && $(HF_SIM) $(GLS_SOURCES) $(CURDIR)/dv/tb/hf_dut_if.sv \
-	  $(CURDIR)/dv/gls/tb_gls_reset.sv --top tb_gls_reset --seed 1 > sim.log 2>&1; \
+	cd $(BUILD)/gls/reset && $(HF_SIM) $(GLS_SOURCES) -F $(CURDIR)/dv/gls/reset.f \
+	  --top tb_gls_reset --seed 1 > sim.log 2>&1; \
 	  status=$$?; grep -q "^TEST PASSED" sim.log && [ $$status -eq 0 ] || { tail -20 sim.log; echo "FAIL gls reset"; exit 1; }
 	@echo "PASS gls: smoke and reset from unknown state on the synthesized netlist"
 

@@ -1,0 +1,3 @@
++incdir+../tb
+../tb/hf_dut_if.sv
+tb_gls_reset.sv
