@@ -457,41 +457,46 @@ module hf_top_sva
     end
   end
 
-  a_rule7 :
-  assert property (@(posedge clk) disable iff (!rst_n) !rule7_bad_q)
-  else $error("next-hop, group or bucket write within 32 cycles of an earlier command's write");
+  // One assertion for each flag. The flag's former assertion name leads its
+  // message, so that a log still names the invariant that failed.
+  localparam int unsigned NUM_INVARIANTS = 9;
 
-  a_cpl_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_bad_q)
-  else $error("completion out of order, repeated or without a command");
+  logic [NUM_INVARIANTS-1:0] invariant_bad;
+  assign invariant_bad = {
+    stage_bad_q,
+    count_bad_q,
+    reach_bad_q,
+    drain_bad_q,
+    owner_bad_q,
+    pop_bad_q,
+    failed_bad_q,
+    order_bad_q,
+    rule7_bad_q
+  };
 
-  a_failed_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !failed_bad_q)
-  else $error("failed command performed a write");
+  function automatic string invariant_text(int unsigned index);
+    case (index)
+      0: return {"a_rule7: next-hop, group or bucket write within 32 cycles of an ",
+                 "earlier command's write"};
+      1: return "a_cpl_order: completion out of order, repeated or without a command";
+      2: return "a_failed_quiet: failed command performed a write";
+      3: return "a_pop_free: allocator returned a chunk that is not free";
+      4: return "a_chunk_owner: chunk returned or reclaimed while not in use";
+      5: return "a_chunk_drain: chunk handed to cleaning before its command's lookups drained";
+      6: return {"a_chunk_reach: lookup reached a chunk that is free or was reclaimed ",
+                 "during its flight"};
+      7: return "a_pool_count: free count differs from the chunks that are free";
+      8: return {"a_stage_timing: level stage holds a lookup other than the one sampled ",
+                 "3 cycles per level earlier"};
+      default: return "unknown invariant";
+    endcase
+  endfunction
 
-  a_pop_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop_bad_q)
-  else $error("allocator returned a chunk that is not free");
-
-  a_chunk_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !owner_bad_q)
-  else $error("chunk returned or reclaimed while not in use");
-
-  a_chunk_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !drain_bad_q)
-  else $error("chunk handed to cleaning before its command's lookups drained");
-
-  a_chunk_reach :
-  assert property (@(posedge clk) disable iff (!rst_n) !reach_bad_q)
-  else $error("lookup reached a chunk that is free or was reclaimed during its flight");
-
-  a_pool_count :
-  assert property (@(posedge clk) disable iff (!rst_n) !count_bad_q)
-  else $error("free count differs from the chunks that are free");
-
-  a_stage_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) !stage_bad_q)
-  else $error("level stage holds a lookup other than the one sampled 3 cycles per level earlier");
+  for (genvar i = 0; i < NUM_INVARIANTS; i++) begin : g_invariant
+    a_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n) !invariant_bad[i])
+    else $error("%s", invariant_text(i));
+  end
 
 `undef HF_DUT
 
