@@ -81,7 +81,14 @@ the seed (``HF_SIM_RANDOM_START`` in ``tools/``), and Verilator runs with
 ``+verilator+rand+reset+2`` and the seed. The testbench asserts ``rst_ni``
 with a falling edge before the first clock edge, so these runs check that no
 output and no result depends on a value that reset does not set. ``make
-test`` runs this list in both simulators.
+test`` runs this list in both simulators. ``--random-start-list`` adds the
+runs of such a list to the runs of the test list, in one pool.
+
+The runner starts the longest runs first, by the time of their last run or
+else by their limit. ``--config`` sets the configuration of every run in
+place of the one its list gives. When make starts the runner with several
+jobs (``make -j``), each build and each run takes one of make's job slots,
+so that runners started side by side share the cores.
 
 ``dv/tests/unit.list`` gives the name, top module and file list of each unit
 test, and optionally its configuration. ``dv/tests/tests_long.list`` holds
@@ -359,7 +366,8 @@ Test                             Commands                                     Ch
 Coverage
 ========
 
-``make coverage`` runs the test list and the unit tests in Verilator and
+``make coverage``, a step of ``make ci``, runs the test list, the unit tests
+and the random start runs in Verilator, in the reduced configuration, and
 reports the line and branch coverage of ``rtl/`` and the bins of the cover
 points. Line and branch coverage must each reach 90%. The method, the
 exclusions and the outputs are described in ``dv/coverage/README.rst``.

@@ -10,8 +10,9 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -66,6 +67,58 @@ def random_start_flags(seed):
         sys.exit("HF_SIM_RANDOM_START is not set; it holds the simulator's options for a "
                  "random start state (see tools/)")
     return shlex.split(flags.replace("{seed}", str(seed)))
+
+
+# =============================================================================
+# Job slots
+# =============================================================================
+
+
+class Slots:
+    """Slots of make's job server, so that runners that make starts side by
+    side share its job count. The runner holds one slot of its own, and takes
+    a token from the server for each further build or run at a time. Outside
+    make, or with a server this does not read, --jobs alone sets the limit."""
+
+    def __init__(self):
+        self.fd = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fd = os.open(match.group(1), os.O_RDWR)
+            except OSError:
+                self.fd = None
+
+    def acquire(self):
+        if self.fd is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        if token is None:
+            return
+        if token == b"":
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fd, token)
+
+
+SLOTS = Slots()
+
+
+def in_slot(function, *arguments):
+    token = SLOTS.acquire()
+    try:
+        return function(*arguments)
+    finally:
+        SLOTS.release(token)
 
 
 # =============================================================================
@@ -190,6 +243,7 @@ def run_one(job, sim):
         except subprocess.TimeoutExpired:
             code, timed_out = None, True
     elapsed = time.time() - start
+    (folder / "elapsed").write_text(f"{elapsed:.1f}\n")
     text = log.read_text(errors="replace")
     measures = [m.groups() for m in (MEASURE.match(l) for l in text.splitlines()) if m]
     if timed_out:
@@ -221,22 +275,35 @@ def main():
                         help="the simulator of HF_SIM, or Verilator")
     parser.add_argument("--random-start", action="store_true",
                         help="start every register and memory of the design at random values")
+    parser.add_argument("--random-start-list", type=Path,
+                        help="also run this list's tests from a random start state")
+    parser.add_argument("--config", choices=("list", "full", "reduced"), default="list",
+                        help="configuration of every run, or each run's own from its list")
+    parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1,
+                        help="compile units and compile jobs of a top-level Verilator model")
     args = parser.parse_args()
 
     known = read_known()
     prefix = "verilator." if args.sim == "verilator" else ""
+    def reduced(config):
+        return (config if args.config == "list" else args.config) == "reduced"
+
     jobs = []
-    for fields in read_rows(args.list, (3, 4)):
-        name, config, seed = fields[:3]
-        if config not in ("full", "reduced"):
-            sys.exit(f"{args.list.name}: configuration '{config}' of {name} is not full or reduced")
-        limit = int(fields[3]) if len(fields) == 4 else DEFAULT_LIMIT
-        test = name.split(".")[0]
-        sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
-                   "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
-        plusargs = [f"+TEST={test}", f"+SEED={seed}"]
-        jobs.append(Job(name, sources, "tb_top", int(seed), config == "reduced", plusargs, limit,
-                        [r"^TEST PASSED"], args.random_start))
+    top_lists = [(args.list, args.random_start)]
+    if args.random_start_list:
+        top_lists.append((args.random_start_list, True))
+    for list_file, random_start in top_lists:
+        for fields in read_rows(list_file, (3, 4)):
+            name, config, seed = fields[:3]
+            if config not in ("full", "reduced"):
+                sys.exit(f"{list_file.name}: configuration '{config}' of {name} is not full or reduced")
+            limit = int(fields[3]) if len(fields) == 4 else DEFAULT_LIMIT
+            test = name.split(".")[0]
+            sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
+                       "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
+            plusargs = [f"+TEST={test}", f"+SEED={seed}"]
+            jobs.append(Job(name, sources, "tb_top", int(seed), reduced(config), plusargs, limit,
+                            [r"^TEST PASSED"], random_start))
     if not args.no_unit and UNIT_LIST.exists():
         for fields in read_rows(UNIT_LIST, (3, 4)):
             name, top, listfile = fields[:3]
@@ -245,12 +312,24 @@ def main():
                 sys.exit(f"{UNIT_LIST.name}: configuration '{config}' of {name} is not full or reduced")
             sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                        "-F", str(ROOT / listfile)]
-            jobs.append(Job(name, sources, top, 1, config == "reduced", [], DEFAULT_LIMIT,
+            jobs.append(Job(name, sources, top, 1, reduced(config), [], DEFAULT_LIMIT,
                             [r"^TEST PASSED", r"^PASS\s*$"], args.random_start))
     if args.only:
         jobs = [j for j in jobs if j.name in args.only]
         if not jobs:
             sys.exit("no test matches --only")
+
+    # Longest runs first, by their last time or else their limit, so that no
+    # long run starts at the end
+    def expected(job):
+        folder = BUILD / "verilator" / job.name if args.sim == "verilator" else BUILD / job.name
+        try:
+            return float((folder / "elapsed").read_text())
+        except (OSError, ValueError):
+            return float(job.limit)
+
+    in_list_order = list(jobs)
+    jobs.sort(key=lambda job: -expected(job))
 
     # A bench that Verilator cannot build is listed with a reason that starts
     # with "not built", and is neither built nor run
@@ -260,7 +339,11 @@ def main():
         jobs = [j for j in jobs if j not in skipped]
 
     # Verilator: one model per top, configuration and source list, built
-    # before the runs, several at a time with a few threads each
+    # before the runs. The top-level models take the longest and every
+    # top-level run waits for them, so they start at once, split into one
+    # compile unit per core. The split is kept apart from --jobs, because a
+    # model built with other options is not reused. The unit benches build
+    # beside them on one thread each.
     if args.sim == "verilator":
         models = {}
         for job in jobs:
@@ -268,25 +351,38 @@ def main():
             if key not in models:
                 models[key] = Model(job.top, job.sources, job.reduced)
             job.model = models[key]
-        threads = 3 if args.jobs >= 3 else max(1, args.jobs)
-        builder = ThreadPoolExecutor(max_workers=max(1, args.jobs // threads))
-        built = {id(model): builder.submit(model.build, threads) for model in models.values()}
+        tops = [model for model in models.values() if model.top == "tb_top"]
+        units = [model for model in models.values() if model.top != "tb_top"]
+        top_builder = ThreadPoolExecutor(max_workers=max(1, len(tops)))
+        unit_builder = ThreadPoolExecutor(max_workers=max(1, min(len(units), args.jobs // 2)))
+        built = {id(model): top_builder.submit(in_slot, model.build, max(1, args.build_jobs))
+                 for model in tops}
+        built.update({id(model): unit_builder.submit(in_slot, model.build, 1) for model in units})
 
-    # A run starts as soon as its model is built
-    def start(job):
-        if args.sim == "verilator":
-            built[id(job.model)].result()
-        return run_one(job, args.sim)
-
+    # The runs of a model join the queue, longest first, once it is built
     rows = []
     all_measures = []
     failed = False
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(start, jobs))
+        runs = {}
+        if args.sim == "verilator":
+            for done in as_completed(built.values()):
+                model = next(m for m in models.values() if built[id(m)] is done)
+                for job in jobs:
+                    if job.model is model:
+                        runs[id(job)] = pool.submit(in_slot, run_one, job, args.sim)
+        else:
+            for job in jobs:
+                runs[id(job)] = pool.submit(in_slot, run_one, job, args.sim)
+        results = [runs[id(job)].result() for job in jobs]
     for job in skipped:
         rows.append((prefix + job.name, "KNOWN not built", 0.0, None))
         print(f"{prefix + job.name:40} {'KNOWN not built':40} {0.0:8.1f} s", flush=True)
-    for job, (verdict, elapsed, measures, log) in zip(jobs, results):
+    outcome = dict(zip(map(id, jobs), results))
+    for job in in_list_order:
+        if id(job) not in outcome:
+            continue
+        verdict, elapsed, measures, log = outcome[id(job)]
         # A failure listed for every simulator also stands in Verilator
         name = prefix + job.name
         listed = name in known or job.name in known
