@@ -9,17 +9,21 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 BUILD = ROOT / "build" / "coverage"
 RUNS = ROOT / "build" / "dv" / "verilator"
-LISTS = [ROOT / "dv" / "tests" / "tests.list", ROOT / "dv" / "tests" / "unit.list"]
+LISTS = [ROOT / "dv" / "tests" / "tests.list", ROOT / "dv" / "tests" / "unit.list",
+         ROOT / "dv" / "tests" / "random_start.list"]
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 KNOWN = ROOT / "dv" / "known_issues.list"
 COVERGROUPS = "*/dv/tb/hf_coverage.svh"
 THRESHOLD = 90.0
 
+# A covergroup bin's name after the anonymous class prefix, and its count
+BIN = re.compile(r"\x01h\x02__vlAnonCG_([^\x01']+)[^']*' (\d+)$")
 SUMMARY = re.compile(r"^\s*(lines|branches)\.*:\s*([\d.]+)%\s*\((\d+) of (\d+)")
 
 
@@ -80,6 +84,7 @@ def summary(text, what):
 def main():
     parser = argparse.ArgumentParser(description="Measure coverage in Verilator.")
     parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
+    parser.add_argument("--build-jobs", type=int, help="passed on to run_tests.py")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last regression")
     args = parser.parse_args()
@@ -88,19 +93,25 @@ def main():
     failed = False
 
     # The regression in Verilator writes one data file per passing run
+    start = time.time()
     if not args.report_only:
         code = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim",
-                               "verilator", "--jobs", str(args.jobs)], cwd=ROOT).returncode
+                               "verilator", "--config", "reduced", "--random-start-list",
+                               str(LISTS[2]), "--jobs", str(args.jobs)]
+                              + (["--build-jobs", str(args.build_jobs)] if args.build_jobs else []),
+                              cwd=ROOT).returncode
         if code != 0:
             print("FAIL a run of the Verilator regression failed")
             failed = True
+    regression_time = time.time() - start
 
+    # A data file older than this regression is left from an earlier one
     known = known_names()
     data = []
     for path in LISTS:
         for name in names(path):
             file = RUNS / name / "coverage.dat"
-            if file.exists():
+            if file.exists() and (args.report_only or file.stat().st_mtime >= start):
                 data.append(file)
             elif f"verilator.{name}" in known or name in known:
                 print(f"KNOWN {name} failed in Verilator, so its coverage is not counted")
@@ -111,35 +122,64 @@ def main():
         sys.exit("FAIL no coverage data")
 
     # Merge, then split into the RTL and the test plan's covergroups
+    start = time.time()
     verilator_coverage = tool("HF_VERILATOR_COVERAGE", "verilator_coverage")
-    lcov = tool("HF_LCOV", "lcov") + ["--branch-coverage", "--quiet"]
+    lcov = tool("HF_LCOV", "lcov") + ["--branch-coverage"]
     run(verilator_coverage + ["--write", "merged.dat"] + data, BUILD / "merge.log")
     run(verilator_coverage + ["--write-info", "merged.info", "merged.dat"], BUILD / "info.log")
-    run(lcov + ["--extract", "merged.info", "*/rtl/*", "--output-file", "rtl.info"],
+    # lcov prints no summary with --quiet, so only the extracts are quiet
+    run(lcov + ["--quiet", "--extract", "merged.info", "*/rtl/*", "--output-file", "rtl.info"],
         BUILD / "rtl.log")
-    run(lcov + ["--extract", "merged.info", COVERGROUPS, "--output-file", "plan.info"],
+    run(lcov + ["--quiet", "--extract", "merged.info", COVERGROUPS, "--output-file", "plan.info"],
         BUILD / "plan.log")
     rtl = summary(run(lcov + ["--summary", "rtl.info"]), "rtl/")
-    plan = summary(run(lcov + ["--summary", "plan.info"]), "the covergroups")
 
-    # Readable outputs: annotated RTL, an HTML report and the missed bins
+    # Readable outputs: annotated RTL and an HTML report. The bins are counted
+    # from the merged data, one point each, because the conversion to a
+    # tracefile merges some of them.
     run(verilator_coverage + ["--annotate", "annotated", "--annotate-min", "1", "merged.dat"],
         BUILD / "annotate.log")
     run(tool("HF_GENHTML", "genhtml") + ["--branch-coverage", "--quiet", "--output-directory",
                                          "html", "rtl.info", "plan.info"], BUILD / "html.log")
-    missed = [line for line in (BUILD / "merged.dat").read_text(errors="replace").splitlines()
-              if "\x01t\x02covergroup" in line and line.endswith("' 0")]
-    bins = [re.sub(r".*\x01h\x02__vlAnonCG_", "", line)[:-3] for line in missed]
-    (BUILD / "missed_bins.txt").write_text("\n".join(sorted(bins)) + "\n")
+    groups = {}
+    missed = []
+    for line in (BUILD / "merged.dat").read_text(errors="replace").splitlines():
+        if "\x01t\x02covergroup" not in line:
+            continue
+        match = BIN.search(line)
+        if not match:
+            sys.exit(f"FAIL cannot parse the covergroup point {line!r}")
+        name, count = match.group(1), int(match.group(2))
+        group = groups.setdefault(name.split(".")[0], [0, 0])
+        group[0] += count > 0
+        group[1] += 1
+        if count == 0:
+            missed.append(name)
+    if not groups:
+        sys.exit("FAIL the merged data holds no covergroup point")
+    (BUILD / "missed_bins.txt").write_text("\n".join(sorted(missed)) + "\n")
+    (BUILD / "covergroups.txt").write_text("".join(
+        f"{name:24} {hit:6} {total:6} {100.0 * hit / total:7.1f}%\n"
+        for name, (hit, total) in sorted(groups.items())))
+    hit = sum(group[0] for group in groups.values())
+    total = sum(group[1] for group in groups.values())
+    plan = (100.0 * hit / total, hit, total)
+    report_time = time.time() - start
 
     print()
     print(f"{'figure':24} {'covered':>9} {'points':>9} {'percent':>9}")
     rows = [("RTL lines", rtl["lines"]), ("RTL branches", rtl["branches"]),
-            ("Cover point bins", plan["branches"])]
+            ("Cover point bins", plan)]
     for label, (percent, hit, total) in rows:
         print(f"{label:24} {hit:9} {total:9} {percent:8.1f}%")
+    print()
+    print(f"{'covergroup':24} {'hit':>6} {'bins':>6} {'percent':>8}")
+    print((BUILD / "covergroups.txt").read_text(), end="")
+    print()
     print(f"{len(data)} runs merged, missed bins in {BUILD / 'missed_bins.txt'}, "
           f"report in {BUILD / 'html'}")
+    if not args.report_only:
+        print(f"regression in Verilator {regression_time:.0f} s, report {report_time:.0f} s")
     # A shortfall listed as the known issue "coverage" is reported, not failed
     for label, (percent, _, _) in rows[:2]:
         if percent < THRESHOLD:
