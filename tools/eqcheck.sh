@@ -3,10 +3,10 @@
 # eqcheck.sh : netlist against its RTL by the equivalence checker
 # ==============================================================================
 #
-# Usage: eqcheck.sh CONFIG NETLIST STAGES WORK [TOP]
+# Usage: eqcheck.sh CONFIG NETLIST STAGES WORK [TOP [NAME=VALUE..]]
 # CONFIG is full or reduced, STAGES the folder that synthesis wrote with
-# -stages, WORK a folder of its own, which is emptied first, and TOP the
-# module (hf_top by default).
+# -stages, WORK a folder of its own, which is emptied first, TOP the module
+# (hf_top by default), and NAME=VALUE the parameters it was synthesized with.
 
 set -eu
 
@@ -17,6 +17,11 @@ netlist=$2
 stages=$3
 work=$4
 top=${5:-hf_top}
+shift $(( $# < 5 ? $# : 5 ))
+params=""
+for param in "$@"; do
+  params="$params -G $param"
+done
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 threads=${HF_THREADS:-3}
 
@@ -54,7 +59,7 @@ sources=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/^+/d' "$rtl/hf.f" \
 cd "$work"
 # shellcheck disable=SC2086
 gatesyn ref --top "$top" --threads "$threads" $(for l in $macro_libs; do echo --lib "$l"; done) \
-  $defines -I "$rtl" --findings in/ref.found -o in/ref.v $sources > ref.log 2>&1 || {
+  $defines $params -I "$rtl" --findings in/ref.found -o in/ref.v $sources > ref.log 2>&1 || {
   tail -20 ref.log
   echo "FAIL eqcheck: reference not written"
   exit 1

@@ -2,12 +2,14 @@
 # synth.tcl : synthesis of hf_top to ASAP7 slow-corner cells
 # ==============================================================================
 
-# Arguments: configuration (full or reduced), output folder, top module
+# Arguments: configuration (full or reduced), output folder, top module, and
+# parameters of the top module as NAME=VALUE
 set root     [file normalize [file join [file dirname [info script]] ..]]
 set config   [expr {[llength $argv] > 0 ? [lindex $argv 0] : "full"}]
 set out      [expr {[llength $argv] > 1 ? [file normalize [lindex $argv 1]] \
                                         : "$root/build/syn/$config"}]
 set top      [expr {[llength $argv] > 2 ? [lindex $argv 2] : "hf_top"}]
+set params   [lrange $argv 3 end]
 set threads  [expr {[info exists ::env(HF_THREADS)] ? $::env(HF_THREADS) : 3}]
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file delete -force $out
@@ -42,11 +44,14 @@ foreach line [split [read $list] "\n"] {
   lappend files $root/rtl/$line
 }
 close $list
+set options {}
 if {$config eq "reduced"} {
-  read_rtl -top $top -include $root/rtl -define HF_CFG_REDUCED {*}$files
-} else {
-  read_rtl -top $top -include $root/rtl {*}$files
+  lappend options -define HF_CFG_REDUCED
 }
+foreach param $params {
+  lappend options -parameter $param
+}
+read_rtl -top $top -include $root/rtl {*}$options {*}$files
 
 # Registers hold their own polarity, so that the equivalence check pairs them
 set_design_rules -same_polarity
