@@ -9,6 +9,7 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include pnr/units.mk
 
 RTL_LIST     := rtl/hf.f
 MACRO_MODELS := $(sort $(wildcard dv/models/hf_fake*_model.sv dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
@@ -102,7 +103,7 @@ $(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/
 
 # Past some 150,000 cells the flow takes too long, and the reduced block has
 # over 500,000, so each unit is laid out on its own from the same config and
-# constraints, with its default parameters.
+# constraints. Units with parameters of their own are named in pnr/units.mk.
 PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver hf_ecmp \
              hf_cmd_axi
 PNR_WORK  := $(BUILD)/pnr
@@ -112,10 +113,11 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	@mkdir -p $(PNR_WORK)/$*
-	$(HF_SYNTH_CMD) reduced $(BUILD)/syn/reduced-$* $* > $(BUILD)/syn-reduced-$*.log 2>&1 \
+	$(HF_SYNTH_CMD) reduced $(BUILD)/syn/reduced-$* $(call hf_module,$*) $(HF_PARAMS_$*) \
+	  > $(BUILD)/syn-reduced-$*.log 2>&1 \
 	  || { tail -20 $(BUILD)/syn-reduced-$*.log; exit 1; }
 	$(HF_PNR_ENV) $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk HF_UNIT=$* \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk HF_UNIT=$* HF_MODULE=$(call hf_module,$*) \
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -30 $(PNR_WORK)/$*/flow.log; exit 1; }
 	python3 pnr/check_pnr.py $(PNR_WORK)/$*/reports/asap7/$*/base
 	$(MAKE) eqcheck-$*
@@ -127,7 +129,7 @@ pnr-%:
 # A routed unit against its RTL
 eqcheck-%:
 	$(HF_EQ_CMD) reduced $(PNR_WORK)/$*/results/asap7/$*/base/6_final.v \
-	  $(BUILD)/syn/reduced-$*/stages $(BUILD)/eqcheck/$* $*
+	  $(BUILD)/syn/reduced-$*/stages $(BUILD)/eqcheck/$* $(call hf_module,$*) $(HF_PARAMS_$*)
 
 eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
 

@@ -4,15 +4,18 @@
 
 HF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+include $(HF_ROOT)/pnr/units.mk
+
 # One unit of the reduced configuration at a time, or the whole block
 export HF_UNIT         ?= hf_top
+export HF_MODULE       ?= $(call hf_module,$(HF_UNIT))
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(HF_UNIT)
+export DESIGN_NAME     = $(HF_MODULE)
 export DESIGN_NICKNAME = $(HF_UNIT)
 
 # The netlist comes from synthesis of the unit in the reduced configuration
-export HF_NETLIST          ?= $(HF_ROOT)/build/syn/reduced-$(HF_UNIT)/$(HF_UNIT).v
+export HF_NETLIST          ?= $(HF_ROOT)/build/syn/reduced-$(HF_UNIT)/$(HF_MODULE).v
 export VERILOG_FILES        = $(HF_NETLIST)
 export SYNTH_NETLIST_FILES  = $(HF_NETLIST)
 export SDC_FILE             = $(HF_ROOT)/syn/hf_top.sdc
@@ -21,7 +24,10 @@ export SDC_FILE             = $(HF_ROOT)/syn/hf_top.sdc
 # Memory macros
 # ------------------------------------------------------------------------------
 
-HF_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
+# Every RAM and register file that the wrapper's tile choice can pick
+HF_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+            fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
+            fakeram7_64x21 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

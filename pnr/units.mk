@@ -1,0 +1,37 @@
+# ==============================================================================
+# units.mk : layout units and their parameters
+# ==============================================================================
+
+# A unit laid out with other than its default parameters has a name of its
+# own, the module it is made from, and the parameters as NAME=VALUE. Levels
+# count from 0 (level 16) as in the package.
+
+# Level stages
+HF_MODULE_hf_level_stage_l24 := hf_level_stage
+HF_PARAMS_hf_level_stage_l24 := LEVEL=1
+HF_MODULE_hf_level_stage_l32 := hf_level_stage
+HF_PARAMS_hf_level_stage_l32 := LEVEL=2
+HF_MODULE_hf_level_stage_l40 := hf_level_stage
+HF_PARAMS_hf_level_stage_l40 := LEVEL=3
+HF_MODULE_hf_level_stage_l48 := hf_level_stage
+HF_PARAMS_hf_level_stage_l48 := LEVEL=4
+HF_MODULE_hf_level_stage_l56 := hf_level_stage
+HF_PARAMS_hf_level_stage_l56 := LEVEL=5
+HF_MODULE_hf_level_stage_l64 := hf_level_stage
+HF_PARAMS_hf_level_stage_l64 := LEVEL=6
+
+# Chunk allocator and drain wait of level 24, the largest pool
+HF_MODULE_hf_chunk_alloc_l24 := hf_chunk_alloc
+HF_PARAMS_hf_chunk_alloc_l24 := LEVEL=1
+HF_MODULE_hf_reclaim_wait_l24 := hf_reclaim_wait
+HF_PARAMS_hf_reclaim_wait_l24 := ID_W=9 SLOTS=8
+
+# Level-56 entry array: eight banks of 256 rows of 96 bits, one macro each
+HF_MODULE_hf_array_l56 := hf_array
+HF_PARAMS_hf_array_l56 := ARRAY=5 ROWS=256
+
+# Bank scheduler of the level-16 entry array
+HF_MODULE_hf_bank_sched_l16 := hf_bank_sched
+HF_PARAMS_hf_bank_sched_l16 := ARRAY=0 ROWS=8192
+
+hf_module = $(or $(HF_MODULE_$(1)),$(1))
