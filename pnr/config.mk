@@ -32,7 +32,7 @@ HF_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
 export ADDITIONAL_LEFS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(HF_HALO_$(HF_UNIT)),2 2)
 
 # ------------------------------------------------------------------------------
 # Corners
@@ -47,7 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, placement, repair
 # ------------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 40
+export CORE_UTILIZATION  ?= $(or $(HF_UTILIZATION_$(HF_UNIT)),40)
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export NUM_CORES         ?= 3
