@@ -32,7 +32,10 @@ HF_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
 export ADDITIONAL_LEFS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(HF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = $(or $(HF_HALO_$(HF_UNIT)),2 2)
+export MACRO_PLACE_HALO = 2 2
+
+# Macro pins off the M5 tracks, so that the router reaches them along M4
+export POST_MACRO_PLACE_TCL = $(HF_ROOT)/pnr/macro_align.tcl
 
 # ------------------------------------------------------------------------------
 # Corners

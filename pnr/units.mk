@@ -34,19 +34,15 @@ HF_PARAMS_hf_array_l56 := ARRAY=5 ROWS=256
 HF_MODULE_hf_bank_sched_l16 := hf_bank_sched
 HF_PARAMS_hf_bank_sched_l16 := ARRAY=0 ROWS=8192
 
+# Planner parts, with the widths the planner gives them
+HF_PARAMS_hf_planner_port := PUSH_TAG_W=10 FRONT_TAG_W=3
+HF_PARAMS_hf_push         := RD_TAG_W=10
+
 hf_module = $(or $(HF_MODULE_$(1)),$(1))
 
 # ------------------------------------------------------------------------------
 # Floorplans
 # ------------------------------------------------------------------------------
-
-# The register files have every signal pin on one side edge, so two that face
-# each other across a 2 um halo leave too narrow a channel and the router
-# leaves spacing faults there. A wider halo across, and a larger core for it.
-HF_HALO_hf_csr             := 6 2
-HF_UTILIZATION_hf_csr      := 25
-HF_HALO_hf_cpl_fifo        := 6 2
-HF_UTILIZATION_hf_cpl_fifo := 25
 
 # The list RAM is a 2048-row macro 167 um tall, more than the side of a
 # square core at 40%
