@@ -105,7 +105,10 @@ $(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/
 # over 500,000, so each unit is laid out on its own from the same config and
 # constraints. Units with parameters of their own are named in pnr/units.mk.
 PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver hf_ecmp \
-             hf_cmd_axi
+             hf_cmd_axi hf_level_stage_l24 hf_level_stage_l32 hf_level_stage_l40 \
+             hf_level_stage_l48 hf_level_stage_l56 hf_level_stage_l64 hf_reclaim_wait_l24 \
+             hf_errlog hf_array_l56 hf_bank_sched_l16 hf_scrubber hf_chunk_alloc_l24 \
+             hf_cmd_fifo
 PNR_WORK  := $(BUILD)/pnr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
