@@ -18,12 +18,29 @@ CONFIGS      := full reduced
 define_full    :=
 define_reduced := -DHF_CFG_REDUCED
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-reduced pnr \
-        eqcheck gls clean pnr-% eqcheck-%
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-sim elab synth synth-reduced \
+        pnr eqcheck gls clean pnr-% eqcheck-% ci-%
 
 all: ci
 
-ci: lint test elab formal mutants
+# ==============================================================================
+# Continuous integration
+# ==============================================================================
+
+# The steps run side by side in one pool of job slots, one per core, so that
+# the proofs and the mutant runs overlap the simulations. Both regression
+# runners take their builds and runs from the same slots. The random start
+# runs of make test in Verilator are made by make coverage, from its model.
+CI_STEPS := lint elab test-sim coverage formal mutants
+CI_JOBS  ?= $(shell nproc)
+
+ci:
+	@$(MAKE) --no-print-directory -k -O -j$(CI_JOBS) $(addprefix ci-,$(CI_STEPS))
+
+ci-%:
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory $* || status=$$?; \
+	  echo "ci step $*: $$( [ $$status -eq 0 ] && echo pass || echo FAIL) in $$(( $$(date +%s) - start )) s"; \
+	  exit $$status
 
 # ==============================================================================
 # Lint
@@ -60,12 +77,13 @@ lint-slang:
 
 # Every test in the regression simulator, then the runs from a random start
 # state in both simulators
-test:
-	python3 dv/run_tests.py --jobs $(shell nproc)
-	python3 dv/run_tests.py --jobs $(shell nproc) --no-unit --random-start \
-	  --list dv/tests/random_start.list
+test: test-sim
 	python3 dv/run_tests.py --jobs $(shell nproc) --no-unit --random-start \
 	  --list dv/tests/random_start.list --sim verilator
+
+# The regression simulator's part of make test, in one pool of runs
+test-sim:
+	python3 dv/run_tests.py --jobs $(shell nproc) --random-start-list dv/tests/random_start.list
 
 # ==============================================================================
 # Elaboration by the synthesis front end
