@@ -982,7 +982,8 @@ module tb_planner;
           continue;
         end
         if (!entry.inherited) begin
-          route.length = (level == 0) ? int'(entry.length) : depth_of(level - 1) + int'(entry.length);
+          route.length = (level == 0) ? int'(entry.length) :
+                                       depth_of(level - 1) + int'(entry.length);
           route.nh = entry.payload;
           return route;
         end
@@ -1475,7 +1476,8 @@ module tb_planner;
         if (allocated[l].num() != chunks_used[l])
           fail_check(
               $sformatf(
-              "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(), chunks_used[l]));
+              "level %0d: %0d chunks allocated, %0d in use", l, allocated[l].num(),
+              chunks_used[l]));
       end
     endtask
 
@@ -1549,9 +1551,19 @@ module tb_planner;
       end
     endfunction
 
+    // Record of the chunk at a level under the base upset, then one command,
+    // after which the record must be logged and rewritten
+    task upset_and_send(int tbl, logic [63:0] base, int level, hf_opcode_e opcode,
+                        logic [63:0] prefix, int length, int nh, string what);
+      int id;
+      id = upset_record(tbl, base, level);
+      void'(prefix_cmd(opcode, tbl, prefix, length, nh));
+      wait_quiet();
+      expect_rebuilt(level, id, what);
+    endtask
+
     task test_record_rebuild();
       logic [63:0] base;
-      int          id;
       $display("[tb] rebuild of uncorrectable chunk records");
 
       // Push through a level-32 and then a level-24 record
@@ -1565,15 +1577,9 @@ module tb_planner;
       end
       void'(prefix_cmd(OP_ADD, 1, base, 8, 520));
       wait_quiet();
-      id = upset_record(1, base, 2);
-      void'(prefix_cmd(OP_MODIFY, 1, base, 8, 521));
-      wait_quiet();
-      expect_rebuilt(2, id, "push at level 32");
+      upset_and_send(1, base, 2, OP_MODIFY, base, 8, 521, "push at level 32");
       check_lookups(20);
-      id = upset_record(1, base, 1);
-      void'(prefix_cmd(OP_MODIFY, 1, base, 8, 522));
-      wait_quiet();
-      expect_rebuilt(1, id, "push at level 24");
+      upset_and_send(1, base, 1, OP_MODIFY, base, 8, 522, "push at level 24");
       check_lookups(20);
 
       // Range chunk of an add, one word and several words, and of a delete
@@ -1581,45 +1587,30 @@ module tb_planner;
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0700_0000_0000, 32, 530));
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4000_0000_0000, 24, 531));
       wait_quiet();
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 532));
-      wait_quiet();
-      expect_rebuilt(1, id, "single-word add");
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_8000_0000_0000, 20, 533));
-      wait_quiet();
-      expect_rebuilt(1, id, "multi-word add");
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0900_0000_0000, 24, 0));
-      wait_quiet();
-      expect_rebuilt(1, id, "delete");
+      upset_and_send(0, base, 1, OP_ADD,
+                     base | 64'h0000_0900_0000_0000, 24, 532, "single-word add");
+      upset_and_send(0, base, 1, OP_ADD, base | 64'h0000_8000_0000_0000, 20, 533, "multi-word add");
+      upset_and_send(0, base, 1, OP_DELETE, base | 64'h0000_0900_0000_0000, 24, 0, "delete");
       check_lookups(20);
 
       // Leaf chunk of a split
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_4005_0000_0000, 32, 534));
-      wait_quiet();
-      expect_rebuilt(1, id, "split leaf");
+      upset_and_send(0, base, 1, OP_ADD, base | 64'h0000_4005_0000_0000, 32, 534, "split leaf");
       check_lookups(20);
 
       // A delete that empties a chunk with a bad record collapses it
       base = 64'h5f02_0000_0000_0000;
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0600_0000_0000, 24, 540));
       wait_quiet();
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0600_0000_0000, 24, 0));
-      wait_quiet();
-      expect_rebuilt(1, id, "collapsed range chunk");
+      upset_and_send(0, base, 1, OP_DELETE,
+                     base | 64'h0000_0600_0000_0000, 24, 0, "collapsed range chunk");
       check_lookups(20);
 
       // Collapse parent with a bad record, itself emptied and collapsed
       base = 64'h6f03_0000_0000_0000;
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 550));
       wait_quiet();
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
-      wait_quiet();
-      expect_rebuilt(1, id, "collapse parent");
+      upset_and_send(0, base, 1, OP_DELETE,
+                     base | 64'h0000_0102_0000_0000, 32, 0, "collapse parent");
       check_lookups(20);
 
       // Collapse parent with a bad record that keeps other routes
@@ -1627,10 +1618,8 @@ module tb_planner;
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0102_0000_0000, 32, 551));
       void'(prefix_cmd(OP_ADD, 0, base | 64'h0000_0900_0000_0000, 24, 552));
       wait_quiet();
-      id = upset_record(0, base, 1);
-      void'(prefix_cmd(OP_DELETE, 0, base | 64'h0000_0102_0000_0000, 32, 0));
-      wait_quiet();
-      expect_rebuilt(1, id, "kept collapse parent");
+      upset_and_send(0, base, 1, OP_DELETE,
+                     base | 64'h0000_0102_0000_0000, 32, 0, "kept collapse parent");
       check_lookups(20);
 
       while (reclaim_list.size() != 0) @(posedge clk);
