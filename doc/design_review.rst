@@ -18,7 +18,7 @@ test that still fails is marked so, and is listed with its reason in the
 known-issues list. The seven rows after the first seventeen come from the
 review of that change, and their fixes are in the architecture. The last two
 rows come from the review of the change to eight commands in flight with six
-walks.
+walks, and their fixes are not yet in the architecture.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
