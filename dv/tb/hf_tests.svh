@@ -2388,6 +2388,7 @@ class hf_tests;
     bit [31:0] persistent_id;
     bit [31:0] other_id;
     hf_mem_backdoor_pkg::word_t persistent_good;
+    bit [31:0] no_records[$];
     lookups_on();
     src.uniform_pct = 0;
     src.idle_mode = IDLE_MINIMUM;
@@ -2455,7 +2456,7 @@ class hf_tests;
     expect_records('{persistent_id}, "after one scrub pass over a double-bit group word");
     env.cycles(4 * scrub_pass);
     expect_error_counts(0, 1, "after further scrub passes with the word as the last record");
-    expect_records({}, "after further scrub passes with the word as the last record");
+    expect_records(no_records, "after further scrub passes with the word as the last record");
     env.check(hf_mem_backdoor_pkg::peek(group_array, persistent % 8, persistent / 8) !=
                   persistent_good, "double-bit error in a live group word was rewritten");
 
@@ -2471,7 +2472,7 @@ class hf_tests;
     env.run(c);
     env.cycles(2 * scrub_pass);
     expect_error_counts(1, 2, "after the rewrite of the persistent word");
-    expect_records({}, "after the rewrite of the persistent word");
+    expect_records(no_records, "after the rewrite of the persistent word");
     hf_mem_backdoor_pkg::flip2(group_array, persistent % 8, persistent / 8, 9, 30);
     env.cycles(4 * scrub_pass);
     expect_error_counts(1, 3, "after a new double-bit error in the rewritten word");
