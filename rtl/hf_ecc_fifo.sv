@@ -1,5 +1,5 @@
 // =============================================================================
-// hf_ecc_fifo.sv : FIFO on a RAM wrapper with SECDED and head prefetch
+// hf_ecc_fifo.sv : SECDED FIFO on a RAM wrapper with head prefetch
 // =============================================================================
 
 `include "hf_assert.svh"
