@@ -88,9 +88,10 @@ module hf_chunk_meta
   logic                          wbuf_free_any;
   logic        [ WBUF_IDX_W-1:0] wbuf_free;
   logic                          fwd_hit;
-  hf_meta_t                      fwd_data;
+  logic        [ WBUF_IDX_W-1:0] fwd_slot;
+  logic        [ WBUF_IDX_W-1:0] stage_slot;
   logic                          fwd_hit_q;
-  hf_meta_t                      fwd_data_q;
+  logic        [ WBUF_IDX_W-1:0] fwd_slot_q;
 
   // Port
   meta_op_e                      meta_op;
@@ -161,16 +162,27 @@ module hf_chunk_meta
   // The staged write is newer than any buffered one
   assign stage_rd_match = stage_q && (stage_id_q == rd_id_i);
 
+  // A read takes forwarded data from the buffer in the next cycle, so only a
+  // slot number follows the late read address. No slot drains in a read
+  // cycle, and a staged write has moved into its slot by then.
   always_comb begin
-    fwd_hit  = stage_rd_match || (|wbuf_rd_match);
-    fwd_data = '0;
+    fwd_hit = stage_rd_match || (|wbuf_rd_match);
+
+    // Buffer slot that the staged write takes at the end of a read cycle
+    stage_slot = wbuf_free;
     for (int i = 0; i < WBUF_SLOTS; i++) begin
-      if (wbuf_rd_match[i]) begin
-        fwd_data = fwd_data | wbuf_data_q[i];
+      if (wbuf_wr_match[i]) begin
+        stage_slot = WBUF_IDX_W'(i);
       end
     end
-    if (stage_rd_match) begin
-      fwd_data = stage_data_q;
+
+    fwd_slot = stage_slot;
+    if (!stage_rd_match) begin
+      for (int i = 0; i < WBUF_SLOTS; i++) begin
+        if (wbuf_rd_match[i]) begin
+          fwd_slot = WBUF_IDX_W'(i);
+        end
+      end
     end
   end
 
@@ -335,12 +347,12 @@ module hf_chunk_meta
       rd_op_q    <= META_NONE;
       rd_row_q   <= '0;
       fwd_hit_q  <= 1'b0;
-      fwd_data_q <= '0;
+      fwd_slot_q <= '0;
     end else begin
       rd_op_q    <= meta_we ? META_NONE : meta_op;
       rd_row_q   <= meta_addr;
       fwd_hit_q  <= (meta_op == META_READ) && fwd_hit;
-      fwd_data_q <= fwd_data;
+      fwd_slot_q <= fwd_slot;
     end
   end
 
@@ -357,7 +369,7 @@ module hf_chunk_meta
     end else begin
       rd_valid_o <= (rd_op_q == META_READ);
       if (rd_op_q == META_READ) begin
-        rd_data_o   <= fwd_hit_q ? fwd_data_q : meta_rdata;
+        rd_data_o   <= fwd_hit_q ? wbuf_data_q[fwd_slot_q] : meta_rdata;
         rd_double_o <= !fwd_hit_q && meta_double;
       end
     end
@@ -401,8 +413,10 @@ module hf_chunk_meta
   `HF_ASSERT(a_wbuf_unique, stage_q |-> $onehot0(wbuf_wr_match))
   `HF_ASSERT(a_internal_read_clean,
              meta_op inside {META_POP, META_CLEAN_RD} |-> !wbuf_any && !stage_q)
-  `HF_ASSERT(a_stage_forward, rd_req_i && stage_rd_match |=> fwd_hit_q && fwd_data_q == $past
-                              (stage_data_q))
+  `HF_ASSERT(a_stage_forward,
+             rd_req_i && stage_rd_match |=> fwd_hit_q && wbuf_data_q[fwd_slot_q] == $past
+             (stage_data_q))
+  `HF_ASSERT(a_fwd_slot_valid, fwd_hit_q |-> wbuf_valid_q[fwd_slot_q])
   `HF_ASSERT(a_one_internal, $onehot0({pop_gnt_o, clean_rd_gnt_o, clean_wr_gnt_o}))
   `HF_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o)
   /* verilator lint_on SYNCASYNCNET */
