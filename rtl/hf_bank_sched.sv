@@ -392,13 +392,19 @@ module hf_bank_sched
   // so the late lookup bank only drives the final mux. An outcome that grants
   // the planner read offers the planner's next read in its place, so reads
   // can be granted on consecutive cycles.
+  //
+  // The planner's read valid comes from the hazard check of every write
+  // queue and arrives late, so each outcome is also worked out with the read
+  // present and absent, and the valid only picks between the two.
   localparam int unsigned NUM_HYP = 3;
 
+  logic                    read_mine;
   logic                    next_mine;
-  logic [NUM_HYP-1:0][1:0] hyp_valid;
-  req_e                    hyp_src       [NUM_HYP][2];
+  logic [NUM_HYP-1:0][1:0] hyp_valid     [      2];
+  req_e                    hyp_src       [NUM_HYP] [2][2];
   logic [NUM_HYP-1:0]      hyp_read_next;
 
+  assign read_mine = req_base[REQ_READ];
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
@@ -444,7 +450,6 @@ module hf_bank_sched
       if (taken_valid) begin
         avail[taken_src] = 1'b0;
         if (taken_src == REQ_READ) begin
-          avail[REQ_READ]  = next_mine;
           bank[REQ_READ]   = rd_next_req_i.bank;
           hyp_read_next[h] = 1'b1;
         end
@@ -462,42 +467,54 @@ module hf_bank_sched
       end
 
       // First: highest priority. Second: highest priority in another bank.
-      hyp_valid[h]  = '0;
-      hyp_src[h][0] = REQ_RMW_WRITE;
-      hyp_src[h][1] = REQ_RMW_WRITE;
-      for (int r = NUM_REQ - 1; r >= 0; r--) begin
-        if (avail[r]) begin
-          hyp_valid[h][0] = 1'b1;
-          hyp_src[h][0]   = req_e'(r);
+      for (int read = 0; read < 2; read++) begin
+        avail[REQ_READ]     = (read != 0);
+        hyp_valid[read][h]  = '0;
+        hyp_src[h][read][0] = REQ_RMW_WRITE;
+        hyp_src[h][read][1] = REQ_RMW_WRITE;
+        for (int r = NUM_REQ - 1; r >= 0; r--) begin
+          if (avail[r]) begin
+            hyp_valid[read][h][0] = 1'b1;
+            hyp_src[h][read][0]   = req_e'(r);
+          end
         end
-      end
-      for (int r = NUM_REQ - 1; r >= 0; r--) begin
-        if (avail[r] && hyp_valid[h][0] && (bank[r] != bank[hyp_src[h][0]])) begin
-          hyp_valid[h][1] = 1'b1;
-          hyp_src[h][1]   = req_e'(r);
+        for (int r = NUM_REQ - 1; r >= 0; r--) begin
+          if (avail[r] && hyp_valid[read][h][0] && (bank[r] != bank[hyp_src[h][read][0]])) begin
+            hyp_valid[read][h][1] = 1'b1;
+            hyp_src[h][read][1]   = req_e'(r);
+          end
         end
       end
     end
   end
 
-  cand_t cand_d[2];
+  cand_t cand_read  [2] [2];
+  cand_t cand_d     [2];
+  logic  read_offer;
 
   always_comb begin
     int unsigned outcome;
     outcome = use0 ? 1 : (use1 ? 2 : 0);
-    for (int k = 0; k < 2; k++) begin
-      req_e src;
-      src             = hyp_src[outcome][k];
-      cand_d[k].valid = hyp_valid[outcome][k];
-      cand_d[k].src   = src;
-      cand_d[k].bank  = req_bank[src];
-      cand_d[k].row   = req_row[src];
-      cand_d[k].we    = req_we[src];
-      cand_d[k].wdata = req_wdata[src];
-      if ((src == REQ_READ) && hyp_read_next[outcome]) begin
-        cand_d[k].bank = rd_next_req_i.bank;
-        cand_d[k].row  = rd_next_req_i.row;
+    for (int read = 0; read < 2; read++) begin
+      for (int k = 0; k < 2; k++) begin
+        req_e src;
+        src                      = hyp_src[outcome][read][k];
+        cand_read[read][k].valid = hyp_valid[read][outcome][k];
+        cand_read[read][k].src   = src;
+        cand_read[read][k].bank  = req_bank[src];
+        cand_read[read][k].row   = req_row[src];
+        cand_read[read][k].we    = req_we[src];
+        cand_read[read][k].wdata = req_wdata[src];
+        if ((src == REQ_READ) && hyp_read_next[outcome]) begin
+          cand_read[read][k].bank = rd_next_req_i.bank;
+          cand_read[read][k].row  = rd_next_req_i.row;
+        end
       end
+    end
+
+    read_offer = hyp_read_next[outcome] ? next_mine : read_mine;
+    for (int k = 0; k < 2; k++) begin
+      cand_d[k] = read_offer ? cand_read[1][k] : cand_read[0][k];
     end
   end
 
