@@ -6,7 +6,7 @@
 set root    [file normalize [file join [file dirname [info script]] ..]]
 set netlist $::env(HF_STA_NETLIST)
 set report  $::env(HF_STA_REPORT)
-set top     hf_top
+set top     [expr {[info exists ::env(HF_STA_TOP)] ? $::env(HF_STA_TOP) : "hf_top"}]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Slow-corner RVT cells, the macros, the net load estimate
