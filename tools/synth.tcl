@@ -54,6 +54,12 @@ set_design_rules -same_polarity
 # Buffer trees are built into the netlist, so that it can be timed as written
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
 
+# A run for the area of each unit keeps every module border, with logic
+# still optimised across them, and its netlist is not timed
+if {[info exists ::env(HF_SYN_BY_UNIT)] && $::env(HF_SYN_BY_UNIT)} {
+  set_keep_hierarchy -all -across
+}
+
 link_design $top
 
 read_sdc $root/syn/hf_top.sdc

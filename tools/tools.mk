@@ -18,6 +18,10 @@ HF_ELAB_CMD      = python3 tools/elab_check.py \
 # Synthesis: tools/synth.tcl CONFIG OUT_DIR
 HF_SYNTH_CMD     = gatesyn tools/synth.tcl
 
+# Cells and registers per unit from the cell usage of a run that keeps the
+# module borders: AREA_REPORT TOP
+HF_UNIT_AREA_CMD = python3 tools/unit_area.py
+
 # Timing of a written netlist
 HF_STA_CMD       = sta -no_splash -exit
 
