@@ -18,7 +18,7 @@ CONFIGS      := full reduced
 define_full    :=
 define_reduced := -DHF_CFG_REDUCED
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-reduced pnr \
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-units synth-reduced pnr \
         eqcheck gls clean pnr-% eqcheck-%
 
 all: ci
@@ -89,6 +89,15 @@ synth:
 	HF_STA_NETLIST=$(SYN_FULL)/hf_top.v HF_STA_REPORT=$(SYN_FULL)/sta.rpt \
 	  $(HF_STA_CMD) syn/sta.tcl > $(SYN_FULL)/sta.log 2>&1 || { tail -20 $(SYN_FULL)/sta.log; exit 1; }
 	python3 syn/check_sta.py $(SYN_FULL)/sta.rpt
+
+# Cells and registers per unit, from a full-size run that keeps the module
+# borders (its netlist is not timed)
+SYN_UNITS := $(BUILD)/syn/full-units
+
+synth-units:
+	@mkdir -p $(BUILD)
+	HF_SYN_BY_UNIT=1 $(HF_SYNTH_CMD) full $(SYN_UNITS) > $(BUILD)/syn-units.log 2>&1 || { tail -20 $(BUILD)/syn-units.log; exit 1; }
+	$(HF_UNIT_AREA_CMD) $(SYN_UNITS)/area.rpt hf_top | tee $(SYN_UNITS)/units.rpt
 
 synth-reduced: $(SYN_REDUCED)/hf_top.v
 
