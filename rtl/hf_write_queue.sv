@@ -134,13 +134,14 @@ module hf_write_queue
   assign next_ptr = rd_ptr_q + 1'b1;
 
   // Kept slots run on from the read pointer, so a push lands at the head slot
-  // exactly when that slot is not kept.
+  // exactly when that slot is not kept. The push op is taken there whether
+  // or not it is pushed, because the head of an empty queue is never read,
+  // and the late push valid then stays out of the head load.
   always_comb begin
-    head_d = head_q;
     if (pop_i) begin
       head_d = kept[next_ptr] ? entry_q[next_ptr] : push_op_i;
-    end else if (do_push && !kept[rd_ptr_q]) begin
-      head_d = push_op_i;
+    end else begin
+      head_d = kept[rd_ptr_q] ? head_q : push_op_i;
     end
   end
 
