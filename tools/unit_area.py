@@ -3,9 +3,9 @@
 # unit_area.py : cells and registers per unit from gatesyn's cell usage
 # ==============================================================================
 """Rolls the per-module sections of gatesyn's report_cell_usage up the kept
-hierarchy and prints one row per module kind, with the instance count and the
-cells and registers of one instance and of all of them, submodules included.
-Fails on a report without module sections or with a submodule it cannot find."""
+hierarchy and prints one row per module kind, with its instance count and the
+cells, registers and macros of all its instances, submodules included. Fails
+on a report without module sections or with a submodule it cannot find."""
 
 import re
 import sys
@@ -16,6 +16,7 @@ CELL = re.compile(r"^\s+(\d+)\s+\S+\s+(\S+)$")
 SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s{3,}(\S+)$")
 REGISTER = re.compile(r"^(DFF|SDF|DHL|DLL)")
 MACRO = re.compile(r"^fake(ram|regfile)")
+VARIANT = re.compile(r"(__[0-9a-f]+)?(\$\d+)?$")
 
 
 def parse(path):
@@ -96,13 +97,19 @@ def main(path, top):
         print(f"FAIL unit area: submodule {error} has no section")
         return 1
     counts = instances(modules, top)
-    print(f"{'module':40} {'inst':>5} {'cells':>9} {'regs':>7} {'macros':>6} "
-          f"{'all cells':>10} {'all regs':>9}")
-    for name in sorted(counts, key=lambda n: -counts[n] * memo[n][0]):
-        cells, registers, macros = memo[name]
-        count = counts[name]
-        print(f"{name:40} {count:5d} {cells:9d} {registers:7d} {macros:6d} "
-              f"{count * cells:10d} {count * registers:9d}")
+
+    # Variants by parameters (m__hash) and by place (m$1) count as one kind
+    kinds = {}
+    for name, count in counts.items():
+        kind = VARIANT.sub("", name)
+        total = kinds.setdefault(kind, [0, 0, 0, 0])
+        total[0] += count
+        for i in range(3):
+            total[i + 1] += count * memo[name][i]
+    print(f"{'module':28} {'instances':>9} {'cells':>10} {'registers':>10} {'macros':>7}")
+    for kind in sorted(kinds, key=lambda k: -kinds[k][1]):
+        count, cells, registers, macros = kinds[kind]
+        print(f"{kind:28} {count:9d} {cells:10d} {registers:10d} {macros:7d}")
     return 0
 
 
