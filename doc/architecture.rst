@@ -288,9 +288,9 @@ read port in the cycle the word it follows arrives, and its words are kept
 in the command's slot. A walk read waiting for the port whose array is that
 of the front's last read is offered first, ahead of a new one, because the
 schedulers grant reads of one array on consecutive cycles but reads of
-different arrays only every other cycle. A readback of a root header is not walked ahead,
-because the root headers are registers that neither the hazard check nor the
-records cover. The back plans one command at a time, oldest first. It checks,
+different arrays only every other cycle. A readback of a root header is not
+walked ahead, because the root headers are registers that neither the hazard
+check nor the records cover. The back plans one command at a time, oldest first. It checks,
 commits and queues the writes of a walked command from the words the front
 read, and it waits for that command's completion room, allocation and header
 rewrites as before. Next-hop, group and bucket writes need no read and go
@@ -419,17 +419,23 @@ The planner is split into the following modules.
 =========================== ==================================================
 Module                      Function
 =========================== ==================================================
-``hf_planner``              command handed to the back, connections
+``hf_planner``              front, read port, split, records and push
+                            engine around the plan back
 ``hf_planner_port``         read port sharing, tags, replay of walked words
                             to the back
 ``hf_planner_front``        command intake, sequence numbers, walks read
                             ahead, read records and restarts
-``hf_planner_back``         phases, commit, abort and end
+``hf_planner_plan``         command handed to the back, decode, walk and
+                            emitter
+``hf_planner_back``         phases
+``hf_planner_end``          commit, abort and end, status, completion record
+                            and error report
 ``hf_planner_decode``       decode, argument checks, readback addresses,
                             resolver-table writes
-``hf_planner_walk``         walk and range passes
+``hf_planner_walk``         walk and range passes, next walk address
 ``hf_planner_eval``         entry rules for one word
-``hf_planner_emit``         write-queue pushes and child header rewrites
+``hf_planner_emit``         range-word operations, write-queue pushes and
+                            child header rewrites
 ``hf_planner_split``        pool checks, pops, new chunks and the link
 ``hf_planner_meta``         metadata upkeep, record rebuild, collapse
 ``hf_planner_read``         read port with hazard check and tagged responses

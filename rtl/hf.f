@@ -17,7 +17,9 @@ hf_planner_read.sv
 hf_planner_eval.sv
 hf_planner_port.sv
 hf_planner_front.sv
+hf_planner_end.sv
 hf_planner_back.sv
+hf_planner_plan.sv
 hf_planner.sv
 hf_cmd_fifo.sv
 hf_cmd_axi.sv

@@ -102,13 +102,13 @@ module hf_planner
   // ===========================================================================
 
   // Command and lifecycle
+  // Only the table, next hop and opcode are used here
+  // verilator lint_off UNUSEDSIGNAL
   hf_cmd_t                                    cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                       is_delete;
   logic        [      SEQ_W-1:0]              seq_q;
   logic                                       take;
-  logic                                       quiet;
-  logic                                       back_ready;
-  logic                                       back_idle;
-  logic                                       back_ending;
   logic                                       next_valid;
   hf_cmd_t                                    next_cmd;
   logic        [      SEQ_W-1:0]              next_seq;
@@ -123,7 +123,6 @@ module hf_planner
   logic                                       front_pass;
   logic        [FRONT_TAG_W-1:0]              front_pass_tag;
   logic        [ PUSH_TAG_W-1:0]              push_rsp_tag;
-  logic                                       restart_q;
   hf_rd_rsp_t                                 replay_rsp;
   logic                                       front_rd_valid;
   hf_rd_req_t                                 front_rd_req;
@@ -132,28 +131,12 @@ module hf_planner
   logic                                       front_rsp_valid;
   hf_rd_rsp_t                                 back_rsp;
   logic        [      SEQ_W-1:0]              start_seq_q;
-  logic                                       back_decode;
-  logic                                       back_linking;
-  logic                                       is_add;
-  logic                                       is_delete;
-  logic                                       is_modify;
 
-  // Decode
-  logic                                       bad_opcode;
-  logic                                       bad_arg;
-  logic                                       root_route;
-  logic                                       root_level;
-  logic                                       single_word;
-  hf_rd_req_t                                 walk_req;
-  hf_rd_req_t                                 rb_req;
-  logic        [     LANE_W-1:0]              rb_lane;
-  hf_wq_op_t                                  shared_op;
+  // Decoded fields
   logic        [    LEVEL_W-1:0]              target_q;
   logic        [     ELEN_W-1:0]              level_length_q;
   logic        [           63:0]              prefix_q;
   hf_header_t                                 new_header_q;
-  logic                                       repl_own_q;
-  logic        [     ELEN_W-1:0]              repl_length_q;
   logic        [      IDX_W-1:0]              range_base_q;
   logic        [    WORDS_W-1:0]              range_words_q;
   logic        [      LANES-1:0]              range_lanes_q;
@@ -173,54 +156,19 @@ module hf_planner
   hf_word_t                                   rsp_word;
   hf_header_t                                 rsp_header;
 
-  // Walk and range
-  logic                                       walk_reset;
-  logic                                       walk_step;
-  logic                                       walk_capture;
-  logic                                       range_start;
-  logic        [    CHUNK_W-1:0]              range_chunk;
-  logic                                       scan_start;
-  logic                                       write_start;
-  logic                                       range_active;
-  logic                                       sweeping;
-  logic                                       throttle;
-  logic                                       eval_pop;
-  logic                                       check;
-  logic                                       one_now;
-  hf_rd_req_t                                 one_req;
-  logic                                       one_valid;
+  // Walk words
   logic        [    LEVEL_W-1:0]              walk_level;
   logic        [    CHUNK_W-1:0]              chunk;
   hf_entry_t                                  walk_entry;
   logic        [      IDX_W-1:0]              walk_index;
   hf_word_t    [ NUM_LEVELS-1:0]              walk_word;
   logic        [ NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk;
-  logic                                       scan;
   hf_word_t                                   eval_word;
-  logic        [      LANES-1:0]              eval_write_lanes;
-  logic        [      LANES-1:0]              eval_header_lanes;
-  logic                                       eval_held;
-  logic                                       eval_shorter;
-  hf_rd_req_t                                 eval_addr;
+  // verilator lint_off UNUSEDSIGNAL
   logic        [      IDX_W-1:0]              eval_index;
-  logic                                       eval_last;
-  logic                                       check_done;
-  logic                                       held;
-  logic                                       shorter;
-  logic                                       change;
-  logic                                       ecc;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Emitter
-  logic                                       emit_load;
-  logic                                       emit_load_op;
-  hf_wq_op_t                                  emit_load_op_data;
-  logic        [   WQ_IDX_W-1:0]              emit_load_queue;
-  logic        [      LANES-1:0]              emit_load_hdr;
-  logic        [      LANES-1:0][CHUNK_W-1:0] emit_load_chunk;
-  logic        [    LEVEL_W-1:0]              emit_load_level;
-  logic        [      IDX_W-1:0]              emit_load_index;
-  logic                                       emit_free;
-  logic                                       emit_idle;
+  // Push engine seeds and ops
   logic                                       seed_push;
   logic        [    CHUNK_W-1:0]              seed_chunk;
   logic        [      IDX_W-1:0]              seed_index;
@@ -251,7 +199,7 @@ module hf_planner
   logic        [     LANE_W-1:0]              leaf_lane;
   logic        [ NUM_LEVELS-1:0][CHUNK_W-1:0] new_id;
   logic        [ NUM_LEVELS-1:0]              split_wr;
-  hf_meta_t                                   split_data        [NUM_LEVELS];
+  hf_meta_t                                   split_data       [NUM_LEVELS];
 
   // Records
   logic                                       rec_read;
@@ -287,10 +235,10 @@ module hf_planner
 
   // Push engine
   logic        [ NUM_LEVELS-1:0]              engine_mrd;
-  logic        [    CHUNK_W-1:0]              engine_mrd_id     [NUM_LEVELS];
+  logic        [    CHUNK_W-1:0]              engine_mrd_id    [NUM_LEVELS];
   logic        [ NUM_LEVELS-1:0]              engine_mwr;
-  logic        [    CHUNK_W-1:0]              engine_mwr_id     [NUM_LEVELS];
-  hf_meta_t                                   engine_mwr_data   [NUM_LEVELS];
+  logic        [    CHUNK_W-1:0]              engine_mwr_id    [NUM_LEVELS];
+  hf_meta_t                                   engine_mwr_data  [NUM_LEVELS];
   hf_err_rpt_t                                engine_err;
   logic                                       engine_err_ready;
   logic                                       engine_idle;
@@ -340,64 +288,6 @@ module hf_planner
       .pass_tag_i    (front_pass_tag),
       .wq_push_i     (wq_push_o),
       .wq_op_i       (wq_op_o)
-  );
-
-  // ===========================================================================
-  // Command in the back
-  // ===========================================================================
-
-  // The back takes the oldest command once every older one has queued all
-  // of its writes. The first reads of a walk that the front read ahead and
-  // no push has hit are answered from the front's words.
-  assign quiet = emit_free && !seed_push && back_reads_idle && !one_valid && engine_idle &&
-      !rebuild_pend && !meta_write_busy;
-  assign take = back_ready && next_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_q     <= '0;
-      seq_q     <= '0;
-      restart_q <= 1'b0;
-    end else begin
-      restart_q <= take && next_stale;
-      if (take) begin
-        cmd_q <= next_cmd;
-        seq_q <= next_seq;
-      end
-    end
-  end
-
-  assign restart_o = restart_q;
-
-  assign is_add    = (cmd_q.opcode == 8'(OP_ADD));
-  assign is_delete = (cmd_q.opcode == 8'(OP_DELETE));
-  assign is_modify = (cmd_q.opcode == 8'(OP_MODIFY));
-
-  hf_planner_decode u_decode (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .table_cfg_i   (table_cfg_i),
-      .cmd_i         (cmd_q),
-      .seq_i         (seq_q),
-      .load_i        (back_decode),
-      .bad_opcode_o  (bad_opcode),
-      .bad_arg_o     (bad_arg),
-      .root_route_o  (root_route),
-      .root_level_o  (root_level),
-      .single_word_o (single_word),
-      .walk_req_o    (walk_req),
-      .rb_req_o      (rb_req),
-      .rb_lane_o     (rb_lane),
-      .shared_op_o   (shared_op),
-      .target_o      (target_q),
-      .level_length_o(level_length_q),
-      .prefix_o      (prefix_q),
-      .new_header_o  (new_header_q),
-      .repl_own_o    (repl_own_q),
-      .repl_length_o (repl_length_q),
-      .range_base_o  (range_base_q),
-      .range_words_o (range_words_q),
-      .range_lanes_o (range_lanes_q)
   );
 
   // ===========================================================================
@@ -455,104 +345,123 @@ module hf_planner
   assign rsp_header = hf_header_t'(back_rsp.data[HDR_DATA_W-1:0]);
 
   // ===========================================================================
-  // Walk and range passes
+  // Plan back
   // ===========================================================================
 
-  assign sw_tbl_o   = cmd_q.tbl;
-
-  hf_planner_walk u_walk (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .tbl_i              (cmd_q.tbl),
-      .prefix_i           (prefix_q),
-      .target_i           (target_q),
-      .range_base_i       (range_base_q),
-      .range_words_i      (range_words_q),
-      .range_lanes_i      (range_lanes_q),
-      .level_length_i     (level_length_q),
-      .nh_i               (cmd_q.nh),
-      .repl_own_i         (repl_own_q),
-      .repl_length_i      (repl_length_q),
-      .add_i              (is_add),
-      .delete_i           (is_delete),
-      .modify_i           (is_modify),
-      .clear_i            (take),
-      .walk_reset_i       (walk_reset),
-      .walk_step_i        (walk_step),
-      .walk_capture_i     (walk_capture),
-      .range_start_i      (range_start),
-      .range_chunk_i      (range_chunk),
-      .scan_start_i       (scan_start),
-      .write_start_i      (write_start),
-      .range_active_i     (range_active),
-      .throttle_i         (throttle),
-      .eval_pop_i         (eval_pop),
-      .check_i            (check),
-      .seed_free_i        (seed_free),
-      .one_now_i          (one_now),
-      .one_req_i          (one_req),
-      .read_valid_o       (main_read_valid),
-      .read_req_o         (main_read_req),
-      .read_ready_i       (main_ready),
-      .rsp_i              (sweeping ? sw_rsp_i : back_rsp),
-      .sweep_i            (sweeping),
-      .sweep_index_i      (sw_index_i),
-      .one_valid_o        (one_valid),
-      .walk_level_o       (walk_level),
-      .chunk_o            (chunk),
-      .walk_entry_o       (walk_entry),
-      .walk_index_o       (walk_index),
-      .walk_word_o        (walk_word),
-      .walk_chunk_o       (walk_chunk),
-      .scan_o             (scan),
-      .eval_word_o        (eval_word),
-      .eval_write_lanes_o (eval_write_lanes),
-      .eval_header_lanes_o(eval_header_lanes),
-      .eval_held_o        (eval_held),
-      .eval_shorter_o     (eval_shorter),
-      .eval_addr_o        (eval_addr),
-      .eval_index_o       (eval_index),
-      .eval_last_o        (eval_last),
-      .check_done_o       (check_done),
-      .held_o             (held),
-      .shorter_o          (shorter),
-      .change_o           (change),
-      .ecc_o              (ecc)
+  hf_planner_plan #(
+      .WQ_IDX_W(WQ_IDX_W),
+      .WORDS_W (WORDS_W)
+  ) u_plan (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .table_cfg_i       (table_cfg_i),
+      .next_valid_i      (next_valid),
+      .next_cmd_i        (next_cmd),
+      .next_seq_i        (next_seq),
+      .next_stale_i      (next_stale),
+      .take_o            (take),
+      .cmd_o             (cmd_q),
+      .seq_o             (seq_q),
+      .restart_o         (restart_o),
+      .target_o          (target_q),
+      .level_length_o    (level_length_q),
+      .prefix_o          (prefix_q),
+      .new_header_o      (new_header_q),
+      .range_base_o      (range_base_q),
+      .range_words_o     (range_words_q),
+      .range_lanes_o     (range_lanes_q),
+      .read_valid_o      (main_read_valid),
+      .read_req_o        (main_read_req),
+      .read_ready_i      (main_ready),
+      .rsp_valid_i       (rsp_valid),
+      .rsp_i             (back_rsp),
+      .rsp_pop_o         (rsp_pop),
+      .reads_idle_i      (back_reads_idle),
+      .sw_start_o        (sw_start_o),
+      .sw_tbl_o          (sw_tbl_o),
+      .sw_busy_i         (sw_busy_i),
+      .sw_valid_i        (sw_valid_i),
+      .sw_rsp_i          (sw_rsp_i),
+      .sw_index_i        (sw_index_i),
+      .sw_pop_o          (sw_pop_o),
+      .walk_level_o      (walk_level),
+      .chunk_o           (chunk),
+      .walk_entry_o      (walk_entry),
+      .walk_index_o      (walk_index),
+      .walk_word_o       (walk_word),
+      .walk_chunk_o      (walk_chunk),
+      .eval_word_o       (eval_word),
+      .eval_index_o      (eval_index),
+      .wq_push_o         (wq_push_o),
+      .wq_op_o           (wq_op_o),
+      .wq_full_i         (wq_full_i),
+      .seed_push_o       (seed_push),
+      .seed_chunk_o      (seed_chunk),
+      .seed_index_o      (seed_index),
+      .seed_free_i       (seed_free),
+      .engine_op_valid_i (engine_op_valid),
+      .engine_op_i       (engine_op),
+      .engine_op_queue_i (engine_op_queue),
+      .engine_op_ready_o (engine_op_ready),
+      .engine_idle_i     (engine_idle),
+      .engine_err_i      (engine_err),
+      .engine_err_ready_o(engine_err_ready),
+      .leaf_capture_o    (leaf_capture),
+      .header_load_o     (header_load),
+      .pop_start_o       (pop_start),
+      .pop_return_o      (pop_return),
+      .chunk_write_o     (chunk_write),
+      .emit_start_o      (emit_start),
+      .emit_advance_o    (emit_advance),
+      .pool_short_i      (pool_short),
+      .pool_dead_i       (pool_dead),
+      .pop_busy_i        (pop_busy),
+      .pop_failed_i      (pop_failed),
+      .emit_done_i       (emit_done),
+      .split_op_i        (split_op),
+      .split_queue_i     (split_queue),
+      .link_op_i         (link_op),
+      .leaf_level_i      (leaf_level),
+      .rec_read_o        (rec_read),
+      .rec_read_level_o  (rec_read_level),
+      .rec_read_id_o     (rec_read_id),
+      .rec_want_set_o    (rec_want_set),
+      .rec_want_i        (rec_want),
+      .rec_ready_i       (rec_ready),
+      .rec_bad_i         (rec_bad),
+      .range_update_o    (range_update),
+      .range_close_o     (range_close),
+      .leaf_close_o      (leaf_close),
+      .parent_close_o    (parent_close),
+      .rebuilt_close_o   (rebuilt_close),
+      .range_collapse_i  (range_collapse),
+      .parent_collapse_i (parent_collapse),
+      .rebuilt_collapse_i(rebuilt_collapse),
+      .reclaim_fire_o    (reclaim_fire),
+      .parent_level_i    (parent_level),
+      .unlink_op_i       (unlink_op),
+      .col_addr_i        (col_addr),
+      .col_header_load_o (col_header_load),
+      .col_header_o      (col_header),
+      .reclaim_busy_i    (reclaim_busy),
+      .reclaim_room_i    (reclaim_room),
+      .reclaiming_i      (pool_reclaiming_i != '0),
+      .rebuild_fire_o    (rebuild_fire),
+      .rebuild_pend_i    (rebuild_pend),
+      .rebuild_busy_i    (rebuild_busy),
+      .meta_write_busy_i (meta_write_busy),
+      .seq_commit_o      (seq_commit_o),
+      .seq_abort_o       (seq_abort_o),
+      .cmd_end_o         (cmd_end_o),
+      .cmd_end_seq_o     (cmd_end_seq_o),
+      .cmd_end_cpl_o     (cmd_end_cpl_o),
+      .inflight_i        (inflight_i),
+      .drained_i         (drained_i),
+      .err_o             (err_o)
   );
 
-  // ===========================================================================
-  // Operation emitter
-  // ===========================================================================
-
-  hf_planner_emit #(
-      .WQ_IDX_W(WQ_IDX_W)
-  ) u_emit (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .seq_i            (seq_q),
-      .header_i         (new_header_q),
-      .load_i           (emit_load),
-      .load_op_i        (emit_load_op),
-      .load_op_data_i   (emit_load_op_data),
-      .load_queue_i     (emit_load_queue),
-      .load_hdr_i       (emit_load_hdr),
-      .load_chunk_i     (emit_load_chunk),
-      .load_level_i     (emit_load_level),
-      .load_index_i     (emit_load_index),
-      .free_o           (emit_free),
-      .idle_o           (emit_idle),
-      .seed_push_o      (seed_push),
-      .seed_chunk_o     (seed_chunk),
-      .seed_index_o     (seed_index),
-      .seed_free_i      (seed_free),
-      .engine_op_valid_i(engine_op_valid),
-      .engine_op_i      (engine_op),
-      .engine_op_queue_i(engine_op_queue),
-      .engine_op_ready_o(engine_op_ready),
-      .wq_push_o        (wq_push_o),
-      .wq_op_o          (wq_op_o),
-      .wq_full_i        (wq_full_i)
-  );
+  assign seq_id_o  = seq_q;
+  assign is_delete = (cmd_q.opcode == 8'(OP_DELETE));
 
   // ===========================================================================
   // Split
@@ -737,142 +646,6 @@ module hf_planner
       .err_ready_i     (engine_err_ready),
       .idle_o          (engine_idle)
   );
-  // ===========================================================================
-  // Plan back
-  // ===========================================================================
-
-  hf_planner_back #(
-      .WQ_IDX_W(WQ_IDX_W)
-  ) u_back (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .take_i             (take),
-      .ready_o            (back_ready),
-      .idle_o             (back_idle),
-      .decode_o           (back_decode),
-      .ending_o           (back_ending),
-      .linking_o          (back_linking),
-      .quiet_i            (quiet),
-      .cmd_i              (cmd_q),
-      .seq_i              (seq_q),
-      .bad_opcode_i       (bad_opcode),
-      .bad_arg_i          (bad_arg),
-      .root_route_i       (root_route),
-      .root_level_i       (root_level),
-      .single_word_i      (single_word),
-      .walk_req_i         (walk_req),
-      .rb_req_i           (rb_req),
-      .rb_lane_i          (rb_lane),
-      .shared_op_i        (shared_op),
-      .target_i           (target_q),
-      .range_words_i      (range_words_q),
-      .prefix_i           (prefix_q),
-      .new_header_i       (new_header_q),
-      .rsp_valid_i        (rsp_valid),
-      .rsp_i              (back_rsp),
-      .rsp_pop_o          (rsp_pop),
-      .one_now_o          (one_now),
-      .one_req_o          (one_req),
-      .walk_reset_o       (walk_reset),
-      .walk_step_o        (walk_step),
-      .walk_capture_o     (walk_capture),
-      .range_start_o      (range_start),
-      .range_chunk_o      (range_chunk),
-      .scan_start_o       (scan_start),
-      .write_start_o      (write_start),
-      .range_active_o     (range_active),
-      .sweeping_o         (sweeping),
-      .throttle_o         (throttle),
-      .eval_pop_o         (eval_pop),
-      .check_o            (check),
-      .walk_level_i       (walk_level),
-      .chunk_i            (chunk),
-      .walk_entry_i       (walk_entry),
-      .walk_chunk_i       (walk_chunk),
-      .eval_word_i        (eval_word),
-      .eval_write_lanes_i (eval_write_lanes),
-      .eval_header_lanes_i(eval_header_lanes),
-      .eval_held_i        (eval_held),
-      .eval_shorter_i     (eval_shorter),
-      .eval_addr_i        (eval_addr),
-      .eval_index_i       (eval_index),
-      .eval_last_i        (eval_last),
-      .check_done_i       (check_done),
-      .held_i             (held),
-      .shorter_i          (shorter),
-      .change_i           (change),
-      .ecc_i              (ecc),
-      .emit_load_o        (emit_load),
-      .emit_load_op_o     (emit_load_op),
-      .emit_load_op_data_o(emit_load_op_data),
-      .emit_load_queue_o  (emit_load_queue),
-      .emit_load_hdr_o    (emit_load_hdr),
-      .emit_load_chunk_o  (emit_load_chunk),
-      .emit_load_level_o  (emit_load_level),
-      .emit_load_index_o  (emit_load_index),
-      .emit_free_i        (emit_free),
-      .emit_idle_i        (emit_idle),
-      .sw_start_o         (sw_start_o),
-      .sw_busy_i          (sw_busy_i),
-      .sw_valid_i         (sw_valid_i),
-      .sw_double_i        (sw_rsp_i.double),
-      .sw_pop_o           (sw_pop_o),
-      .leaf_capture_o     (leaf_capture),
-      .header_load_o      (header_load),
-      .pop_start_o        (pop_start),
-      .pop_return_o       (pop_return),
-      .chunk_write_o      (chunk_write),
-      .emit_start_o       (emit_start),
-      .emit_advance_o     (emit_advance),
-      .pool_short_i       (pool_short),
-      .pool_dead_i        (pool_dead),
-      .pop_busy_i         (pop_busy),
-      .pop_failed_i       (pop_failed),
-      .emit_done_i        (emit_done),
-      .split_op_i         (split_op),
-      .split_queue_i      (split_queue),
-      .link_op_i          (link_op),
-      .leaf_level_i       (leaf_level),
-      .rec_read_o         (rec_read),
-      .rec_read_level_o   (rec_read_level),
-      .rec_read_id_o      (rec_read_id),
-      .rec_want_set_o     (rec_want_set),
-      .rec_want_i         (rec_want),
-      .rec_ready_i        (rec_ready),
-      .rec_bad_i          (rec_bad),
-      .range_update_o     (range_update),
-      .range_close_o      (range_close),
-      .leaf_close_o       (leaf_close),
-      .parent_close_o     (parent_close),
-      .rebuilt_close_o    (rebuilt_close),
-      .range_collapse_i   (range_collapse),
-      .parent_collapse_i  (parent_collapse),
-      .rebuilt_collapse_i (rebuilt_collapse),
-      .reclaim_fire_o     (reclaim_fire),
-      .parent_level_i     (parent_level),
-      .unlink_op_i        (unlink_op),
-      .col_addr_i         (col_addr),
-      .col_header_load_o  (col_header_load),
-      .col_header_o       (col_header),
-      .reclaim_busy_i     (reclaim_busy),
-      .reclaim_room_i     (reclaim_room),
-      .reclaiming_i       (pool_reclaiming_i != '0),
-      .rebuild_fire_o     (rebuild_fire),
-      .rebuild_pend_i     (rebuild_pend),
-      .rebuild_busy_i     (rebuild_busy),
-      .seq_commit_o       (seq_commit_o),
-      .seq_abort_o        (seq_abort_o),
-      .cmd_end_o          (cmd_end_o),
-      .cmd_end_seq_o      (cmd_end_seq_o),
-      .cmd_end_cpl_o      (cmd_end_cpl_o),
-      .inflight_i         (inflight_i),
-      .drained_i          (drained_i),
-      .engine_err_i       (engine_err),
-      .engine_err_ready_o (engine_err_ready),
-      .err_o              (err_o)
-  );
-
-  assign seq_id_o = seq_q;
 
   // ===========================================================================
   // Assertions
@@ -890,16 +663,12 @@ module hf_planner
     end
   end
 
-  `HF_ASSERT(a_take_when_ready, take |-> back_ready)
   `HF_ASSERT(a_commit_in_order, (seq_commit_o || seq_abort_o) |-> (seq_id_o == start_seq_q))
   `HF_ASSERT(a_replay_not_stale, replaying |-> !back_stale)
   `HF_ASSERT(a_seq_in_push, (wq_push_o != '0) |-> (wq_op_o.seq == seq_q))
-  `HF_ASSERT(a_fresh_before_link,
-             back_linking |-> (wq_op_o.cls == WQ_FRESH || wq_push_o == '0 || emit_done))
-  `HF_ASSERT(a_idle_quiet, back_idle |-> (emit_idle && engine_idle && back_reads_idle))
 
-  // Completions are not needed here, and the sweep flag is used by the walk alone
+  // Completions are not needed here
   logic unused;
-  assign unused = ^{done_valid_i, done_seq_i, scan, back_ending};
+  assign unused = ^{done_valid_i, done_seq_i};
 
 endmodule

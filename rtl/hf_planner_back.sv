@@ -33,11 +33,9 @@ module hf_planner_back
     input logic                            single_word_i,
     input hf_rd_req_t                      walk_req_i,
     input hf_rd_req_t                      rb_req_i,
-    input logic       [        LANE_W-1:0] rb_lane_i,
     input hf_wq_op_t                       shared_op_i,
     input logic       [       LEVEL_W-1:0] target_i,
     input logic       [ROOT_BITS-LANE_W:0] range_words_i,
-    input logic       [              63:0] prefix_i,
     input hf_header_t                      new_header_i,
 
     // Responses
@@ -64,15 +62,12 @@ module hf_planner_back
     input  logic       [   CHUNK_W-1:0]              chunk_i,
     // verilator lint_off UNUSEDSIGNAL
     input  hf_entry_t                                walk_entry_i,
+    input  hf_rd_req_t                               walk_next_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_i,
-    input  hf_word_t                                 eval_word_i,
     input  logic       [     LANES-1:0]              eval_write_lanes_i,
-    input  logic       [     LANES-1:0]              eval_header_lanes_i,
     input  logic                                     eval_held_i,
     input  logic                                     eval_shorter_i,
-    input  hf_rd_req_t                               eval_addr_i,
-    input  logic       [ ROOT_BITS-1:0]              eval_index_i,
     input  logic                                     eval_last_i,
     input  logic                                     check_done_i,
     input  logic                                     held_i,
@@ -81,16 +76,13 @@ module hf_planner_back
     input  logic                                     ecc_i,
 
     // Emitter
-    output logic                                   emit_load_o,
-    output logic                                   emit_load_op_o,
-    output hf_wq_op_t                              emit_load_op_data_o,
-    output logic      [ WQ_IDX_W-1:0]              emit_load_queue_o,
-    output logic      [    LANES-1:0]              emit_load_hdr_o,
-    output logic      [    LANES-1:0][CHUNK_W-1:0] emit_load_chunk_o,
-    output logic      [  LEVEL_W-1:0]              emit_load_level_o,
-    output logic      [ROOT_BITS-1:0]              emit_load_index_o,
-    input  logic                                   emit_free_i,
-    input  logic                                   emit_idle_i,
+    output logic                     emit_load_o,
+    output logic                     emit_load_op_o,
+    output hf_wq_op_t                emit_load_op_data_o,
+    output logic      [WQ_IDX_W-1:0] emit_load_queue_o,
+    output logic                     emit_load_range_o,
+    input  logic                     emit_free_i,
+    input  logic                     emit_idle_i,
 
     // Level-16 sweep
     output logic sw_start_o,
@@ -146,19 +138,21 @@ module hf_planner_back
     input  logic                     rebuild_pend_i,
     input  logic                     rebuild_busy_i,
 
-    // Sequencer
-    output logic                seq_commit_o,
-    output logic                seq_abort_o,
-    output logic                cmd_end_o,
-    output logic    [SEQ_W-1:0] cmd_end_seq_o,
-    output hf_cpl_t             cmd_end_cpl_o,
-    input  logic    [      3:0] inflight_i,
-    input  logic                drained_i,
+    // Lifecycle
+    output logic             commit_o,
+    output logic             abort_o,
+    output logic             fail_o,
+    output hf_status_e       fail_status_o,
+    output logic             readback_o,
+    output logic             end_o,
+    output logic             barrier_o,
+    input  logic             barrier_waited_i,
+    input  logic       [3:0] inflight_i,
+    input  logic             drained_i,
 
-    // Error reports
-    input  hf_err_rpt_t engine_err_i,
-    output logic        engine_err_ready_o,
-    output hf_err_rpt_t err_o
+    // Uncorrectable words
+    output logic word_err_o,
+    output logic col_err_o
 );
 
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
@@ -194,55 +188,43 @@ module hf_planner_back
     S_END
   } state_e;
 
-  state_e                                     state_q;
-  state_e                                     state_d;
-  logic                                       end_fire;
-  logic                                       end_ready;
-  logic                                       cmd_end_q;
-  logic        [      SEQ_W-1:0]              end_seq_q;
-  hf_cpl_t                                    end_cpl_q;
-  logic                                       is_add;
-  logic                                       is_delete;
-  hf_status_e                                 status_q;
-  hf_status_e                                 status_d;
-  logic        [           31:0]              data_q;
-  logic        [           31:0]              data_d;
-  logic                                       commit_d;
-  logic                                       abort_d;
-  logic                                       seq_commit_q;
-  logic                                       seq_abort_q;
-  logic                                       err_d;
-  logic                                       col_err_d;
-  hf_err_rpt_t                                err_q;
-  logic        [            1:0]              barrier_wait_q;
-  logic                                       fail_req;
-  hf_status_e                                 fail_status;
-  logic                                       range_single;
-  logic                                       range_emit;
-  hf_word_t                                   rsp_word;
-  hf_header_t                                 rsp_header;
+  state_e                                    state_q;
+  state_e                                    state_d;
+  logic                                      end_ready;
+  logic                                      end_fire;
+  logic                                      commit_d;
+  logic                                      abort_d;
+  logic                                      err_d;
+  logic                                      readback_d;
+  logic                                      is_add;
+  logic                                      is_delete;
+  logic                                      fail_req;
+  hf_status_e                                fail_status;
+  logic                                      range_single;
+  logic                                      range_emit;
+  hf_header_t                                rsp_header;
 
   // The level index is 3 bits wide, so the chunks are widened to eight levels
-  logic        [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
-  assign walk_chunk     = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
+  logic       [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
+  assign walk_chunk        = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
 
-  assign is_add         = (cmd_i.opcode == 8'(OP_ADD));
-  assign is_delete      = (cmd_i.opcode == 8'(OP_DELETE));
-  assign rsp_word       = hf_word_t'(rsp_i.data);
-  assign rsp_header     = hf_header_t'(rsp_i.data[HDR_DATA_W-1:0]);
-  assign range_active_o = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
-  assign sweeping_o     = (state_q == S_SWEEP);
-  assign range_emit     = range_active_o || sweeping_o;
-  assign throttle_o     = (state_q inside {S_RANGE_ONE, S_WRITE});
-  assign walk_capture_o = (state_q == S_WALK) && rsp_valid_i;
+  assign is_add            = (cmd_i.opcode == 8'(OP_ADD));
+  assign is_delete         = (cmd_i.opcode == 8'(OP_DELETE));
+  assign rsp_header        = hf_header_t'(rsp_i.data[HDR_DATA_W-1:0]);
+  assign range_active_o    = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
+  assign sweeping_o        = (state_q == S_SWEEP);
+  assign range_emit        = range_active_o || sweeping_o;
+  assign emit_load_range_o = emit_load_o && range_emit;
+  assign throttle_o        = (state_q inside {S_RANGE_ONE, S_WRITE});
+  assign walk_capture_o    = (state_q == S_WALK) && rsp_valid_i;
 
   // The next command is taken in the cycle the current one ends
-  assign end_ready      = (state_q == S_END) && quiet_i;
-  assign ready_o        = (state_q == S_IDLE) || end_ready;
-  assign idle_o         = (state_q == S_IDLE);
-  assign decode_o       = (state_q == S_DECODE);
-  assign ending_o       = (state_q == S_END);
-  assign linking_o      = (state_q == S_SPLIT_EMIT);
+  assign end_ready         = (state_q == S_END) && quiet_i;
+  assign ready_o           = (state_q == S_IDLE) || end_ready;
+  assign idle_o            = (state_q == S_IDLE);
+  assign decode_o          = (state_q == S_DECODE);
+  assign ending_o          = (state_q == S_END);
+  assign linking_o         = (state_q == S_SPLIT_EMIT);
 
   // ===========================================================================
   // Phase sequencing
@@ -253,18 +235,16 @@ module hf_planner_back
 
   always_comb begin
     state_d             = state_q;
-    status_d            = status_q;
-    data_d              = data_q;
     commit_d            = 1'b0;
     abort_d             = 1'b0;
     err_d               = 1'b0;
     rsp_pop_o           = 1'b0;
     end_fire            = 1'b0;
+    readback_d          = 1'b0;
     fail_req            = 1'b0;
     fail_status         = ST_OK;
     one_now_o           = 1'b0;
     one_req_o           = '0;
-    walk_reset_o        = 1'b0;
     walk_step_o         = 1'b0;
     range_start_o       = 1'b0;
     range_chunk_o       = '0;
@@ -277,10 +257,6 @@ module hf_planner_back
     emit_load_op_o      = 1'b0;
     emit_load_op_data_o = '0;
     emit_load_queue_o   = '0;
-    emit_load_hdr_o     = '0;
-    emit_load_chunk_o   = '0;
-    emit_load_level_o   = '0;
-    emit_load_index_o   = '0;
     leaf_capture_o      = 1'b0;
     header_load_o       = 1'b0;
     pop_start_o         = 1'b0;
@@ -298,24 +274,15 @@ module hf_planner_back
     parent_close_o      = 1'b0;
     rebuilt_close_o     = 1'b0;
     reclaim_fire_o      = 1'b0;
-    rebuild_fire_o      = 1'b0;
-    col_header_load_o   = 1'b0;
-    col_header_o        = '0;
-    col_err_d           = 1'b0;
-    sw_start_o          = 1'b0;
-    sw_pop_o            = 1'b0;
 
     unique case (state_q)
       S_IDLE: begin
         if (take_i) begin
-          state_d  = S_DECODE;
-          status_d = ST_OK;
-          data_d   = '0;
+          state_d = S_DECODE;
         end
       end
 
       S_DECODE: begin
-        walk_reset_o = 1'b1;
         if (bad_opcode_i) begin
           fail_req    = 1'b1;
           fail_status = ST_BAD_OPCODE;
@@ -373,14 +340,8 @@ module hf_planner_back
               end
             end else begin
               walk_step_o = 1'b1;
-              one_now_o = 1'b1;
-              one_req_o = entry_addr(
-                walk_level_i + 1'b1,
-                cmd_i.tbl,
-                walk_entry_i.payload,
-                key_index(
-                  prefix_i, walk_level_i + 1'b1)
-              );
+              one_now_o   = 1'b1;
+              one_req_o   = walk_next_i;
             end
           end else if (is_add) begin
             leaf_capture_o = 1'b1;
@@ -510,15 +471,13 @@ module hf_planner_back
       // have been performed first
       S_DRAIN: begin
         if (drained_i) begin
-          sw_start_o = 1'b1;
-          state_d    = S_SWEEP;
+          state_d = S_SWEEP;
         end
       end
 
       // Words with inheriting pivots from the sweep, in any order
       S_SWEEP: begin
-        if (sw_valid_i && emit_free_i) begin
-          sw_pop_o = 1'b1;
+        if (sw_pop_o) begin
           if (sw_double_i) begin
             err_d = 1'b1;
           end else begin
@@ -594,26 +553,16 @@ module hf_planner_back
             fail_req    = 1'b1;
             fail_status = ST_ECC_ERROR;
           end else begin
-            commit_d = 1'b1;
-            state_d  = S_END;
-            if (cmd_i.array < 6'(NUM_LEVELS)) begin
-              data_d = 32'(rsp_word[rb_lane_i]);
-            end else if (cmd_i.array < 6'(ARR_NH)) begin
-              data_d = 32'(rsp_i.data[HDR_DATA_W-1:0]);
-            end else if (cmd_i.array == 6'(ARR_NH)) begin
-              data_d = 32'(rsp_i.data[NH_DATA_W-1:0]);
-            end else if (cmd_i.array == 6'(ARR_GROUP)) begin
-              data_d = 32'(rsp_i.data[GROUPE_DATA_W-1:0]);
-            end else begin
-              data_d = 32'(rsp_i.data[BUCKETE_DATA_W-1:0]);
-            end
+            commit_d   = 1'b1;
+            readback_d = 1'b1;
+            state_d    = S_END;
           end
         end
       end
 
       // Every earlier command completed, lookups drained, no reclaim pending
       S_BARRIER: begin
-        if ((barrier_wait_q == '1) && (inflight_i == '0) && drained_i && !reclaiming_i) begin
+        if (barrier_waited_i && (inflight_i == '0) && drained_i && !reclaiming_i) begin
           commit_d = 1'b1;
           state_d  = S_END;
         end
@@ -641,11 +590,8 @@ module hf_planner_back
       // An uncorrectable header is reported and leaves an inheriting leaf
       S_COL_WAIT: begin
         if (rsp_valid_i) begin
-          rsp_pop_o         = 1'b1;
-          col_header_load_o = 1'b1;
-          col_header_o      = rsp_i.double ? '0 : rsp_header;
-          col_err_d         = rsp_i.double;
-          state_d           = S_COLLAPSE;
+          rsp_pop_o = 1'b1;
+          state_d   = S_COLLAPSE;
         end
       end
 
@@ -690,9 +636,6 @@ module hf_planner_back
       // rebuild reads wait for this command's queued writes, so the counts
       // already include the deletion or the unlink.
       S_REBUILD: begin
-        if (rebuild_pend_i && emit_idle_i) begin
-          rebuild_fire_o = 1'b1;
-        end
         if (!rebuild_pend_i && !rebuild_busy_i && rec_ready_i) begin
           rebuilt_close_o = 1'b1;
           state_d         = rebuilt_collapse_i ? S_COL_HDR : S_END;
@@ -704,16 +647,11 @@ module hf_planner_back
         if (rsp_valid_i) begin
           rsp_pop_o = 1'b1;
         end
-        if (rebuild_pend_i && emit_idle_i) begin
-          rebuild_fire_o = 1'b1;
-        end
         if (end_ready) begin
           end_fire = 1'b1;
           state_d  = S_IDLE;
           if (take_i) begin
-            state_d  = S_DECODE;
-            status_d = ST_OK;
-            data_d   = '0;
+            state_d = S_DECODE;
           end
         end
       end
@@ -721,25 +659,10 @@ module hf_planner_back
       default: state_d = S_IDLE;
     endcase
 
-    // Range words feed the emitter: the entry op, then child header rewrites
-    if (emit_load_o && range_emit) begin
-      emit_load_op_o = (eval_write_lanes_i != '0);
-      emit_load_op_data_o =
-          make_op(seq_i, WQ_LIVE, eval_addr_i, eval_write_lanes_i, WORD_DATA_W'(eval_word_i));
-      emit_load_queue_o = WQ_IDX_W'(target_i);
-      emit_load_hdr_o = eval_header_lanes_i;
-      for (int lane = 0; lane < LANES; lane++) begin
-        emit_load_chunk_o[lane] = eval_word_i[lane].payload;
-      end
-      emit_load_level_o = target_i + 1'b1;
-      emit_load_index_o = eval_index_i;
-    end
-
     // Fail the command: nothing of it was pushed, or the queues drop it
     if (fail_req) begin
-      status_d = fail_status;
-      abort_d  = 1'b1;
-      state_d  = S_END;
+      abort_d = 1'b1;
+      state_d = S_END;
     end
 
     // Start the range at the target level
@@ -754,77 +677,31 @@ module hf_planner_back
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= S_IDLE;
-      status_q       <= ST_OK;
-      data_q         <= '0;
-      seq_commit_q   <= 1'b0;
-      seq_abort_q    <= 1'b0;
-      cmd_end_q      <= 1'b0;
-      barrier_wait_q <= '0;
+      state_q <= S_IDLE;
     end else begin
-      state_q      <= state_d;
-      status_q     <= status_d;
-      data_q       <= data_d;
-      seq_commit_q <= commit_d;
-      seq_abort_q  <= abort_d;
-      cmd_end_q    <= end_fire;
-      if (state_q != S_BARRIER) begin
-        barrier_wait_q <= '0;
-      end else if (barrier_wait_q != '1) begin
-        barrier_wait_q <= barrier_wait_q + 1'b1;
-      end
+      state_q <= state_d;
     end
   end
 
-  // ===========================================================================
-  // Lifecycle and error report
-  // ===========================================================================
+  assign commit_o          = commit_d;
+  assign abort_o           = abort_d;
+  assign fail_o            = fail_req;
+  assign fail_status_o     = fail_status;
+  assign readback_o        = readback_d;
+  assign end_o             = end_fire;
+  assign barrier_o         = (state_q == S_BARRIER);
+  assign word_err_o        = err_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q       <= '0;
-      err_q.valid <= err_d || col_err_d;
-      if (col_err_d) begin
-        err_q.source <= SRC_PLANNER;
-        err_q.double <= 1'b1;
-        err_q.array  <= col_addr_i.array;
-        err_q.bank   <= col_addr_i.bank;
-        err_q.row    <= col_addr_i.row;
-      end else if (err_d) begin
-        err_q.source <= SRC_PLANNER;
-        err_q.double <= 1'b1;
-        err_q.array  <= eval_addr_i.array;
-        err_q.bank   <= eval_addr_i.bank;
-        err_q.row    <= eval_addr_i.row;
-      end
-    end
-  end
+  // Sweep words and the header of a collapsing chunk
+  assign sw_start_o        = (state_q == S_DRAIN) && drained_i;
+  assign sw_pop_o          = (state_q == S_SWEEP) && sw_valid_i && emit_free_i;
+  assign col_header_load_o = (state_q == S_COL_WAIT) && rsp_valid_i;
+  assign col_header_o      = (col_header_load_o && !rsp_i.double) ? rsp_header : '0;
+  assign col_err_o         = col_header_load_o && rsp_i.double;
 
-  assign err_o              = err_q.valid ? err_q : engine_err_i;
-  assign engine_err_ready_o = !err_q.valid;
-  assign seq_commit_o       = seq_commit_q;
-  assign seq_abort_o        = seq_abort_q;
-  assign cmd_end_o          = cmd_end_q;
-  assign cmd_end_seq_o      = end_seq_q;
-  assign cmd_end_cpl_o      = end_cpl_q;
-
-  // The record is kept because the next command may be taken at the end
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_seq_q <= '0;
-      end_cpl_q <= '0;
-    end else if (end_fire) begin
-      end_seq_q        <= seq_i;
-      end_cpl_q        <= '0;
-      end_cpl_q.tag    <= cmd_i.tag;
-      end_cpl_q.opcode <= cmd_i.opcode;
-      end_cpl_q.status <= status_q;
-      end_cpl_q.data   <= (status_q == ST_OK) ? data_q : '0;
-    end
-  end
-
+  // Rebuilds and the walk reset
+  assign rebuild_fire_o    = (state_q inside {S_REBUILD, S_END}) && rebuild_pend_i && emit_idle_i;
+  assign walk_reset_o      = (state_q == S_DECODE);
 
   // ===========================================================================
   // Assertions
@@ -833,16 +710,13 @@ module hf_planner_back
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_commit_xor_abort, !(seq_commit_o && seq_abort_o))
-  `HF_ASSERT(a_end_one, cmd_end_o |=> !cmd_end_o)
   `HF_ASSERT(a_parent_level_range,
              (state_q == S_RECLAIM) |-> (parent_level_i < LEVEL_W'(NUM_LEVELS)))
-  `HF_ASSERT(a_commit_once, seq_commit_o |-> (state_q != S_IDLE))
+  `HF_ASSERT(a_commit_once, commit_d |=> (state_q != S_IDLE))
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
-  `HF_ASSERT_KNOWN(a_known_end, cmd_end_o)
 
-  // Only the valid bit of a root header decides
+  // Only the uncorrectable flag of a response decides
   logic unused;
-  assign unused = ^{rsp_i.single, rsp_header};
+  assign unused = rsp_i.single;
 
 endmodule

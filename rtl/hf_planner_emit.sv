@@ -15,17 +15,22 @@ module hf_planner_emit
     input logic       [SEQ_W-1:0] seq_i,
     input hf_header_t             header_i,
 
-    // One entry or single op plus up to four child header rewrites
-    input  logic                                   load_i,
-    input  logic                                   load_op_i,
-    input  hf_wq_op_t                              load_op_data_i,
-    input  logic      [ WQ_IDX_W-1:0]              load_queue_i,
-    input  logic      [    LANES-1:0]              load_hdr_i,
-    input  logic      [    LANES-1:0][CHUNK_W-1:0] load_chunk_i,
-    input  logic      [  LEVEL_W-1:0]              load_level_i,
-    input  logic      [ROOT_BITS-1:0]              load_index_i,
-    output logic                                   free_o,
-    output logic                                   idle_o,
+    // One single op, or one range word plus up to four child header rewrites
+    input  logic                     load_i,
+    input  logic                     load_op_i,
+    input  hf_wq_op_t                load_op_data_i,
+    input  logic      [WQ_IDX_W-1:0] load_queue_i,
+    input  logic                     load_range_i,
+    output logic                     free_o,
+    output logic                     idle_o,
+
+    // Range word at the target level
+    input logic       [  LEVEL_W-1:0] target_i,
+    input hf_word_t                   word_i,
+    input logic       [    LANES-1:0] write_lanes_i,
+    input logic       [    LANES-1:0] header_lanes_i,
+    input hf_rd_req_t                 addr_i,
+    input logic       [ROOT_BITS-1:0] index_i,
 
     // Push engine: seeds out, header ops in
     output logic                      seed_push_o,
@@ -121,14 +126,24 @@ module hf_planner_emit
       hdr_chunk_q <= '0;
       hdr_level_q <= '0;
       hdr_index_q <= '0;
+    end else if (load_i && load_range_i) begin
+      op_valid_q  <= (write_lanes_i != '0);
+      op_q        <= make_op(seq_i, WQ_LIVE, addr_i, write_lanes_i, WORD_DATA_W'(word_i));
+      op_queue_q  <= WQ_IDX_W'(target_i);
+      hdr_pend_q  <= header_lanes_i;
+      hdr_level_q <= target_i + 1'b1;
+      hdr_index_q <= index_i;
+      for (int lane = 0; lane < LANES; lane++) begin
+        hdr_chunk_q[lane] <= word_i[lane].payload;
+      end
     end else if (load_i) begin
       op_valid_q  <= load_op_i;
       op_q        <= load_op_data_i;
       op_queue_q  <= load_queue_i;
-      hdr_pend_q  <= load_hdr_i;
-      hdr_chunk_q <= load_chunk_i;
-      hdr_level_q <= load_level_i;
-      hdr_index_q <= load_index_i;
+      hdr_pend_q  <= '0;
+      hdr_chunk_q <= '0;
+      hdr_level_q <= '0;
+      hdr_index_q <= '0;
     end else if (push_fire) begin
       if (op_valid_q) begin
         op_valid_q <= 1'b0;

@@ -54,12 +54,13 @@ module hf_planner_walk
     output logic                       one_valid_o,
 
     // Walk
-    output logic      [   LEVEL_W-1:0]              walk_level_o,
-    output logic      [   CHUNK_W-1:0]              chunk_o,
-    output hf_entry_t                               walk_entry_o,
-    output logic      [ ROOT_BITS-1:0]              walk_index_o,
-    output hf_word_t  [NUM_LEVELS-1:0]              walk_word_o,
-    output logic      [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_o,
+    output logic       [   LEVEL_W-1:0]              walk_level_o,
+    output logic       [   CHUNK_W-1:0]              chunk_o,
+    output hf_entry_t                                walk_entry_o,
+    output hf_rd_req_t                               walk_next_o,
+    output logic       [ ROOT_BITS-1:0]              walk_index_o,
+    output hf_word_t   [NUM_LEVELS-1:0]              walk_word_o,
+    output logic       [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_o,
 
     // Range
     output logic                       scan_o,
@@ -133,6 +134,9 @@ module hf_planner_walk
   assign rsp_word = hf_word_t'(rsp_i.data);
   assign walk_index_o = key_index(prefix_i, walk_level_q);
   assign walk_entry_o = rsp_word[walk_index_o[LANE_W-1:0]];
+  assign walk_next_o = entry_addr(
+      walk_level_q + 1'b1, tbl_i, walk_entry_o.payload, key_index(prefix_i, walk_level_q + 1'b1)
+  );
   assign eval_index_o = eval_index;
   assign eval_addr_o = entry_addr(target_i, tbl_i, chunk_q, eval_index);
 

@@ -31,6 +31,8 @@ UNIT_MAP = {
     "hf_planner_split.sv": ("planner",  "planner"),
     "hf_planner_meta.sv": ("planner",   "planner"),
     "hf_planner_back.sv": ("planner",   "planner"),
+    "hf_planner_plan.sv": ("planner",   "planner"),
+    "hf_planner_end.sv":  ("planner",   "planner"),
     "hf_planner_front.sv": ("planner",  "planner"),
     "hf_planner_port.sv": ("planner",   "planner"),
     "hf_push.sv":         ("planner",   "planner"),
