@@ -279,7 +279,10 @@ The planner has a walk front and a plan back, so that up to eight commands
 are in flight, as many as the sequencer has slots. The front takes commands
 in order, gives each its sequence number and decodes it. A command counts
 against the sequencer's slots and the completion FIFO from the cycle it is
-taken until its first commit or abort. For a single-entry add, delete or
+taken until its completion is posted. The front counts it until its first
+commit or abort, and from then on the sequencer counts its slot as active,
+so the front takes a command only while fewer than eight are held, however
+long a committed command's writes wait. For a single-entry add, delete or
 modify whose range is one word, and for a readback of any array word, the
 front issues the walk reads and the range read at once, with up to six such
 commands walking side by side and their reads interleaved on the read port.
@@ -546,11 +549,12 @@ operations write reachable state. The ordering rules are the following.
 
 The sequencer keeps one slot per command in flight, eight in all, indexed by
 the low bits of the sequence number. A slot counts the command's queued FRESH
-and LIVE operations. The pops of a cycle are counted into a register and
-taken off the counts in the next cycle, because a count that took them at
-once put the grant, the slot match and two adders on one path. A count is
-read as zero when it equals its pending pops, so head eligibility and
-completion see every pop in the cycle after it, as before.
+and LIVE operations. The pushes and pops of a cycle are registered and
+applied to the counts in the next cycle, because a count that took them at
+once put the push or the grant, the slot match and two adders on one path.
+A count is read as zero when no push is pending and it equals its pending
+pops, so head eligibility and completion see every push and pop in the cycle
+after it, as before.
 
 Bank scheduler
 --------------
@@ -621,12 +625,14 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 other cycle, and each level has its   level
                                 own header array
 Single-entry modify, 16 cycles  walks of up to six younger            IPv4 /24
-                                commands overlap the plan of the      about 5,
+                                commands overlap the plan of the      about 6,
                                 oldest, one range read and one        /32 about
-                                read-modify-write each, with one of   6.5, IPv6
-                                eight sequencer slots held until the  /48 about
-                                write is performed, and the back      9, /64
-                                takes 11 cycles per walked command    about 12
+                                read-modify-write each. The slowest   7, IPv6
+                                of the back (5 cycles and one per     /48 about
+                                replayed walk word), the read port    9, /64
+                                (0.56 reads per cycle, one read per   about 12.5
+                                level) and the eight slots gives the
+                                estimate
 =============================== ===================================== ==========
 
 Ordering model

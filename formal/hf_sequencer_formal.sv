@@ -570,6 +570,7 @@ module hf_sequencer_formal
             !u_sequencer.aborted_q[s] && !u_sequencer.ended_q[s] &&
             (u_sequencer.fresh_q[s] == u_sequencer.fresh_pops_q[s]) &&
             (u_sequencer.live_q[s] == u_sequencer.live_pops_q[s]) &&
+            !u_sequencer.fresh_push_q[s] && !u_sequencer.live_push_q[s] &&
             h_ended_q[s] && (h_fresh_q[s] == '0) && (h_live_q[s] == '0);
       end else begin
         slot_ok[s] &= (u_sequencer.active_q[s] == h_started_q[s]) &&
@@ -578,8 +579,8 @@ module hf_sequencer_formal
             (u_sequencer.ended_q[s] == h_ended_q[s]) &&
             (u_sequencer.fresh_pops_q[s] <= u_sequencer.fresh_q[s]) &&
             (u_sequencer.live_pops_q[s] <= u_sequencer.live_q[s]) &&
-            (u_sequencer.fresh_q[s] - u_sequencer.fresh_pops_q[s] == OPS_W'(h_fresh_q[s])) &&
-            (u_sequencer.live_q[s] - u_sequencer.live_pops_q[s] == OPS_W'(h_live_q[s])) &&
+            (u_sequencer.fresh_left[s] == OPS_W'(h_fresh_q[s])) &&
+            (u_sequencer.live_left[s] == OPS_W'(h_live_q[s])) &&
             (!h_ended_q[s] || (u_sequencer.cpl_q[s] == h_cpl_q[s]));
       end
     end

@@ -84,15 +84,19 @@ module hf_sequencer
   logic    [ SLOTS-1:0]             aborted_d;
   logic    [ SLOTS-1:0]             ended_q;
   logic    [ SLOTS-1:0]             ended_d;
-  logic    [ OPS_W-1:0]             fresh_q     [SLOTS];
-  logic    [ OPS_W-1:0]             fresh_d     [SLOTS];
-  logic    [ OPS_W-1:0]             live_q      [SLOTS];
-  logic    [ OPS_W-1:0]             live_d      [SLOTS];
-  logic    [ OPS_W-1:0]             fresh_pops_q[SLOTS];
-  logic    [ OPS_W-1:0]             live_pops_q [SLOTS];
+  logic    [ OPS_W-1:0]             fresh_q      [SLOTS];
+  logic    [ OPS_W-1:0]             fresh_d      [SLOTS];
+  logic    [ OPS_W-1:0]             live_q       [SLOTS];
+  logic    [ OPS_W-1:0]             live_d       [SLOTS];
+  logic    [ OPS_W-1:0]             fresh_pops_q [SLOTS];
+  logic    [ OPS_W-1:0]             live_pops_q  [SLOTS];
+  logic    [ SLOTS-1:0]             fresh_push_q;
+  logic    [ SLOTS-1:0]             live_push_q;
+  logic    [ OPS_W-1:0]             fresh_left   [SLOTS];
+  logic    [ OPS_W-1:0]             live_left    [SLOTS];
   logic    [ SLOTS-1:0]             fresh_zero;
   logic    [ SLOTS-1:0]             live_zero;
-  hf_cpl_t                          cpl_q       [SLOTS];
+  hf_cpl_t                          cpl_q        [SLOTS];
   logic    [ SEQ_W-1:0]             next_q;
   logic    [ SEQ_W-1:0]             next_d;
 
@@ -124,12 +128,14 @@ module hf_sequencer
     end
   end
 
-  // Pops reach the counts a cycle late, so a count is empty when it equals
-  // the pops still to be taken off it
+  // Pushes and pops reach the counts a cycle late, so a count is empty when
+  // no push is pending and it equals the pops still to be taken off it
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      fresh_zero[s] = (fresh_q[s] == fresh_pops_q[s]);
-      live_zero[s]  = (live_q[s] == live_pops_q[s]);
+      fresh_left[s] = fresh_q[s] - fresh_pops_q[s] + OPS_W'(fresh_push_q[s]);
+      live_left[s]  = live_q[s] - live_pops_q[s] + OPS_W'(live_push_q[s]);
+      fresh_zero[s] = !fresh_push_q[s] && (fresh_q[s] == fresh_pops_q[s]);
+      live_zero[s]  = !live_push_q[s] && (live_q[s] == live_pops_q[s]);
     end
   end
 
@@ -145,17 +151,12 @@ module hf_sequencer
     next_d      = next_q;
 
     for (int s = 0; s < SLOTS; s++) begin
-      fresh_d[s] = fresh_q[s] - fresh_pops_q[s];
-      live_d[s]  = live_q[s] - live_pops_q[s];
+      fresh_d[s] = fresh_left[s];
+      live_d[s]  = live_left[s];
 
       // Pushes
       if (any_push && (push_slot == SLOT_W'(s))) begin
         active_d[s] = 1'b1;
-        if (wq_op_i.cls == WQ_LIVE) begin
-          live_d[s] = live_d[s] + 1'b1;
-        end else begin
-          fresh_d[s] = fresh_d[s] + 1'b1;
-        end
       end
 
       // Commit and abort; the queues drop an aborted command's ops
@@ -200,6 +201,8 @@ module hf_sequencer
         fresh_pops_q[s] <= '0;
         live_pops_q[s]  <= '0;
       end
+      fresh_push_q <= '0;
+      live_push_q  <= '0;
     end else begin
       active_q    <= active_d;
       committed_q <= committed_d;
@@ -211,6 +214,8 @@ module hf_sequencer
         live_q[s]       <= live_d[s];
         fresh_pops_q[s] <= OPS_W'($countones(fresh_pop[s]));
         live_pops_q[s]  <= OPS_W'($countones(live_pop[s]));
+        fresh_push_q[s] <= any_push && (push_slot == SLOT_W'(s)) && (wq_op_i.cls != WQ_LIVE);
+        live_push_q[s]  <= any_push && (push_slot == SLOT_W'(s)) && (wq_op_i.cls == WQ_LIVE);
       end
     end
   end
@@ -420,9 +425,8 @@ module hf_sequencer
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
-    `HF_ASSERT(a_fresh_no_underflow, OPS_W'($countones(fresh_pop[s]
-               )) <= (fresh_q[s] - fresh_pops_q[s]))
-    `HF_ASSERT(a_live_no_underflow, OPS_W'($countones(live_pop[s])) <= (live_q[s] - live_pops_q[s]))
+    `HF_ASSERT(a_fresh_no_underflow, OPS_W'($countones(fresh_pop[s])) <= fresh_left[s])
+    `HF_ASSERT(a_live_no_underflow, OPS_W'($countones(live_pop[s])) <= live_left[s])
     `HF_ASSERT(a_fresh_pops_held, fresh_pops_q[s] <= fresh_q[s])
     `HF_ASSERT(a_live_pops_held, live_pops_q[s] <= live_q[s])
     `HF_ASSERT(a_popped_committed, (|(fresh_pop[s] | live_pop[s])) |-> committed_q[s])
