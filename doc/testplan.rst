@@ -233,6 +233,13 @@ Test                       Checks                                       Cover po
 ``hammered_upset``         Single-bit upset in a level-16 word, then    One record and ERR_SINGLE of 1,
                            in a level-24 word, that every lookup reads  word repaired, no record from a
                                                                         later readback or scrub
+``errlog`` (listed as       Single-bit upset in a hammered level-16      One record and one count per
+``errlog.repeat_upset``)   word, and again 64 cycles after its repair,  upset, the persistent error
+                           then a double-bit upset in an unused group   logged once over several passes
+                           word under ``SCRUB_RATE`` 1, a single-bit    and again after another record,
+                           upset in another group word, a group write   a new error logged once the
+                           over the failing word and a new double-bit   rewritten word was scrubbed
+                           upset in it                                  clean
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
 ``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record
@@ -260,10 +267,18 @@ Test                       Checks                                       Cover po
 Overlapped commands
 ===================
 
-The planner keeps up to four commands in flight, so the tests below send
+The planner keeps up to eight commands in flight, so the tests below send
 dependent commands back to back, in one burst or in a continuous stream, and
 check every lookup against its flight window and every status and readback
 against the model. They are kept in ``hf_tests_overlap.svh``.
+
+The window of ``random_overlap`` and ``random_overlap6`` is a parameter, the
+number of commands in flight, which is 8 unless ``+PLAN_DEPTH=n`` is given.
+The tests keep 64 beats per command in flight queued at the window, so the
+command FIFO stays fed between the periodic path checks, and their trains of
+walked commands are as long as the window, so every walk slot is filled by
+each train and taken again by the next. Slot use is not observed at the ports, so this holds by the
+construction of the stream.
 
 Each directed restart test repeats its case in 8 rounds. In every second
 round a modify of a /16 pivot over 40 inheriting level-32 chunks goes first,
@@ -276,15 +291,20 @@ rises by less than the number of such rounds. The tests are listed below.
 ================================ ============================================ ===============================
 Test                             Commands                                     Checks
 ================================ ============================================ ===============================
-``random_overlap``               300 groups of four dependent commands under  Every status and readback,
-                                 four /16s of one level-16 word, streamed:    lookups, pool counts against
-                                 lanes of one word, parent and child, a split the specification's pools
-                                 then a modify under the new chunk, modify
-                                 then delete, next-hop writes behind
-                                 modifies, failing commands behind one that
-                                 succeeds, readback behind a modify of the
-                                 same word, a barrier in the middle, a multi-
-                                 word range ahead of commands inside it
+``random_overlap``               300 groups of dependent commands under four  Every status and readback,
+                                 /16s of one level-16 word, streamed: lanes   lookups, pool counts against
+                                 of one word, parent and child, a split then  the specification's pools
+                                 a modify under the new chunk, modify then
+                                 delete, next-hop writes behind modifies,
+                                 failing commands behind one that succeeds,
+                                 readback behind a modify of the same word, a
+                                 barrier in the middle, a multi-word range
+                                 ahead of commands inside it, and in one
+                                 group of four a train of walked commands as
+                                 long as the planner's window, in which
+                                 command i and command i + d meet on one
+                                 word, d stepping from 1 to the window less
+                                 one
 ``random_overlap6``              The same in an IPv6 table, with /40, /48 and Header pushes under overlapped
                                  /56 in place of /16, /24 and /32             commands
 ``restart_walk16``               /16 route added over, or deleted from, a     Restart on the level-16 walk
@@ -345,6 +365,16 @@ Test                             Commands                                     Ch
                                  modify of the new /24 in one burst, every    the /24 in their flight window
                                  key under 10.1/16 so that its level-16 bank
                                  is hammered, 100 rounds
+``restart_fanout``               With the back held by a header push, an add  ``PLAN_RESTARTS`` rises by at
+                                 or delete of a /16 in lane 0 of one level-16 least two in every round, one
+                                 word and six /24 adds under pivots in lanes  count per restarted walk, paths
+                                 1 to 3 of that word, 8 rounds                read back
+``slot_wrap_hammer``             A modify of 10.70/16 whose level-16 bank     Statuses and completions in
+                                 every lookup hammers, then 10 to 13 modifies order, level-16 readback
+                                 of /16s in other banks, a readback of the    against the model, paths read
+                                 held entry and a second modify of it, 24     back
+                                 rounds, so the commands behind the held
+                                 write wrap every slot of the window
 ``no_space_inflight``            Level-56 pool exhausted, then /64 adds that  NO_SPACE, pool counts after
                                  need chunks at levels 32 or 24 to 56,        each add, retry OK after a
                                  between modifies, with half the lookups      delete

@@ -31,6 +31,9 @@ class hf_tests_overlap extends hf_tests;
   // Route whose modify keeps the planner back busy with a header push
   bit   [63:0] delay16 = v4(21, 1, 0, 0);
 
+  // Commands the planner keeps in flight, the back and its walk slots
+  int unsigned plan_depth = 8;
+
   function new(hf_env env);
     super.new(env);
   endfunction
@@ -38,6 +41,7 @@ class hf_tests_overlap extends hf_tests;
   // found is 0 for a name that this file does not hold
   task run_overlap(string name, output bit found);
     found = 1;
+    void'($value$plusargs("PLAN_DEPTH=%d", plan_depth));
     case (name)
       "meas_modify_rate32_short": meas_modify_rate_deep(0, 32, 2000, "modify_rate32_short");
       "meas_modify_rate32": meas_modify_rate_deep(0, 32, 100000, "modify_rate32");
@@ -46,8 +50,8 @@ class hf_tests_overlap extends hf_tests;
       "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 1500, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
-      "random_overlap": random_overlap(0);
-      "random_overlap6": random_overlap(1);
+      "random_overlap": random_overlap(0, plan_depth);
+      "random_overlap6": random_overlap(1, plan_depth);
       "restart_walk16": restart_case(0);
       "restart_walk24": restart_case(1);
       "restart_range": restart_case(2);
@@ -68,6 +72,8 @@ class hf_tests_overlap extends hf_tests;
       "readback_behind_push": readback_behind_push();
       "split_behind_push": split_behind_push();
       "split_then_modify_hammer": split_then_modify_hammer();
+      "slot_wrap_hammer": slot_wrap_hammer();
+      "restart_fanout": restart_fanout();
       "meas_modify_rate_v6_sorted":
       meas_modify_rate_deep(1, 48, 4000, "modify_rate_v6_sorted", 1, 1);
       "meas_modify_rate_v6_64_short":
@@ -378,7 +384,7 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   // ===========================================================================
-  // Random dependent commands, four in flight
+  // Random dependent commands, as many in flight as the planner keeps
   // ===========================================================================
 
   // Three tiers of prefixes under four neighbouring top prefixes: /16, /24 and /32 in an
@@ -447,10 +453,36 @@ class hf_tests_overlap extends hf_tests;
     end
   endtask
 
-  task random_overlap(bit ipv6);
+  // Walkable commands, one per slot: command i and command i + spacing meet on one
+  // mid-tier word, and no command splits, collapses or spans a range, so each is walked ahead
+  function void walk_train(int unsigned p, int unsigned depth, int unsigned spacing,
+                           int unsigned chunk_mid);
+    int unsigned words[$];
+    while (words.size() < spacing) begin
+      int unsigned w = $urandom_range(62);
+      if (!(w inside {words})) words.push_back(w);
+    end
+    for (int i = 0; i < depth; i++) begin
+      int unsigned b = 4 * words[i % spacing] + $urandom_range(3);
+      bit [63:0] prefix = tier(1, p, b);
+      if ($urandom_range(3) == 0)
+        void'(readback_entry(tier_table, tier_mid_level, chunk_mid, prefix));
+      else if (model.present(tier_table, tier_length[1], prefix))
+        void'(env.modify(tier_table, prefix, tier_length[1], env.any_nh()));
+      else void'(env.add(tier_table, prefix, tier_length[1], env.any_nh()));
+    end
+  endfunction
+
+  task random_overlap(bit ipv6, int unsigned depth);
     int unsigned chunk_mid[4];
     int unsigned groups = env.reduced ? 300 : 600;
-    int unsigned template_count[9];
+    int unsigned template_count[10];
+    int unsigned queued_beats = 64 * depth;
+    int unsigned spacing = 1;
+    if (depth < 2) begin
+      env.check(0, $sformatf("random_overlap needs two commands in flight, %0d given", depth));
+      return;
+    end
     tier_ipv6 = ipv6;
     tier_table = ipv6 ? 2 : 0;
     tier_length = ipv6 ? '{40, 48, 56} : '{16, 24, 32};
@@ -475,9 +507,12 @@ class hf_tests_overlap extends hf_tests;
     learn_chunks(chunk_mid);
     bfm.wr(hf_regs::CTRL, hf_regs::CTRL_COUNTER_CLEAR);
 
+    // One template in four is a train of walked commands as long as the planner's window,
+    // its spacing stepping through every distance that two commands in flight can have
+    env.note($sformatf("%0d commands in flight, %0d beats queued ahead", depth, queued_beats));
     stream_bursts();
     for (int g = 0; g < groups; g++) begin
-      int unsigned kind = $urandom_range(8);
+      int unsigned kind = $urandom_range(3) == 0 ? 9 : $urandom_range(8);
       int unsigned p = $urandom_range(3);
       int unsigned b = $urandom_range(tier_leaf_paths - 1);
       template_count[kind]++;
@@ -582,7 +617,7 @@ class hf_tests_overlap extends hf_tests;
           void'(env.barrier());
           void'(op_tier(1, p, b ^ 1));
         end
-        default: begin
+        8: begin
           // Range of several words ahead of single-entry commands in it
           void'(random_op(tier_table, tier(1, p, b & 8'hf0),
                           tier_length[1] - 4 + 2 * $urandom_range(1)));
@@ -590,8 +625,12 @@ class hf_tests_overlap extends hf_tests;
           void'(op_tier(2, p, b, $urandom_range(3)));
           void'(readback_top(p));
         end
+        default: begin
+          walk_train(p, depth, spacing, chunk_mid[p]);
+          spacing = spacing % (depth - 1) + 1;
+        end
       endcase
-      while (bfm.beat_q.size() > 256) @(posedge vif.clk);
+      while (bfm.beat_q.size() > queued_beats) @(posedge vif.clk);
       if (g % 75 == 74) begin
         hf_route_t r = present_route();
         env.wait_idle();
@@ -1434,6 +1473,110 @@ class hf_tests_overlap extends hf_tests;
   endtask
 
   // A split's link waits in a hammered level-16 bank while the modify behind it is ready
+  // ===========================================================================
+  // A window's worth of commands behind one whose write waits in a hammered bank
+  // ===========================================================================
+
+  // The oldest command commits at once but its write waits for an idle slot, so the
+  // commands behind it wrap the sequence numbers of every slot of the window
+  task slot_wrap_hammer();
+    bit [63:0] held = v4(10, 70, 0, 0);
+    int unsigned seconds[12] = '{0, 8, 12, 16, 20, 24, 28, 32, 40, 44, 48, 52};
+    bit [63:0] others[12];
+    bit [31:0] value;
+    bit [31:0] mask;
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(32, 0);
+    env.run(env.add(0, held, 16, 1));
+    foreach (others[i]) begin
+      others[i] = v4(11, seconds[i], 0, 0);
+      void'(env.add(0, others[i], 16, 2 + i % 8));
+    end
+    env.wait_idle();
+
+    // Every lookup reads the level-16 word of 10.68/14, in bank 1
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    hot(0, held, 16);
+    stream_bursts();
+    for (int round = 0; round < 24; round++) begin
+      int unsigned behind = plan_depth + 2 + round % 4;
+      void'(env.modify(0, held, 16, 1 + round % 4));
+      for (int i = 0; i < behind; i++)
+        void'(env.modify(0, others[(round + i) % 12], 16, env.any_nh()));
+      c = env.readback(hf_regs::ARR_ENT[0], held[63:48], 0);
+      model.predict_entry(0, 0, held, value, mask);
+      c.exp_data  = value;
+      c.data_mask = mask;
+      void'(env.modify(0, held, 16, 5 + round % 4));
+      env.wait_idle();
+    end
+    check_path(0, held, 1);
+    foreach (others[i]) check_path(0, others[i], 1);
+    note_restarts("slot wrap rounds done");
+  endtask
+
+  // ===========================================================================
+  // One write that restarts several younger walks
+  // ===========================================================================
+
+  // With the back held by a header push, the younger adds under lanes 1 to 3 of one
+  // level-16 word are walked while the older command waits, so its write to lane 0
+  // restarts every one of them that had read the word, at least two on any window
+  task restart_fanout();
+    int unsigned rounds = 8;
+    bit [31:0] first;
+    bit [31:0] last;
+    lookups_on();
+    src.uniform_pct = 10;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    setup_delay();
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [63:0] lane0 = v4(40, 4 * round, 0, 0);
+      src.hot.delete();
+      hot(0, delay16, 16);
+      hot(0, lane0, 14);
+
+      // Lanes 1 to 3 hold pivots, lane 0 is turned between own and inherited
+      default_bursts();
+      for (int j = 1; j < 4; j++) begin
+        env.run(env.add(0, v4(40, 4 * round + j, 0, 0), 16, 1 + j));
+        env.run(env.add(0, v4(40, 4 * round + j, 200, 0), 24, 5 + j));
+      end
+      if (round % 2) env.run(env.add(0, lane0, 16, 9));
+      env.wait_idle();
+      env.cycles(50);
+      restarts(first);
+
+      bfm.min_burst_beats = 40;
+      bfm.max_burst_beats = 40;
+      bfm.max_gap = 0;
+      void'(env.modify(0, delay16, 16, 3 + round % 8));
+      if (round % 2) void'(env.delete_route(0, lane0, 16));
+      else void'(env.add(0, lane0, 16, 10 + round));
+      for (int k = 0; k < 6; k++)
+        void'(env.add(0, v4(40, 4 * round + 1 + k % 3, 10 + k, 0), 24, 20 + k));
+      env.wait_idle();
+      restarts(last);
+      env.note($sformatf("round %0d: PLAN_RESTARTS rose by %0d", round, last - first));
+      env.check(last - first >= 2, $sformatf(
+                "round %0d: PLAN_RESTARTS rose by %0d after one write under two or more walks",
+                round, last - first));
+      default_bursts();
+      env.cycles(100);
+      check_path(0, lane0, 1);
+      for (int k = 0; k < 6; k++) check_path(0, v4(40, 4 * round + 1 + k % 3, 10 + k, 0), 1);
+    end
+    env.wait_idle();
+    check_pools_spec();
+  endtask
+
   task split_then_modify_hammer();
     bit [63:0] p24 = v4(10, 1, 5, 0);
     lookups_on();
