@@ -18,7 +18,7 @@ test that still fails is marked so, and is listed with its reason in the
 known-issues list. The seven rows after the first seventeen come from the
 review of that change, and their fixes are in the architecture. The last two
 rows come from the review of the change to eight commands in flight with six
-walks, and their fixes are not yet in the architecture.
+walks, and their fixes are in the architecture.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -122,22 +122,25 @@ the sequencer's slots at its               slot and its completion FIFO
 first commit, but the sequencer            entry from intake until its
 keeps its slot, indexed by the             completion is posted, and the
 low three bits of the sequence             front takes a command only
-number, until completion. A                while fewer than eight are held
-modify n commits and its write
-waits up to 128 cycles in a
-hammered bank, the front counts
-seven and takes command n + 8,
-whose operations land in the
-held command's slot
-The modify budget has the back    low      give the back's cycles per      ``meas_modify_rate_short``,
-take 11 cycles per walked                  walked command by the number of ``meas_modify_rate32_short``,
-command, which no length can               words it replays, and take each ``meas_modify_rate48_short``,
-then beat because the back plans           estimate from the slowest of    ``meas_modify_rate64_short``
-one command at a time, yet it              the back, the slots and the
-estimates about 5 cycles for an            read port
-IPv4 /24 and 6.5 for a /32. The
-11 cycles are those of a /64
-(six walk words and the range
-word replayed), and four slots
+number, until completion. A                while fewer than eight are
+modify n commits and its write             held. The design did so before
+waits up to 128 cycles in a                the review, because the front
+hammered bank, the front counts            counts a command until its
+seven and takes command n + 8,             first commit or abort and the
+whose operations land in the               sequencer counts its slot as
+held command's slot                        active from then until its
+                                           completion, so the front counts
+                                           eight in the failing case. The
+                                           architecture now says so
+The modify budget has the back    low      the back takes 5 cycles and one ``meas_modify_rate_short``,
+take 11 cycles per walked                  per replayed walk word, the     ``meas_modify_rate32_short``,
+command, which no length can               read port grants 0.56 reads per ``meas_modify_rate48_short``,
+then beat because the back plans           cycle and one read per level,   ``meas_modify_rate64_short``
+one command at a time, yet it              and each estimate is the        (7.35, 7.45, 9.49 and 12.68
+estimates about 5 cycles for an            slowest of the back, the read   cycles)
+IPv4 /24 and 6.5 for a /32. The            port and the slots, which gives
+11 cycles are those of a /64               about 6 cycles for an IPv4 /24,
+(six walk words and the range              7 for a /32, 9 for an IPv6 /48
+word replayed), and four slots             and 12.5 for a /64
 gave 7.79 and 9.28 cycles
 ================================= ======== =============================== ===============================
