@@ -359,6 +359,22 @@ module hf_planner_front
   end
 
   // ===========================================================================
+  // Read records and walk words
+  // ===========================================================================
+
+  // Data only, qualified by rec_valid_q and words_q. Kept out of the reset
+  // block, because an unreset register written there takes the reset into
+  // its enable, and the reset net has no buffer tree before layout.
+  always_ff @(posedge clk_i) begin
+    if (pass_take) begin
+      rec_q[pass_slot][level_q[pass_slot]] <= pass_req_i;
+    end
+    if (rsp_take) begin
+      word_q[rsp_slot][rsp_level] <= rsp_i;
+    end
+  end
+
+  // ===========================================================================
   // Slot state
   // ===========================================================================
 
@@ -441,16 +457,14 @@ module hf_planner_front
 
       // Record of each read, written when it passes the hazard check
       if (pass_take) begin
-        rec_q[pass_slot][level_q[pass_slot]]       <= pass_req_i;
         rec_valid_q[pass_slot][level_q[pass_slot]] <= 1'b1;
         rec_lanes_q[pass_slot][level_q[pass_slot]] <= read_lanes[pass_slot];
       end
 
       // Next read of the walk from the word just read
       if (rsp_take) begin
-        word_q[rsp_slot][rsp_level] <= rsp_i;
-        words_q[rsp_slot]           <= words_q[rsp_slot] + 1'b1;
-        walk_q[rsp_slot]            <= W_DONE;
+        words_q[rsp_slot] <= words_q[rsp_slot] + 1'b1;
+        walk_q[rsp_slot]  <= W_DONE;
         if (rsp_next) begin
           walk_q[rsp_slot]  <= (bypass && rd_ready_i) ? W_WAIT : W_ISSUE;
           level_q[rsp_slot] <= rsp_level + 1'b1;
