@@ -78,16 +78,25 @@ package hf_pkg;
     return ROOT_BITS + level * STRIDE;
   endfunction
 
-  // Rows per bank of each lookup-visible array
-  function automatic int unsigned entry_rows(int unsigned level);
+  // Rows per bank of each lookup-visible array. An array of fewer words than
+  // banks still gets one row in every bank.
+  function automatic int unsigned bank_rows(int unsigned words);
+    return (words + NUM_BANKS - 1) / NUM_BANKS;
+  endfunction
+
+  function automatic int unsigned entry_words(int unsigned level);
     if (level == 0) begin
-      return ((NUM_TABLES << ROOT_BITS) / LANES) / NUM_BANKS;
+      return (NUM_TABLES << ROOT_BITS) / LANES;
     end
-    return (pool_chunks(level) * CHUNK_WORDS) / NUM_BANKS;
+    return pool_chunks(level) * CHUNK_WORDS;
+  endfunction
+
+  function automatic int unsigned entry_rows(int unsigned level);
+    return bank_rows(entry_words(level));
   endfunction
 
   function automatic int unsigned header_rows(int unsigned level);
-    return pool_chunks(level) / NUM_BANKS;
+    return bank_rows(pool_chunks(level));
   endfunction
 
   localparam int unsigned NH_ROWS = NUM_NH / NUM_BANKS;
@@ -244,7 +253,7 @@ package hf_pkg;
   // Write queues: one per level, then one shared by next hop, group and bucket
   localparam int unsigned NUM_WQ = NUM_LEVELS + 1;
   localparam int unsigned WQ_SHARED = NUM_LEVELS;
-  localparam int unsigned WQ_DEPTH = 32;
+  localparam int unsigned WQ_DEPTH = IS_FORMAL ? 4 : 32;
 
   // Banked arrays behind the schedulers: entries, headers, then resolver tables
   localparam int unsigned NUM_HDR_ARRAYS = NUM_LEVELS - 1;
@@ -396,17 +405,59 @@ package hf_pkg;
     return prefix & ~(64'hffff_ffff_ffff_ffff >> level_base(level));
   endfunction
 
+  // ===========================================================================
+  // Bank mapping
+  // ===========================================================================
+
+  // Every entry word has a linear number: the table (level 16) or the chunk
+  // ID above the word's index in its table or chunk. The low BANK_W bits of
+  // that number select the bank and the rest the row. A chunk of eight or
+  // more words spreads its words across the banks. A chunk of fewer words
+  // than banks (one word in the formal configuration) takes its bank from
+  // the low chunk-ID bits, as a header does.
+  localparam int unsigned WORD_ADDR_W = CHUNK_W + ROOT_BITS;
+  localparam int unsigned CHUNK_WORD_BITS = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_INDEX_W = (CHUNK_WORDS > 1) ? CHUNK_WORD_BITS : 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [BANK_W-1:0] word_bank(logic [WORD_ADDR_W-1:0] word);
+    return word[BANK_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [ROW_W-1:0] word_row(logic [WORD_ADDR_W-1:0] word);
+    return ROW_W'(word >> BANK_W);
+  endfunction
+
+  // Chunk that holds the word in a bank and row
+  function automatic logic [CHUNK_W-1:0] word_chunk(logic [BANK_W-1:0] bank, logic [ROW_W-1:0] row);
+    return CHUNK_W'({row, bank} >> CHUNK_WORD_BITS);
+  endfunction
+
+  // Word of a chunk that holds an entry index
+  function automatic logic [WORD_INDEX_W-1:0] index_word(logic [ROOT_BITS-1:0] index);
+    return WORD_INDEX_W'(32'(index) >> LANE_W);
+  endfunction
+
+  // Linear number of a word of a chunk
+  function automatic logic [WORD_ADDR_W-1:0] chunk_word(logic [CHUNK_W-1:0] chunk,
+                                                        logic [WORD_ADDR_W-1:0] word);
+    return (WORD_ADDR_W'(chunk) << CHUNK_WORD_BITS) | word;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic hf_rd_req_t entry_addr(logic [LEVEL_W-1:0] level, logic [TABLE_W-1:0] tbl,
                                             logic [CHUNK_W-1:0] chunk, logic [ROOT_BITS-1:0] index);
     hf_rd_req_t addr;
-    addr.array = entry_array(int'(level));
-    addr.bank  = BANK_W'(index >> LANE_W);
+    logic [WORD_ADDR_W-1:0] word;
     if (level == '0) begin
-      addr.row = ROW_W'({tbl, index} >> (LANE_W + BANK_W));
+      word = WORD_ADDR_W'({tbl, index} >> LANE_W);
     end else begin
-      addr.row = ROW_W'({chunk, index[STRIDE-1:0]} >> (LANE_W + BANK_W));
+      word = chunk_word(chunk, WORD_ADDR_W'(index[STRIDE-1:0] >> LANE_W));
     end
+    addr.array = entry_array(int'(level));
+    addr.bank  = word_bank(word);
+    addr.row   = word_row(word);
     return addr;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -537,6 +588,13 @@ package hf_pkg;
   // Cycle at which the result leaves the pipeline
   localparam int unsigned LOOKUP_LATENCY = 32;
 
+  // A configuration with fewer levels delays the lookup by the cycles of the
+  // missing level stages, so that the resolver and the result keep the
+  // full-size timing
+  localparam int unsigned FULL_LEVELS = 7;
+  localparam int unsigned LEVEL_CYCLES = 3;
+  localparam int unsigned LEVEL_PAD = LEVEL_CYCLES * (FULL_LEVELS - NUM_LEVELS);
+
   // ===========================================================================
   // Register map (byte offsets on the register port)
   // ===========================================================================
@@ -579,8 +637,9 @@ package hf_pkg;
   localparam int unsigned IRQ_WIN_ERROR = 4;
   localparam int unsigned NUM_IRQ = 5;
 
-  localparam int unsigned CMD_FIFO_DEPTH = 512;
-  localparam int unsigned CPL_FIFO_DEPTH = 256;
+  // The formal configuration keeps its queues short for the solver
+  localparam int unsigned CMD_FIFO_DEPTH = IS_FORMAL ? 4 : 512;
+  localparam int unsigned CPL_FIFO_DEPTH = IS_FORMAL ? 4 : 256;
   localparam int unsigned ERRLOG_DEPTH = 16;
 
   // ===========================================================================
