@@ -29,10 +29,6 @@ module hf_level_stage
   localparam bit IS_ROOT = (LEVEL == 0);
   localparam int unsigned INDEX_W = IS_ROOT ? ROOT_BITS : STRIDE;
   localparam int unsigned INDEX_LSB = KEY_W - level_depth(LEVEL);
-  localparam int unsigned SLOT_W = LANE_W + BANK_W;
-  localparam int unsigned BANK_LSB = INDEX_LSB + LANE_W;
-  localparam int unsigned HIGH_LSB = INDEX_LSB + SLOT_W;
-  localparam int unsigned HIGH_W = INDEX_W - SLOT_W;
   localparam int unsigned LENGTH_BASE = IS_ROOT ? 0 : level_depth(LEVEL) - STRIDE;
 
   // IPv4 tables end at the level holding IPV4_DEPTH
@@ -55,8 +51,11 @@ module hf_level_stage
 
   hf_lk_ctx_t               access_q;
   hf_lk_ctx_t               mux_q;
-  logic       [  ROW_W-1:0] access_row;
-  logic       [  ROW_W-1:0] decide_row;
+  // The array field is fixed by the level
+  // verilator lint_off UNUSEDSIGNAL
+  hf_rd_req_t               access_addr;
+  hf_rd_req_t               decide_addr;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [INDEX_W-1:0] decide_index;
   logic                     access_ent_req;
   logic                     decide_ent_req;
@@ -68,22 +67,21 @@ module hf_level_stage
 
   assign decide_index = mux_q.key[INDEX_LSB+:INDEX_W];
 
-  // Level 16 rows are indexed by table, deeper rows by chunk
-  if (IS_ROOT) begin : g_table_row
-    assign access_row = ROW_W'({ctx_i.tbl, ctx_i.key[HIGH_LSB+:HIGH_W]});
-    assign decide_row = ROW_W'({mux_q.tbl, decide_index[INDEX_W-1:SLOT_W]});
-  end else begin : g_chunk_row
-    assign access_row = ROW_W'({ctx_i.chunk, ctx_i.key[HIGH_LSB+:HIGH_W]});
-    assign decide_row = ROW_W'({mux_q.chunk, decide_index[INDEX_W-1:SLOT_W]});
-  end
+  // Level 16 words are placed by table, deeper words by chunk
+  assign access_addr = entry_addr(
+      LEVEL_W'(LEVEL), ctx_i.tbl, ctx_i.chunk, ROOT_BITS'(ctx_i.key[INDEX_LSB+:INDEX_W])
+  );
+  assign decide_addr = entry_addr(
+      LEVEL_W'(LEVEL), mux_q.tbl, mux_q.chunk, ROOT_BITS'(decide_index)
+  );
 
   assign access_ent_req = entry_request(ctx_i.valid, ctx_i.bypass, ctx_i.ipv6);
 
   always_comb begin
     ent_acc_o      = '0;
     ent_acc_o.req  = access_ent_req;
-    ent_acc_o.bank = ctx_i.key[BANK_LSB+:BANK_W];
-    ent_acc_o.row  = access_row;
+    ent_acc_o.bank = access_addr.bank;
+    ent_acc_o.row  = access_addr.row;
 
     hdr_acc_o      = '0;
     hdr_acc_o.req  = !IS_ROOT && access_ent_req && ctx_i.walking;
@@ -219,8 +217,8 @@ module hf_level_stage
     err_ent_d.source   = SRC_LOOKUP;
     err_ent_d.double   = ent_double;
     err_ent_d.array    = ENT_ARRAY;
-    err_ent_d.bank     = decide_index[LANE_W+:BANK_W];
-    err_ent_d.row      = decide_row;
+    err_ent_d.bank     = decide_addr.bank;
+    err_ent_d.row      = decide_addr.row;
     err_ent_d.syndrome = ent_syndrome;
 
     err_hdr_d          = '0;
@@ -255,7 +253,7 @@ module hf_level_stage
 
   // Reset is sampled by disable iff in the assertion clock, not by logic
   /* verilator lint_off SYNCASYNCNET */
-  `HF_ASSERT_STATIC(a_index_shape, INDEX_W > SLOT_W)
+  `HF_ASSERT_STATIC(a_index_shape, INDEX_W >= LANE_W)
   `HF_ASSERT_STATIC(a_lane_count, LANES == (1 << LANE_W))
 
   `HF_ASSERT_KNOWN(a_ent_req_known, ent_acc_o.req)
