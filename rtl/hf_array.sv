@@ -61,7 +61,7 @@ module hf_array
 );
 
   localparam bit IS_ENTRY = (ARRAY < ARR_HDR_ROOT);
-  localparam bit SWEEP = (ARRAY == ARR_ENT_L16) && (ROWS >= NUM_TABLES * 2);
+  localparam bit SWEEP = (ARRAY == ARR_ENT_L16) && (ROWS >= entry_rows(0));
 
   // Entries clean to inherited, every other array to zero
   localparam logic [DATA_W-1:0] CLEAN_DATA = IS_ENTRY ? DATA_W'(CLEAN_WORD) : '0;
@@ -206,8 +206,9 @@ module hf_array
   // The planner starts a sweep only once the write queues have drained, so
   // no queued write can be missed.
   if (SWEEP) begin : g_sweep
-    localparam int unsigned TABLE_ROWS = ROWS / NUM_TABLES;
-    localparam int unsigned PTR_W = $clog2(TABLE_ROWS);
+    localparam int unsigned TABLE_WORDS = entry_words(0) / NUM_TABLES;
+    localparam int unsigned TABLE_ROWS = bank_rows(TABLE_WORDS);
+    localparam int unsigned PTR_W = (TABLE_ROWS > 1) ? $clog2(TABLE_ROWS) : 1;
     localparam int unsigned FIFO_DEPTH = 4;
     localparam int unsigned FILL_W = $clog2(FIFO_DEPTH + 1);
     localparam int unsigned FPTR_W = $clog2(FIFO_DEPTH);
@@ -231,12 +232,27 @@ module hf_array
     logic  [NUM_BANKS-1:0][FILL_W-1:0] cnt_q;
     logic  [NUM_BANKS-1:0]             keep;
     logic  [NUM_BANKS-1:0]             bank_pop;
-    kept_t                             kept     [NUM_BANKS];
-    kept_t                             head     [NUM_BANKS];
+    kept_t                             kept         [NUM_BANKS];
+    kept_t                             head         [NUM_BANKS];
     logic                              any;
     logic  [   BANK_W-1:0]             sel;
     logic                              head_err;
     logic                              finished;
+    logic  [NUM_BANKS-1:0]             unused_banks;
+
+    // A table of fewer words than banks has one row in some banks only
+    function automatic logic [WORD_ADDR_W-1:0] sweep_word(
+        logic [TABLE_W-1:0] tbl, logic [PTR_W-1:0] ptr, logic [BANK_W-1:0] bank);
+      logic [WORD_ADDR_W-1:0] row;
+      row = WORD_ADDR_W'(tbl) * WORD_ADDR_W'(TABLE_WORDS) / WORD_ADDR_W'(NUM_BANKS) +
+          WORD_ADDR_W'(ptr);
+      return (row << BANK_W) | WORD_ADDR_W'(bank);
+    endfunction
+
+    function automatic logic [ROW_W-1:0] sweep_row(logic [TABLE_W-1:0] tbl, logic [PTR_W-1:0] ptr,
+                                                   logic [BANK_W-1:0] bank);
+      return word_row(sweep_word(tbl, ptr, bank));
+    endfunction
 
     // Banks
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_bank
@@ -249,7 +265,10 @@ module hf_array
 
       assign sw_req[b] = active_q && !done_q[b] &&
           (32'(cnt_q[b]) + 32'(stage1_q[b]) + 32'(stage2_q[b]) < FIFO_DEPTH);
-      assign sw_row[b] = ROW_W'({tbl_q, ptr_q[b]});
+      assign sw_row[b] = sweep_row(tbl_q, ptr_q[b], BANK_W'(b));
+      assign unused_banks[b] = (sweep_word(
+          sw_tbl_i, '0, BANK_W'(b)
+      ) / WORD_ADDR_W'(TABLE_WORDS) != WORD_ADDR_W'(sw_tbl_i));
 
       hf_secded_dec #(
           .DATA_W(DATA_W)
@@ -321,7 +340,7 @@ module hf_array
         if (sw_start_i) begin
           active_q <= 1'b1;
           tbl_q    <= sw_tbl_i;
-          done_q   <= '0;
+          done_q   <= unused_banks;
           ptr_q    <= '0;
         end else begin
           if (finished) begin
@@ -352,10 +371,12 @@ module hf_array
     end
 
     // An error report waits for a cycle in which the scheduler reports none
-    assign head_err   = head[sel].single || head[sel].uncorrectable;
-    assign sw_busy_o  = active_q;
+    assign head_err = head[sel].single || head[sel].uncorrectable;
+    assign sw_busy_o = active_q;
     assign sw_valid_o = any && !(head_err && sched_err.valid);
-    assign sw_index_o = ROOT_BITS'({head[sel].ptr, sel, LANE_W'(0)});
+    assign sw_index_o = ROOT_BITS'((sweep_word(
+        tbl_q, head[sel].ptr, sel
+    ) % WORD_ADDR_W'(TABLE_WORDS)) << LANE_W);
 
     always_comb begin
       sw_rsp_o        = '0;
@@ -372,7 +393,7 @@ module hf_array
         err_o.double   = head[sel].uncorrectable;
         err_o.array    = ARRAY;
         err_o.bank     = sel;
-        err_o.row      = ROW_W'({tbl_q, head[sel].ptr});
+        err_o.row      = sweep_row(tbl_q, head[sel].ptr, sel);
         err_o.syndrome = head[sel].syndrome;
       end
     end
@@ -381,7 +402,7 @@ module hf_array
     /* verilator lint_off SYNCASYNCNET */
     `HF_ASSERT(a_sweep_pop_valid, sw_pop_i |-> sw_valid_o)
     `HF_ASSERT(a_sweep_start_idle, sw_start_i |-> !active_q)
-    `HF_ASSERT_STATIC(a_sweep_index, PTR_W + BANK_W + LANE_W == ROOT_BITS)
+    `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
   end else begin : g_no_sweep
     // Sweep controls are unused outside the level-16 entry array
     logic unused_sweep;
