@@ -66,7 +66,6 @@ module hf_chunk_alloc
   localparam int unsigned META_W = $bits(hf_meta_t);
   localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W);
   localparam int unsigned WORD_IDX_W = (CHUNK_WORDS > 1) ? $clog2(CHUNK_WORDS) : 1;
-  localparam int unsigned WORD_ROW_SHIFT = (WORD_IDX_W > BANK_W) ? WORD_IDX_W - BANK_W : 0;
   localparam int unsigned WAIT_SLOTS = 8;
   localparam int unsigned WBUF_SLOTS = 4;
   localparam int unsigned WBUF_IDX_W = $clog2(WBUF_SLOTS);
@@ -199,6 +198,7 @@ module hf_chunk_alloc
   logic         [CHUNK_WORDS-1:0] clean_mask_q;
   logic                           clean_ent_req_q;
   logic         [ WORD_IDX_W-1:0] clean_word_q;
+  logic         [WORD_ADDR_W-1:0] clean_addr;
   logic                           clean_hdr_req_q;
   logic         [ WORD_IDX_W-1:0] clean_next_word;
   logic                           release_chunk;
@@ -615,7 +615,7 @@ module hf_chunk_alloc
   // read-modify-write is in flight on the chunk. The scheduler samples the bit
   // after its scrub grant, so a word the scrub finds free stays free until its
   // clean pattern is written.
-  assign scrub_ent_id = ID_W'(scrub_ent_i.row >> WORD_ROW_SHIFT);
+  assign scrub_ent_id = ID_W'(word_chunk(scrub_ent_i.bank, scrub_ent_i.row));
   assign scrub_hdr_id = ID_W'({scrub_hdr_i.row, scrub_hdr_i.bank});
 
   assign pop_fenced = (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||
@@ -740,10 +740,11 @@ module hf_chunk_alloc
     end
   end
 
-  // Word w of chunk c sits in bank w[2:0], row {c, w[5:3]}
+  // Banks and rows as the package maps them
+  assign clean_addr       = chunk_word(CHUNK_W'(clean_id_q), WORD_ADDR_W'(clean_word_q));
   assign clean_ent_o.req  = clean_ent_req_q;
-  assign clean_ent_o.bank = BANK_W'(clean_word_q);
-  assign clean_ent_o.row  = (ROW_W'(clean_id_q) << WORD_ROW_SHIFT) | ROW_W'(clean_word_q >> BANK_W);
+  assign clean_ent_o.bank = word_bank(clean_addr);
+  assign clean_ent_o.row  = word_row(clean_addr);
 
   assign clean_hdr_o.req  = clean_hdr_req_q;
   assign clean_hdr_o.bank = BANK_W'(clean_id_q);
@@ -853,8 +854,9 @@ module hf_chunk_alloc
   `HF_ASSERT(a_push_was_taken, list_op == LIST_PUSH |-> !free_map_q[ID_W'(push_id_i)])
   `HF_ASSERT(a_release_was_taken, meta_op == META_CLEAN_WR |-> !free_map_q[clean_id_q])
   `HF_ASSERT(a_pop_from_map, pop_valid_o && !pop_err_o |-> popped_free_q)
-  `HF_ASSERT(a_scrub_ent_range, scrub_ent_i.req |-> 32'(scrub_ent_i.row >> WORD_ROW_SHIFT) < POOL)
-  `HF_ASSERT(a_scrub_hdr_range, scrub_hdr_i.req |-> 32'(scrub_hdr_i.row) < POOL / NUM_BANKS)
+  `HF_ASSERT(a_scrub_ent_range, scrub_ent_i.req |-> 32'(word_chunk(
+                                scrub_ent_i.bank, scrub_ent_i.row)) < POOL)
+  `HF_ASSERT(a_scrub_hdr_range, scrub_hdr_i.req |-> 32'({scrub_hdr_i.row, scrub_hdr_i.bank}) < POOL)
   `HF_ASSERT(
       a_fence_held,
       scrub_ent_i.req && scrub_ent_id == pop_id_q && pop_state_q == POP_CHECK |=> pop_state_q == POP_CHECK)
