@@ -79,6 +79,19 @@ module hf_scrubber
     return BUCKET_ROWS;
   endfunction
 
+  // An array of fewer words than banks leaves its upper banks unused
+  function automatic int unsigned sched_banks(int unsigned sched);
+    int unsigned words;
+    if (sched < NUM_LEVELS) begin
+      words = entry_words(sched);
+    end else if (sched < SCHED_NH) begin
+      words = pool_chunks(sched - NUM_LEVELS + 1);
+    end else begin
+      words = NUM_BANKS;
+    end
+    return (words < NUM_BANKS) ? words : NUM_BANKS;
+  endfunction
+
   // These read only some fields of a report
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_word(hf_err_rpt_t a, hf_err_rpt_t b);
@@ -401,7 +414,11 @@ module hf_scrubber
   // Walk position per array: bank first, then row
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_walk
     localparam int unsigned ROWS = sched_rows(s);
+    localparam int unsigned BANKS = sched_banks(s);
     logic walk_loaded;
+    logic walk_last_bank;
+
+    assign walk_last_bank = (walk_bank_q[s] == BANK_W'(BANKS - 1));
 
     assign walk_loaded = request_d[s].valid && !request_d[s].repair &&
         !(request_q[s].valid && !request_q[s].repair);
@@ -414,8 +431,8 @@ module hf_scrubber
       end else begin
         walk_due_q[s] <= (ROWS != 0) && (tick || (walk_due_q[s] && !walk_loaded));
         if (walk_granted[s]) begin
-          walk_bank_q[s] <= walk_bank_q[s] + BANK_W'(1);
-          if (walk_bank_q[s] == BANK_W'(NUM_BANKS - 1)) begin
+          walk_bank_q[s] <= walk_last_bank ? '0 : walk_bank_q[s] + BANK_W'(1);
+          if (walk_last_bank) begin
             walk_row_q[s] <= (32'(walk_row_q[s]) >= ROWS - 1) ? '0 : walk_row_q[s] + ROW_W'(1);
           end
         end
