@@ -12,7 +12,7 @@ module hf_push
     parameter int unsigned CHUNK_DEPTH = 4,
     parameter int unsigned SEED_CNT_W  = $clog2(SEED_DEPTH + 1),
     parameter int unsigned WQ_IDX_W    = $clog2(NUM_WQ),
-    parameter int unsigned RD_TAG_W    = LEVEL_W + $clog2(CHUNK_WORDS)
+    parameter int unsigned RD_TAG_W    = LEVEL_W + WORD_INDEX_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,7 +71,7 @@ module hf_push
   // Constants and helpers
   // ===========================================================================
 
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
   localparam int unsigned TAG_USED_W = LEVEL_W + WORD_IDX_W;
   localparam int unsigned SEED_W = CHUNK_W + ROOT_BITS;
   localparam int unsigned OP_DEPTH = 2;
@@ -93,53 +93,55 @@ module hf_push
   // ===========================================================================
 
   // Seeds
-  logic                         seed_pop;
-  logic                         seed_valid;
-  logic        [    SEED_W-1:0] seed_data;
-  logic        [   CHUNK_W-1:0] seed_chunk;
-  logic        [          63:0] seed_path;
+  logic                          seed_pop;
+  logic                          seed_valid;
+  logic        [     SEED_W-1:0] seed_data;
+  logic        [    CHUNK_W-1:0] seed_chunk;
+  logic        [           63:0] seed_path;
 
   // Chunks offered to each level
-  logic        [NUM_LEVELS-1:0] src_valid;
-  logic        [NUM_LEVELS-1:0] src_header;
-  logic        [   CHUNK_W-1:0] src_chunk        [NUM_LEVELS];
-  logic        [          63:0] src_path         [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] take_ready;
-  logic        [NUM_LEVELS-1:0] take;
-  logic        [NUM_LEVELS-1:0] op_gnt;
+  logic        [ NUM_LEVELS-1:0] src_valid;
+  logic        [ NUM_LEVELS-1:0] src_header;
+  logic        [    CHUNK_W-1:0] src_chunk        [NUM_LEVELS];
+  logic        [           63:0] src_path         [NUM_LEVELS];
+  logic        [ NUM_LEVELS-1:0] take_ready;
+  logic        [ NUM_LEVELS-1:0] take;
+  logic        [ NUM_LEVELS-1:0] op_gnt;
 
   // Level units
-  logic        [NUM_LEVELS-1:0] rebuild_sel;
-  logic        [NUM_LEVELS-1:0] unit_rd_valid;
-  logic        [   CHUNK_W-1:0] unit_rd_chunk    [NUM_LEVELS];
-  logic        [WORD_IDX_W-1:0] unit_rd_word     [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] unit_rd_gnt;
-  logic        [NUM_LEVELS-1:0] unit_rsp;
-  logic        [   CHUNK_W-1:0] unit_rsp_chunk   [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] unit_child_valid;
-  logic        [   CHUNK_W-1:0] unit_child_chunk [NUM_LEVELS];
-  logic        [          63:0] unit_child_path  [NUM_LEVELS];
-  logic        [NUM_LEVELS-1:0] unit_child_take;
-  logic        [NUM_LEVELS-1:0] record_req;
-  logic        [NUM_LEVELS-1:0] record_gnt;
-  logic        [NUM_LEVELS-1:0] unit_idle;
+  logic        [ NUM_LEVELS-1:0] rebuild_sel;
+  logic        [ NUM_LEVELS-1:0] unit_rd_valid;
+  logic        [    CHUNK_W-1:0] unit_rd_chunk    [NUM_LEVELS];
+  logic        [ WORD_IDX_W-1:0] unit_rd_word     [NUM_LEVELS];
+  logic        [ NUM_LEVELS-1:0] unit_rd_gnt;
+  logic        [ NUM_LEVELS-1:0] unit_rsp;
+  logic        [    CHUNK_W-1:0] unit_rsp_chunk   [NUM_LEVELS];
+  logic        [ NUM_LEVELS-1:0] unit_child_valid;
+  logic        [    CHUNK_W-1:0] unit_child_chunk [NUM_LEVELS];
+  logic        [           63:0] unit_child_path  [NUM_LEVELS];
+  logic        [ NUM_LEVELS-1:0] unit_child_take;
+  logic        [ NUM_LEVELS-1:0] record_req;
+  logic        [ NUM_LEVELS-1:0] record_gnt;
+  logic        [ NUM_LEVELS-1:0] unit_idle;
 
   // Header writes
-  logic                         op_push;
-  logic        [      OP_W-1:0] op_push_data;
-  logic                         op_pop;
-  logic        [      OP_W-1:0] op_data;
-  logic        [  OP_CNT_W-1:0] op_free;
+  logic                          op_push;
+  logic        [       OP_W-1:0] op_push_data;
+  logic                          op_pop;
+  logic        [       OP_W-1:0] op_data;
+  logic        [   OP_CNT_W-1:0] op_free;
 
   // Reads and responses
-  logic        [NUM_LEVELS-1:0] rd_sel;
-  logic        [   LEVEL_W-1:0] rsp_level;
-  logic        [WORD_IDX_W-1:0] rsp_word;
-  logic        [   CHUNK_W-1:0] rsp_chunk;
+  logic        [ NUM_LEVELS-1:0] rd_sel;
+  logic        [    LEVEL_W-1:0] rsp_level;
+  logic        [ WORD_IDX_W-1:0] rsp_word;
+  logic        [    CHUNK_W-1:0] rsp_chunk;
+  logic        [WORD_ADDR_W-1:0] rd_word          [NUM_LEVELS];
+  logic        [WORD_ADDR_W-1:0] rsp_addr;
 
   // Error report
-  hf_err_rpt_t                  err_q;
-  logic                         word_err;
+  hf_err_rpt_t                   err_q;
+  logic                          word_err;
 
   // ===========================================================================
   // Seeds
@@ -331,6 +333,10 @@ module hf_push
     end
   end
 
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_rd_word
+    assign rd_word[level] = chunk_word(unit_rd_chunk[level], WORD_ADDR_W'(unit_rd_word[level]));
+  end
+
   assign rd_valid_o  = (rd_sel != '0);
   assign unit_rd_gnt = rd_ready_i ? rd_sel : '0;
 
@@ -341,8 +347,8 @@ module hf_push
       if (rd_sel[level]) begin
         rd_tag_o       = RD_TAG_W'({LEVEL_W'(level), unit_rd_word[level]});
         rd_req_o.array = entry_array(level);
-        rd_req_o.bank  = unit_rd_word[level][BANK_W-1:0];
-        rd_req_o.row   = ROW_W'({unit_rd_chunk[level], unit_rd_word[level][WORD_IDX_W-1:BANK_W]});
+        rd_req_o.bank  = word_bank(rd_word[level]);
+        rd_req_o.row   = word_row(rd_word[level]);
       end
     end
   end
@@ -356,6 +362,8 @@ module hf_push
   assign {rsp_level, rsp_word} = rsp_tag_i[TAG_USED_W-1:0];
   assign rsp_pop_o = rsp_valid_i && !(err_q.valid && rsp_i.double);
   assign word_err = rsp_pop_o && rsp_i.double;
+
+  assign rsp_addr = chunk_word(rsp_chunk, WORD_ADDR_W'(rsp_word));
 
   always_comb begin
     rsp_chunk = '0;
@@ -393,8 +401,8 @@ module hf_push
       err_q.source <= SRC_PLANNER;
       err_q.double <= 1'b1;
       err_q.array  <= entry_array(int'(rsp_level));
-      err_q.bank   <= rsp_word[BANK_W-1:0];
-      err_q.row    <= ROW_W'({rsp_chunk, rsp_word[WORD_IDX_W-1:BANK_W]});
+      err_q.bank   <= word_bank(rsp_addr);
+      err_q.row    <= word_row(rsp_addr);
     end else begin
       for (int level = 1; level < NUM_LEVELS; level++) begin
         if (record_gnt[level]) begin

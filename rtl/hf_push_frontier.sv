@@ -34,7 +34,7 @@ module hf_push_frontier
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
   localparam int unsigned PARENT_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
   localparam int unsigned WORD_BITS = PARENT_BITS + WORD_IDX_W;
 

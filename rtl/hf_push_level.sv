@@ -39,14 +39,14 @@ module hf_push_level
     output hf_meta_t               meta_wr_data_o,
 
     // Word reads
-    output logic                                 rd_valid_o,
-    output logic       [            CHUNK_W-1:0] rd_chunk_o,
-    output logic       [$clog2(CHUNK_WORDS)-1:0] rd_word_o,
-    input  logic                                 rd_gnt_i,
-    input  logic                                 rsp_i,
-    input  logic       [$clog2(CHUNK_WORDS)-1:0] rsp_word_i,
-    input  hf_rd_rsp_t                           rsp_data_i,
-    output logic       [            CHUNK_W-1:0] rsp_chunk_o,
+    output logic                          rd_valid_o,
+    output logic       [     CHUNK_W-1:0] rd_chunk_o,
+    output logic       [WORD_INDEX_W-1:0] rd_word_o,
+    input  logic                          rd_gnt_i,
+    input  logic                          rsp_i,
+    input  logic       [WORD_INDEX_W-1:0] rsp_word_i,
+    input  hf_rd_rsp_t                    rsp_data_i,
+    output logic       [     CHUNK_W-1:0] rsp_chunk_o,
 
     // Children for the next level
     output logic               child_valid_o,
@@ -61,7 +61,7 @@ module hf_push_level
     output logic idle_o
 );
 
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
   localparam int unsigned PATH_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
   localparam bit HAS_CHILDREN = (LEVEL < NUM_LEVELS - 1);
   localparam int unsigned QUEUE_CNT_W = $clog2(CHUNK_DEPTH + 1);
