@@ -85,7 +85,7 @@ module hf_planner
   localparam int unsigned WQ_IDX_W = $clog2(NUM_WQ);
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
 
   // The push engine has priority on the shared read port. Responses return
   // in order, and the owner bit of the tag routes each to its consumer.
@@ -630,7 +630,7 @@ module hf_planner
       .chunk_i           (chunk),
       .rsp_word_i        (rsp_word),
       .eval_word_i       (eval_word),
-      .eval_word_index_i (eval_index[LANE_W+:WORD_IDX_W]),
+      .eval_word_index_i (index_word(eval_index)),
       .leaf_level_i      (leaf_level),
       .leaf_inherited_i  (leaf_inherited),
       .leaf_lane_i       (leaf_lane),

@@ -20,15 +20,15 @@ module hf_planner_meta
     input logic               delete_i,
 
     // Walk, range and split state
-    input hf_word_t [         NUM_LEVELS-1:0]              walk_word_i,
-    input logic     [         NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_i,
-    input logic     [            CHUNK_W-1:0]              chunk_i,
-    input hf_word_t                                        rsp_word_i,
-    input hf_word_t                                        eval_word_i,
-    input logic     [$clog2(CHUNK_WORDS)-1:0]              eval_word_index_i,
-    input logic     [            LEVEL_W-1:0]              leaf_level_i,
-    input logic                                            leaf_inherited_i,
-    input logic     [             LANE_W-1:0]              leaf_lane_i,
+    input hf_word_t [  NUM_LEVELS-1:0]              walk_word_i,
+    input logic     [  NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_i,
+    input logic     [     CHUNK_W-1:0]              chunk_i,
+    input hf_word_t                                 rsp_word_i,
+    input hf_word_t                                 eval_word_i,
+    input logic     [WORD_INDEX_W-1:0]              eval_word_index_i,
+    input logic     [     LEVEL_W-1:0]              leaf_level_i,
+    input logic                                     leaf_inherited_i,
+    input logic     [      LANE_W-1:0]              leaf_lane_i,
 
     // Record read: range chunk, split leaf chunk or collapse parent
     input  logic               read_i,
@@ -95,7 +95,7 @@ module hf_planner_meta
 );
 
   localparam int unsigned IDX_W = ROOT_BITS;
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
   localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
 
   // ===========================================================================
@@ -217,7 +217,7 @@ module hf_planner_meta
     logic     [     IDX_W-1:0] index;
     hf_word_t                  linked;
     index                       = key_index(prefix_i, leaf_level_i);
-    word                        = index[LANE_W+:WORD_IDX_W];
+    word                        = index_word(index);
     linked                      = walk_word[leaf_level_i];
     linked[leaf_lane_i].child   = 1'b1;
     leaf_rec                    = rec_q;
@@ -249,7 +249,7 @@ module hf_planner_meta
     hf_word_t                   after;
     parent_level = col_level_q - 1'b1;
     index = key_index(prefix_i, parent_level);
-    word = index[LANE_W+:WORD_IDX_W];
+    word = index_word(index);
     own = col_header_q.valid && (col_header_q.length > level_base(parent_level));
     leaf.child = 1'b0;
     leaf.inherited = !own;

@@ -67,7 +67,7 @@ module hf_planner_split
 
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
-  localparam int unsigned WORD_IDX_W = $clog2(CHUNK_WORDS);
+  localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
   // Level indices are 3 bits wide, so the new chunk IDs have eight entries
   localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
 
@@ -158,7 +158,7 @@ module hf_planner_split
         WORD_DATA_W'(word)
       );
     end else begin
-      index = range_base_i + IDX_W'((emit_step_q - 1'b1) << LANE_W);
+      index = range_base_i + IDX_W'(32'(emit_step_q - 1'b1) << LANE_W);
       for (int lane = 0; lane < LANES; lane++) begin
         if (range_lanes_i[lane]) begin
           word[lane] = own;
@@ -207,7 +207,7 @@ module hf_planner_split
       logic     [          63:0] path;
       hf_meta_t                  meta;
       index          = key_index(prefix_i, LEVEL_W'(level));
-      word_index     = index[LANE_W+:WORD_IDX_W];
+      word_index     = index_word(index);
       path           = chunk_path(prefix_i, LEVEL_W'(level));
       meta           = '0;
       meta.allocated = 1'b1;
@@ -217,8 +217,8 @@ module hf_planner_split
       if (LEVEL_W'(level) == target_i) begin
         meta.owns = CNT_W'(1) << (STRIDE - int'(level_length_i));
         for (int word = 0; word < CHUNK_WORDS; word++) begin
-          meta.dirty_mask[word] = (WORDS_W'(word) >= WORDS_W'(range_base_i >> LANE_W)) &&
-              (WORDS_W'(word) < WORDS_W'(range_base_i >> LANE_W) + range_words_i);
+          meta.dirty_mask[word] = (WORDS_W'(word) >= WORDS_W'(32'(range_base_i) >> LANE_W)) &&
+              (WORDS_W'(word) < WORDS_W'(32'(range_base_i) >> LANE_W) + range_words_i);
         end
       end else begin
         meta.pivots                   = CNT_W'(1);

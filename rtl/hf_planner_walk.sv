@@ -111,8 +111,8 @@ module hf_planner_walk
   assign seed_room = !throttle_i ||
       (32'(seed_free_i) >= LANES * (32'(issue_count_q - eval_count_q) + 2));
 
-  assign issue_index = range_base_i + IDX_W'(issue_count_q << LANE_W);
-  assign eval_index = sweep_i ? sweep_index_i : range_base_i + IDX_W'(eval_count_q << LANE_W);
+  assign issue_index = range_base_i + IDX_W'(32'(issue_count_q) << LANE_W);
+  assign eval_index = sweep_i ? sweep_index_i : range_base_i + IDX_W'(32'(eval_count_q) << LANE_W);
   assign range_req = entry_addr(target_i, tbl_i, chunk_q, issue_index);
   assign range_issue = range_active_i && !issue_stop_q && (issue_count_q < range_words_i) &&
       seed_room;
