@@ -43,20 +43,22 @@ module hf_planner_emit
     input  logic      [NUM_WQ-1:0] wq_full_i
 );
 
-  logic                                    op_valid_q;
-  hf_wq_op_t                               op_q;
-  logic       [ WQ_IDX_W-1:0]              op_queue_q;
-  logic       [    LANES-1:0]              hdr_pend_q;
-  logic       [    LANES-1:0][CHUNK_W-1:0] hdr_chunk_q;
-  logic       [  LEVEL_W-1:0]              hdr_level_q;
-  logic       [ROOT_BITS-1:0]              hdr_index_q;
-  logic       [    LANES-1:0]              hdr_first;
-  hf_rd_req_t                              hdr_addr;
-  logic       [   LANE_W-1:0]              hdr_lane;
-  logic                                    push_valid;
-  hf_wq_op_t                               push_op;
-  logic       [ WQ_IDX_W-1:0]              push_queue;
-  logic                                    push_fire;
+  logic                                        op_valid_q;
+  hf_wq_op_t                                   op_q;
+  logic       [     WQ_IDX_W-1:0]              op_queue_q;
+  logic       [        LANES-1:0]              hdr_pend_q;
+  logic       [        LANES-1:0][CHUNK_W-1:0] hdr_chunk_q;
+  logic       [      LEVEL_W-1:0]              hdr_level_q;
+  logic       [    ROOT_BITS-1:0]              hdr_index_q;
+  logic       [        LANES-1:0]              hdr_first;
+  hf_rd_req_t                                  hdr_addr;
+  logic       [       LANE_W-1:0]              hdr_lane;
+  logic                                        push_valid;
+  hf_wq_op_t                                   push_op;
+  logic       [     WQ_IDX_W-1:0]              push_queue;
+  logic                                        push_full;
+  logic       [(1<<WQ_IDX_W)-1:0]              wq_full_padded;
+  logic                                        push_fire;
 
   // ===========================================================================
   // Push selection
@@ -87,11 +89,14 @@ module hf_planner_emit
   end
 
   // A child header write also hands its chunk to the push engine
-  assign push_fire = push_valid && !wq_full_i[push_queue] && (op_valid_q || (seed_free_i != '0));
+  // Queue numbers past the last queue read as full
+  assign wq_full_padded = {{((1 << WQ_IDX_W) - NUM_WQ) {1'b1}}, wq_full_i};
+  assign push_full = wq_full_padded[push_queue];
+  assign push_fire = push_valid && !push_full && (op_valid_q || (seed_free_i != '0));
   assign seed_push_o = push_fire && !op_valid_q;
   assign seed_chunk_o = hdr_chunk_q[hdr_lane];
   assign seed_index_o = hdr_index_q | ROOT_BITS'(hdr_lane);
-  assign engine_op_ready_o = !push_fire && !wq_full_i[engine_op_queue_i];
+  assign engine_op_ready_o = !push_fire && !wq_full_padded[engine_op_queue_i];
   assign wq_op_o = push_fire ? push_op : engine_op_i;
 
   always_comb begin

@@ -195,7 +195,10 @@ module hf_planner_read
   assign arrive = track_valid_q[RSP_LATENCY-1];
 
   always_comb begin
-    arrive_rsp = rd_rsp_i[track_sched_q[RSP_LATENCY-1]];
+    arrive_rsp = '0;
+    if (32'(track_sched_q[RSP_LATENCY-1]) < NUM_SCHED) begin
+      arrive_rsp = rd_rsp_i[track_sched_q[RSP_LATENCY-1]];
+    end
     if (track_root_q[RSP_LATENCY-1]) begin
       arrive_rsp      = '0;
       arrive_rsp.data = WORD_DATA_W'(root_hdr_i[track_tbl_q[RSP_LATENCY-1]]);
