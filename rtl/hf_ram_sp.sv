@@ -43,15 +43,21 @@ module hf_ram_sp
     // Flop array
     // =========================================================================
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    // A one-row memory still has a one-bit address, so it gets a spare row
+    localparam int unsigned FLOP_ROWS = (DEPTH > 1) ? DEPTH : 2;
+
+    logic [WIDTH-1:0] mem_q[FLOP_ROWS];
     logic [WIDTH-1:0] rdata_q;
+    logic [ADDR_W-1:0] row;
+
+    assign row = (DEPTH > 1) ? addr_i : '0;
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
-        mem_q[addr_i] <= wdata_i;
+        mem_q[row] <= wdata_i;
       end
       if (req_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
+        rdata_q <= mem_q[row];
       end
     end
 
