@@ -555,10 +555,32 @@ module hf_top
     assign err_rpt[ERR_LK_HDR+l-1] = err_lk_hdr[l];
   end
 
+  // Delay of the missing levels
+  hf_lk_ctx_t resolver_ctx;
+
+  if (LEVEL_PAD > 0) begin : g_level_pad
+    hf_lk_ctx_t pad_q[LEVEL_PAD];
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        pad_q <= '{default: '0};
+      end else begin
+        pad_q[0] <= level_ctx[NUM_LEVELS];
+        for (int stage = 1; stage < LEVEL_PAD; stage++) begin
+          pad_q[stage] <= pad_q[stage-1];
+        end
+      end
+    end
+
+    assign resolver_ctx = pad_q[LEVEL_PAD-1];
+  end else begin : g_no_level_pad
+    assign resolver_ctx = level_ctx[NUM_LEVELS];
+  end
+
   hf_resolver u_resolver (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
-      .ctx_i     (level_ctx[NUM_LEVELS]),
+      .ctx_i     (resolver_ctx),
       .nh_acc_o  (lk_acc[SCHED_NH]),
       .nh_rdata_i(nh_lk_rdata),
       .ecmp_req_o(ecmp_req),
