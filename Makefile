@@ -13,12 +13,16 @@ include formal/formal.mk
 RTL_LIST     := rtl/hf.f
 MACRO_MODELS := $(sort $(wildcard dv/models/hf_fake*_model.sv dv/models/fakeram*.sv dv/models/fakeregfile*.sv))
 BUILD        := build
-CONFIGS      := full reduced
+CONFIGS      := full reduced formal
 
 define_full    :=
 define_reduced := -DHF_CFG_REDUCED
+define_formal  := -DHF_CFG_FORMAL
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-reduced pnr \
+# Define of the configuration named by the shell variable cfg
+cfg_define = $$(case $$cfg in reduced) echo $(define_reduced);; formal) echo $(define_formal);; esac)
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab elab-full elab-formal synth synth-reduced pnr \
         eqcheck gls clean pnr-% eqcheck-%
 
 all: ci
@@ -42,15 +46,16 @@ lint-verilator:
 	@for cfg in $(CONFIGS); do \
 	  echo "lint verilator $$cfg"; \
 	  verilator --lint-only -Wall --top-module hf_top \
-	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
-	    rtl/lint/waivers.vlt $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
+	    $(cfg_define) \
+	    rtl/lint/waivers.vlt $$( [ $$cfg = formal ] && echo rtl/lint/waivers_formal.vlt ) \
+    $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
 	done
 
 lint-slang:
 	@for cfg in $(CONFIGS); do \
 	  echo "lint slang $$cfg"; \
 	  slang --quiet --top hf_top -Werror \
-	    $$( [ $$cfg = reduced ] && echo $(define_reduced) ) \
+	    $(cfg_define) \
 	    $(MACRO_MODELS) -F $(RTL_LIST) || exit 1; \
 	done
 
@@ -71,9 +76,15 @@ test:
 # Elaboration by the synthesis front end
 # ==============================================================================
 
-elab:
+# The full configuration, then the formal one
+elab: elab-full elab-formal
+
+elab-full elab-formal:
 	@mkdir -p $(BUILD)/elab
+	@echo "$@"
 	$(HF_ELAB_CMD)
+
+elab-formal: RTL_LIST := formal/hf_formal.f
 
 # ==============================================================================
 # Synthesis and netlist timing (outside CI)

@@ -1,0 +1,2 @@
++define+HF_CFG_FORMAL
+-F ../rtl/hf.f
