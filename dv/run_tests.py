@@ -25,6 +25,9 @@ BUILD_LIMIT = 3600
 FAIL_PATTERNS = re.compile(r"ERROR:|FATAL|\bError\b|%Error|[Aa]ssertion failed|TEST FAILED")
 MEASURE = re.compile(r"^MEASURE\s+(\S+)\s+(\S+)\s+(\S+)\s*$")
 
+# Configurations and their defines
+CONFIGS = {"full": [], "reduced": ["HF_CFG_REDUCED"], "formal": ["HF_CFG_FORMAL"]}
+
 
 def read_rows(path, columns):
     rows = []
@@ -88,11 +91,11 @@ VERILATOR_FLAGS = [
 
 
 class Model:
-    def __init__(self, top, sources, reduced):
+    def __init__(self, top, sources, config):
         self.top = top
         self.sources = sources
-        self.reduced = reduced
-        name = f"{top}.{'reduced' if reduced else 'full'}"
+        self.config = config
+        name = f"{top}.{config}"
         digest = hashlib.sha1(" ".join(map(str, sources)).encode()).hexdigest()[:6]
         self.folder = BUILD / "verilator" / "models" / f"{name}.{digest}"
         self.binary = self.folder / "obj" / f"V{top}"
@@ -113,7 +116,7 @@ class Model:
         # optimization, which builds several times faster
         if self.top != "tb_top":
             command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-        command += (["-DHF_CFG_REDUCED"] if self.reduced else []) + self.sources
+        command += [f"-D{define}" for define in CONFIGS[self.config]] + self.sources
         log = self.folder / "build.log"
         start = time.time()
         with log.open("w") as out:
@@ -143,13 +146,13 @@ class Model:
 
 
 class Job:
-    def __init__(self, name, sources, top, seed, reduced, plusargs, limit, pass_lines,
+    def __init__(self, name, sources, top, seed, config, plusargs, limit, pass_lines,
                  random_start):
         self.name = name
         self.sources = sources
         self.top = top
         self.seed = seed
-        self.reduced = reduced
+        self.config = config
         self.plusargs = plusargs
         self.limit = limit
         self.pass_lines = pass_lines
@@ -173,8 +176,8 @@ def run_one(job, sim):
         folder = BUILD / job.name
         folder.mkdir(parents=True, exist_ok=True)
         command = simulator() + job.sources + ["--top", job.top, "--seed", str(job.seed)]
-        if job.reduced:
-            command += ["-D", "HF_CFG_REDUCED"]
+        for define in CONFIGS[job.config]:
+            command += ["-D", define]
         if job.random_start:
             command += random_start_flags(job.seed)
     command += job.plusargs
@@ -228,24 +231,26 @@ def main():
     jobs = []
     for fields in read_rows(args.list, (3, 4)):
         name, config, seed = fields[:3]
-        if config not in ("full", "reduced"):
-            sys.exit(f"{args.list.name}: configuration '{config}' of {name} is not full or reduced")
+        if config not in CONFIGS:
+            sys.exit(f"{args.list.name}: configuration '{config}' of {name} is not one of "
+                     f"{', '.join(CONFIGS)}")
         limit = int(fields[3]) if len(fields) == 4 else DEFAULT_LIMIT
         test = name.split(".")[0]
         sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                    "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
         plusargs = [f"+TEST={test}", f"+SEED={seed}"]
-        jobs.append(Job(name, sources, "tb_top", int(seed), config == "reduced", plusargs, limit,
+        jobs.append(Job(name, sources, "tb_top", int(seed), config, plusargs, limit,
                         [r"^TEST PASSED"], args.random_start))
     if not args.no_unit and UNIT_LIST.exists():
         for fields in read_rows(UNIT_LIST, (3, 4)):
             name, top, listfile = fields[:3]
             config = fields[3] if len(fields) == 4 else "full"
-            if config not in ("full", "reduced"):
-                sys.exit(f"{UNIT_LIST.name}: configuration '{config}' of {name} is not full or reduced")
+            if config not in CONFIGS:
+                sys.exit(f"{UNIT_LIST.name}: configuration '{config}' of {name} is not one of "
+                         f"{', '.join(CONFIGS)}")
             sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                        "-F", str(ROOT / listfile)]
-            jobs.append(Job(name, sources, top, 1, config == "reduced", [], DEFAULT_LIMIT,
+            jobs.append(Job(name, sources, top, 1, config, [], DEFAULT_LIMIT,
                             [r"^TEST PASSED", r"^PASS\s*$"], args.random_start))
     if args.only:
         jobs = [j for j in jobs if j.name in args.only]
@@ -264,9 +269,9 @@ def main():
     if args.sim == "verilator":
         models = {}
         for job in jobs:
-            key = (job.top, job.reduced, tuple(job.sources))
+            key = (job.top, job.config, tuple(job.sources))
             if key not in models:
-                models[key] = Model(job.top, job.sources, job.reduced)
+                models[key] = Model(job.top, job.sources, job.config)
             job.model = models[key]
         threads = 3 if args.jobs >= 3 else max(1, args.jobs)
         builder = ThreadPoolExecutor(max_workers=max(1, args.jobs // threads))

@@ -313,7 +313,7 @@ class hf_env;
   task check_pools();
     hf_cmd b = barrier();
     wait_done(b);
-    for (int level = 1; level <= 6; level++) begin
+    for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
       bit [31:0] value;
       bfm.rd(hf_regs::POOL_FREE[level], value);
       check(

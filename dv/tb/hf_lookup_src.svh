@@ -119,7 +119,7 @@ class hf_lookup_src;
         next_lookup(table_id, key);
         vif.lookup_valid <= 1;
         vif.lookup_table <= table_id;
-        vif.lookup_key   <= key;
+        vif.lookup_key   <= key[127-:hf_pkg::KEY_W];
         vif.lookup_hash  <= 16'($urandom);
         vif.lookup_tag   <= next_tag;
         next_tag++;

@@ -70,7 +70,7 @@ class hf_ref_model;
   // ===========================================================================
 
   function int unsigned width(int unsigned table_id, bit [31:0] cfg = table_cfg);
-    return cfg[8*table_id] ? 64 : 32;
+    return cfg[8*table_id] ? hf_pkg::IPV6_DEPTH : hf_pkg::IPV4_DEPTH;
   endfunction
 
   function bit [72:0] route_key(int unsigned table_id, int unsigned length, bit [63:0] prefix);
@@ -93,8 +93,9 @@ class hf_ref_model;
   // Every key of the prefix matches a longer prefix
   // Depth of the level that stores a prefix of this length
   function int unsigned level_depth(int unsigned length);
-    if (length <= 16) return 16;
-    return 16 + 8 * ((length - 16 + 7) / 8);
+    if (length <= hf_pkg::ROOT_BITS) return hf_pkg::ROOT_BITS;
+    return hf_pkg::ROOT_BITS +
+        hf_pkg::STRIDE * ((length - hf_pkg::ROOT_BITS + hf_pkg::STRIDE - 1) / hf_pkg::STRIDE);
   endfunction
 
   // Every key of the prefix matches a longer prefix no longer than limit
@@ -150,7 +151,7 @@ class hf_ref_model;
   endfunction
 
   function int unsigned path_length(int unsigned level);
-    return 8 + 8 * level;
+    return hf_pkg::ROOT_BITS - hf_pkg::STRIDE + hf_pkg::STRIDE * level;
   endfunction
 
   function bit [65:0] path_key(int unsigned table_id, int unsigned level, bit [63:0] prefix);
@@ -183,7 +184,7 @@ class hf_ref_model;
     if (was == on) return;
     if (on) route_count++;
     else route_count--;
-    for (int level = 1; level <= 6; level++) begin
+    for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
       bit [65:0] path;
       if (length <= path_length(level)) continue;
       path = path_key(table_id, level, prefix);
@@ -311,7 +312,7 @@ class hf_ref_model;
         cmd.exp_status = hf_regs::S_OK;
         set_route(t, l, p, 1, cmd.nh);
       end else begin
-        for (int level = 1; level <= 6; level++) begin
+        for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
           if (l > path_length(level) && !chunk_live(t, level, p) && pool_free(level) == 0) begin
             cmd.exp_status = hf_regs::S_NO_SPACE;
             return;
@@ -399,12 +400,12 @@ class hf_ref_model;
   function void predict_entry(int unsigned table_id, int unsigned level, bit [63:0] key,
                               output bit [31:0] value, output bit [31:0] mask);
     int unsigned low = level == 0 ? 1 : path_length(level) + 1;
-    int unsigned high = level == 0 ? 16 : path_length(level) + 8;
+    int unsigned high = level == 0 ? hf_pkg::ROOT_BITS : path_length(level) + hf_pkg::STRIDE;
     int unsigned found_length;
     bit [14:0] found_nh;
     bit own = longest_in(table_id, low, high, key, found_length, found_nh);
     int unsigned origin = found_length - (low - 1);
-    if (level < 6 && chunk_live(table_id, level + 1, key)) begin
+    if (level < hf_pkg::NUM_LEVELS - 1 && chunk_live(table_id, level + 1, key)) begin
       value = {10'd0, 1'b1, !own, 20'd0};
       mask  = {10'd0, 2'b11, 20'd0};
     end else if (own) begin

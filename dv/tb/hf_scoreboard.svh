@@ -100,7 +100,7 @@ class hf_scoreboard;
         tb_lookup_t l;
         l.cycle = vif.cycle;
         l.table_id = vif.lookup_table;
-        l.key = vif.lookup_key;
+        l.key = 128'(vif.lookup_key) << (128 - hf_pkg::KEY_W);
         l.hash = vif.lookup_hash;
         l.tag = vif.lookup_tag;
         pending.push_back(l);

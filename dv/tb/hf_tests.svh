@@ -67,6 +67,7 @@ class hf_tests;
       "hammered_upset": hammered_upset();
       "freelist_upset": freelist_upset();
       "free_chunk_double": free_chunk_double();
+      "small_tables": small_tables();
       "random_mixed": random_mixed(RANDOM_PLAIN);
       "random_hammer": random_mixed(RANDOM_HAMMER);
       "random_dense": random_mixed(RANDOM_DENSE);
@@ -1428,6 +1429,32 @@ class hf_tests;
   // ===========================================================================
   // Random command streams on a loaded table
   // ===========================================================================
+
+  // Random adds, deletes and modifies of every prefix length in all four
+  // tables, sized for the formal configuration, whose pools run out often
+  task small_tables();
+    int unsigned depth = hf_pkg::IPV6_DEPTH;
+    lookups_on(4'b1111);
+    src.uniform_pct = 50;
+    env.bring_up(4'b1100, 4'b0010);
+    env.setup_next_hops(hf_pkg::NUM_NH - 1, 1);
+    for (int i = 0; i < 1500; i++) begin
+      int unsigned table_id = $urandom_range(3);
+      int unsigned length = $urandom_range(depth);
+      bit [63:0] prefix = {$urandom, $urandom} & prefix_mask(length);
+      int unsigned pick = $urandom_range(99);
+      if (pick < 45) void'(env.add(table_id, prefix, length, env.any_nh()));
+      else if (pick < 75) void'(env.delete_route(table_id, prefix, length));
+      else if (pick < 95) void'(env.modify(table_id, prefix, length, env.any_nh()));
+      else void'(env.nh_write(env.any_nh(), hf_regs::NH_FORWARD, 1 + $urandom_range(18'h3fffe)));
+      hot(table_id, prefix, length);
+      if (bfm.beat_q.size() > 64) env.cycles(200);
+      if (i % 300 == 299) env.check_pools();
+    end
+    env.wait_idle();
+    env.check_pools();
+    env.note($sformatf("%0d routes at the end", model.route_count));
+  endtask
 
   task random_mixed(hf_random_e variant);
     hf_route_gen gen4;
