@@ -151,6 +151,19 @@ deeper entry word ``{chunk, byte[7:5]}``, so a chunk's 64 words spread over
 all eight banks. Each bank is a grid of single-port macros behind
 ``hf_ram_sp``, which uses flops for arrays of 4,096 bits or less.
 
+Both rules are one mapping, which the package functions ``entry_addr``,
+``chunk_word``, ``word_bank``, ``word_row`` and ``word_chunk`` implement for
+every unit. An entry word's linear number is the table or chunk ID above the
+word's index in it. Its low three bits select the bank and the rest the row.
+In the formal configuration a chunk is one word, so its bank is chunk ID
+[2:0] and its row chunk ID [14:3], as for headers, and the four words of the
+first level sit in banks 0 to 3 of row 0. An array with fewer words than
+banks gets one row per bank (``bank_rows``). The level-16 sweep then starts
+only the bank that holds the table's word, and the scrubber walks only the
+banks that hold words. A one-row flop memory keeps a spare row because its
+address is one bit wide. The formal configuration also shortens every write
+queue to four operations.
+
 Lookup pipeline
 ===============
 
@@ -181,6 +194,11 @@ Cycle    Module             Work
 28-30    ``hf_ecmp``        bucket access, mux register, correction
 31       ``hf_resolver``    result formation into the result register
 ======== ================== ==================================================
+
+In the formal configuration, which has two levels, a delay line of 15
+registers (``LEVEL_PAD``, three cycles for each missing level) sits between
+the last level and the resolver, so the resolver, ECMP stages and result keep
+the cycles above.
 
 The access of a stage is driven combinationally from its input register, and
 the scheduler of that array keeps the bank free of update accesses in that

@@ -40,10 +40,28 @@ Level-64 chunks             512          32             (none)
 Next-hop entries            32,768       4,096          16
 ECMP groups                 4,096        512            8
 ECMP buckets                262,144      16,384         64
+Command FIFO entries        512          512            4
+Completion FIFO entries     256          256            4
 =========================== ============ ============== ======================
 
-The formal configuration exists only for proofs and has no register port
-behaviour of its own.
+The formal configuration exists for proofs and has no register port
+behaviour of its own. Its first level indexes two key bits and its second
+level is a pool of four-entry chunks indexed by the next two bits, so a chunk
+is one word. The key is ``lookup_key_i[3:0]`` and a command's prefix is bits
+63 to 60 of its prefix field. IPv4 and IPv6 tables both hold prefixes of 0 to
+4 bits. The lookup still leaves the resolver and the result port at the
+cycles of the full configuration, so a result is returned exactly 32 cycles
+after its lookup.
+
+Every lookup-visible array has eight banks in every configuration. An entry
+word has a linear number made of its table (first level) or chunk ID above
+the word's index in that table or chunk. The bank of the word is bits 2 to 0
+of this number and its row the remaining bits. A chunk of 64 words is
+therefore spread across all eight banks. A chunk of fewer words than banks,
+as in the formal configuration, takes its bank from the low chunk-ID bits, in
+the same way as a chunk header. An array of fewer words than banks has one
+row in every bank and leaves the upper banks unused, and the scrubber walks
+only the banks that hold words.
 
 Clock and reset
 ===============
@@ -215,7 +233,7 @@ Port                 Dir   Width Description
 The window is a push port. Each accepted beat with all eight strobes set is
 the next beat of the command being assembled, whatever its address, burst
 type or position in its burst. The fourth beat completes the command and
-places it into the 512-entry command FIFO. A command may span bursts and a
+places it into the command FIFO (512 entries). A command may span bursts and a
 burst may carry several commands.
 
 A beat with any strobe low is accepted but not used, and the burst's write
@@ -396,7 +414,7 @@ Completions
 ===========
 
 Every command completes exactly once, in command order, with a 64-bit record
-placed into the 256-entry completion FIFO.
+placed into the completion FIFO (256 entries).
 
 ======== =========== =========================================================
 Bits     Field       Description
