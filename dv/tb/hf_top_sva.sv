@@ -493,6 +493,235 @@ module hf_top_sva
   assert property (@(posedge clk) disable iff (!rst_n) !stage_bad_q)
   else $error("level stage holds a lookup other than the one sampled 3 cycles per level earlier");
 
+  // ===========================================================================
+  // Longest match of a table version inside the flight window
+  // ===========================================================================
+
+  // Versions count the commands the planner has taken. A route, next-hop or
+  // group change of command v is entered as version v when its completion
+  // reports OK. A lookup sampled with c completions and returned with t
+  // commands taken may use versions c to t, and its check waits until
+  // commands 1 to t have completed.
+
+  typedef struct {
+    int unsigned version;
+    bit          present;
+    int unsigned value;
+  } lpm_event_t;
+
+  typedef struct {
+    logic [TABLE_W-1:0] tbl;
+    logic [63:0]        prefix;
+    logic               bypass;
+    logic               ipv6;
+    logic               miss_punt;
+    int unsigned        low;
+    int unsigned        high;
+    hf_action_e         action;
+    logic [ADJ_W-1:0]   adj;
+    logic [RLEN_W-1:0]  length;
+    bit                 upset;
+  } lpm_lookup_t;
+
+  typedef struct {
+    hf_action_e       action;
+    logic [ADJ_W-1:0] adj;
+    int unsigned      length;
+    bit               any_adj;
+  } lpm_outcome_t;
+
+  lpm_event_t  lpm_route_q [bit [72:0]][$];
+  lpm_event_t  lpm_nh_q    [int unsigned][$];
+  lpm_event_t  lpm_group_q [int unsigned][$];
+  hf_cmd_t     lpm_cmd_q   [$];
+  lpm_lookup_t lpm_flight_q[$];
+  lpm_lookup_t lpm_wait_q  [$];
+  int unsigned lpm_taken_q;
+  int unsigned lpm_done_q;
+  bit          lpm_upset_q;
+  logic        lpm_bad_q;
+
+  function automatic logic [63:0] lpm_prefix(logic [KEY_W-1:0] key);
+    logic [127:0] aligned;
+    aligned = 128'(key) << (128 - KEY_W);
+    return aligned[127:64];
+  endfunction
+
+  function automatic logic [63:0] lpm_mask(int unsigned length);
+    return (length == 0) ? 64'd0 : ~(64'hffff_ffff_ffff_ffff >> length);
+  endfunction
+
+  function automatic bit [72:0] lpm_key(int unsigned tbl, int unsigned length,
+                                        logic [63:0] prefix);
+    return {2'(tbl), 7'(length), prefix & lpm_mask(length)};
+  endfunction
+
+  // Latest event of a history at or before a version
+  function automatic bit lpm_at(lpm_event_t history[$], int unsigned version,
+                                output int unsigned value);
+    value = 0;
+    for (int i = history.size() - 1; i >= 0; i--) begin
+      if (history[i].version <= version) begin
+        value = history[i].value;
+        return history[i].present;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic lpm_outcome_t lpm_expect(lpm_lookup_t lookup, int unsigned version);
+    lpm_outcome_t outcome;
+    int unsigned  width;
+    int unsigned  nh;
+    int unsigned  entry;
+    int unsigned  count;
+    bit [72:0]    route;
+    outcome = '{action: lookup.miss_punt ? ACT_PUNT : ACT_DROP, adj: '0, length: 0, any_adj: 0};
+    width = lookup.ipv6 ? IPV6_DEPTH : IPV4_DEPTH;
+    for (int length = int'(width); length >= 0; length--) begin
+      route = lpm_key(lookup.tbl, length, lookup.prefix);
+      if (lpm_route_q.exists(route) && lpm_at(lpm_route_q[route], version, nh)) begin
+        entry = 0;
+        if (lpm_nh_q.exists(nh)) void'(lpm_at(lpm_nh_q[nh], version, entry));
+        outcome.length = length;
+        case (hf_nh_type_e'(entry[19:18]))
+          NH_FORWARD: begin
+            outcome.action = ACT_FORWARD;
+            outcome.adj    = ADJ_W'(entry[17:0]);
+          end
+          NH_DROP: outcome.action = ACT_DROP;
+          NH_PUNT: outcome.action = ACT_PUNT;
+          default: begin
+            count = 0;
+            if (lpm_group_q.exists(entry[11:0])) begin
+              void'(lpm_at(lpm_group_q[entry[11:0]], version, count));
+            end
+            if (count == 0) begin
+              outcome.action = ACT_ERROR;
+              outcome.length = 0;
+            end else begin
+              outcome.action  = ACT_FORWARD;
+              outcome.any_adj = 1'b1;
+            end
+          end
+        endcase
+        return outcome;
+      end
+    end
+    return outcome;
+  endfunction
+
+  function automatic bit lpm_matches(lpm_lookup_t lookup);
+    lpm_outcome_t outcome;
+    if (lookup.bypass) begin
+      return lookup.action == ACT_DROP && lookup.length == 0 && lookup.adj == 0;
+    end
+    if (lookup.upset && lookup.action == ACT_ERROR && lookup.length == 0) return 1;
+    for (int unsigned version = lookup.low; version <= lookup.high; version++) begin
+      outcome = lpm_expect(lookup, version);
+      if (lookup.action == outcome.action && 32'(lookup.length) == outcome.length &&
+          (outcome.any_adj || lookup.adj == outcome.adj)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void lpm_apply(hf_cmd_t command, int unsigned version, hf_status_e status);
+    bit [72:0] route;
+    if (status != ST_OK) return;
+    case (hf_opcode_e'(command.opcode))
+      OP_ADD, OP_MODIFY, OP_DELETE: begin
+        int unsigned nh;
+        route = lpm_key(command.tbl, command.length, command.prefix);
+        // A modify of a prefix that only longer routes cover succeeds and
+        // adds nothing
+        if (command.opcode == 8'(OP_MODIFY) &&
+            !(lpm_route_q.exists(route) && lpm_at(lpm_route_q[route], version, nh))) begin
+          return;
+        end
+        lpm_route_q[route].push_back('{
+            version: version,
+            present: command.opcode != 8'(OP_DELETE),
+            value: command.nh
+        });
+      end
+      OP_NH_WRITE: begin
+        lpm_nh_q[command.index].push_back('{version: version, present: 1, value: command.data});
+      end
+      OP_GROUP_WRITE: begin
+        lpm_group_q[command.index].push_back('{
+            version: version,
+            present: 1,
+            value: command.data[28:18]
+        });
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lpm_route_q.delete();
+      lpm_nh_q.delete();
+      lpm_group_q.delete();
+      lpm_cmd_q.delete();
+      lpm_flight_q.delete();
+      lpm_wait_q.delete();
+      lpm_taken_q = 0;
+      lpm_done_q  = 0;
+      lpm_upset_q = 0;
+      lpm_bad_q <= 1'b0;
+    end else begin
+      hf_lk_ctx_t entering;
+      lpm_bad_q <= 1'b0;
+
+      // Lookups entering the first level
+      entering = `HF_DUT.level_ctx[0];
+      if (entering.valid) begin
+        lpm_lookup_t lookup;
+        lookup.tbl       = entering.tbl;
+        lookup.prefix    = lpm_prefix(entering.key);
+        lookup.bypass    = entering.bypass;
+        lookup.ipv6      = entering.ipv6;
+        lookup.miss_punt = entering.miss_punt;
+        lookup.low       = lpm_done_q;
+        lpm_flight_q.push_back(lookup);
+      end
+
+      // Commands and their completions
+      if (`HF_DUT.cmd_valid && `HF_DUT.cmd_ready) begin
+        lpm_cmd_q.push_back(`HF_DUT.cmd);
+        lpm_taken_q++;
+      end
+      if (`HF_DUT.cpl_push && lpm_cmd_q.size() != 0) begin
+        lpm_done_q++;
+        lpm_apply(lpm_cmd_q.pop_front(), lpm_done_q, `HF_DUT.cpl.status);
+      end
+      if (`HF_DUT.err_double_inc) lpm_upset_q = 1;
+
+      // Results, checked once every command of their window has completed
+      if (dif.result_valid && lpm_flight_q.size() != 0) begin
+        lpm_lookup_t lookup;
+        lookup        = lpm_flight_q.pop_front();
+        lookup.high   = lpm_taken_q;
+        lookup.action = hf_action_e'(dif.result_action);
+        lookup.adj    = dif.result_adj;
+        lookup.length = dif.result_length;
+        lookup.upset  = lpm_upset_q;
+        lpm_wait_q.push_back(lookup);
+      end
+      while (lpm_wait_q.size() != 0 && lpm_wait_q[0].high <= lpm_done_q) begin
+        if (!lpm_matches(lpm_wait_q[0])) lpm_bad_q <= 1'b1;
+        void'(lpm_wait_q.pop_front());
+      end
+    end
+  end
+
+  a_longest_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !lpm_bad_q)
+  else $error("lookup result is the longest match of no table version inside its flight");
+
 `undef HF_DUT
 
 endmodule
