@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "plant"
 
 # name, file, text and replacement (or a list of both), test, seed, assertion
-# that must fire
+# that must fire, and the configuration's define when it is not the reduced one
 FAULTS = [
     ("rule7_dropped", "hf_sequencer.sv",
      "((fresh_q[slot] == '0) && older_done[distance] && rank_clear));",
@@ -48,11 +48,16 @@ FAULTS = [
      "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -",
      "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) -",
      "collapse_reuse", 28, "a_pool_count"),
+    ("inherited_dropped", "hf_level_stage.sv",
+     "ctx_d.rt_valid  = header.valid;",
+     "ctx_d.rt_valid  = 1'b0;",
+     "small_tables", 30, "a_longest_match", "HF_CFG_FORMAL"),
 ]
 
 
 def run_fault(fault):
-    name, file, text, replacement, test, seed, assertion = fault
+    name, file, text, replacement, test, seed, assertion = fault[:7]
+    define = fault[7] if len(fault) > 7 else "HF_CFG_REDUCED"
     folder = BUILD / name
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
@@ -67,7 +72,7 @@ def run_fault(fault):
     command = shlex.split(os.environ.get("HF_SIM", "")) + [
         "-F", str(folder / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
         "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c"),
-        "--top", "tb_top", "--seed", str(seed), "-D", "HF_CFG_REDUCED",
+        "--top", "tb_top", "--seed", str(seed), "-D", define,
         f"+TEST={test}", f"+SEED={seed}"]
     log = folder / "sim.log"
     with log.open("w") as out:
