@@ -71,7 +71,7 @@ package hf_pkg;
   // Resolver tables
   localparam int unsigned NUM_NH = IS_FORMAL ? 16 : (IS_REDUCED ? 4096 : 32768);
   localparam int unsigned NUM_GROUPS = IS_FORMAL ? 8 : (IS_REDUCED ? 512 : 4096);
-  localparam int unsigned NUM_BUCKETS = IS_FORMAL ? 64 : (IS_REDUCED ? 16384 : 262144);
+  localparam int unsigned NUM_BUCKETS = IS_FORMAL ? 16 : (IS_REDUCED ? 16384 : 262144);
 
   // Level depth in bits, and the absolute length of a level's first step
   function automatic int unsigned level_depth(int unsigned level);
