@@ -39,7 +39,7 @@ Level-56 chunks             512          32             (none)
 Level-64 chunks             512          32             (none)
 Next-hop entries            32,768       4,096          16
 ECMP groups                 4,096        512            8
-ECMP buckets                262,144      16,384         64
+ECMP buckets                262,144      16,384         16
 Command FIFO entries        512          512            4
 Completion FIFO entries     256          256            4
 =========================== ============ ============== ======================
