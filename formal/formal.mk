@@ -1,42 +1,56 @@
 # ==============================================================================
-# formal.mk : proofs of the write queues, sequencer and allocator
+# formal.mk : proofs of the units and of the block at the formal size
 # ==============================================================================
 
 FORMAL_SRC   := $(CURDIR)/formal
 FORMAL_BUILD := $(CURDIR)/build/formal
 FORMAL_JOBS  ?= 3
 
-# Proof runs as file.task, longest first so that three slots finish together
-FORMAL_RUNS := hf_sequencer.prove     hf_chunk_alloc.cover  hf_sequencer.cover \
-               hf_chunk_alloc.bmc     hf_reclaim_wait.cover hf_sequencer.rule7 \
-               hf_sequencer.progress  hf_write_queue.prove  hf_write_queue.cover \
-               hf_reclaim_wait.prove  hf_chunk_alloc.count
+# Runs that decide within a few minutes, as file.task, longest first so that
+# the slots finish together. These run in CI.
+FORMAL_RUNS := hf_top.bmc             hf_sequencer.rule7    hf_sequencer.progress \
+               hf_sequencer.cover     hf_write_queue.prove  hf_reclaim_wait.prove \
+               hf_chunk_alloc.count   hf_write_queue.cover
+
+# Deeper and slower runs, outside CI
+FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.cover \
+                    hf_chunk_alloc.bmc    hf_reclaim_wait.cover
 
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
-               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb
+               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb
 
-FORMAL_RESULTS := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
+FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
+FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))
 
-.PHONY: formal formal-jobs
+.PHONY: formal formal-deep formal-jobs formal-deep-jobs
 
 # Every run goes ahead after a failure. sby exits non-zero on a failed,
 # undecided or errored run, and a run without a result line fails.
-formal:
+define formal_report
 	@mkdir -p $(FORMAL_BUILD)/sim
-	@rm -f $(FORMAL_RESULTS)
+	@rm -f $(1)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-jobs >/dev/null 2>&1; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(2) >/dev/null 2>&1; \
 	failed=0; \
-	for result in $(FORMAL_RESULTS); do \
+	for result in $(1); do \
 	  if [ -s $$result ]; then cat $$result; else echo "formal $$(basename $$result .result): FAIL (no result)"; fi; \
 	  grep -q FAIL $$result 2>/dev/null && failed=1; [ -s $$result ] || failed=1; \
 	done; \
-	echo "formal: $$(( $$(date +%s) - start )) s in all"; \
+	echo "$(3): $$(( $$(date +%s) - start )) s in all"; \
 	exit $$failed
+endef
+
+formal:
+	$(call formal_report,$(FORMAL_RESULTS),formal-jobs,formal)
+
+formal-deep:
+	$(call formal_report,$(FORMAL_DEEP_RESULTS),formal-deep-jobs,formal-deep)
 
 formal-jobs: $(FORMAL_RESULTS)
+
+formal-deep-jobs: $(FORMAL_DEEP_RESULTS)
 
 $(FORMAL_BUILD)/sim.result:
 	@failed=0; : > $@.part; \

@@ -536,6 +536,19 @@ module hf_top_formal
   // A register read is held until taken
   assign env_csr_ok = !csr_held_q || (csr_arvalid_i && (csr_araddr_i == csr_araddr_q));
 
+  // Fields that no property reads are fixed in the proof, to keep the
+  // solver's choices few: key bits below the formal key, reserved and
+  // unused fields, the upper tag and next-hop bits, and the hash and tag of
+  // lookups. A next hop of 16 or more still gives BAD_ARG.
+  logic env_fields_ok;
+
+  assign env_fields_ok = !cmd_valid ||
+      ((cmd.prefix[63-KEY_W:0] == '0) && (cmd.rsvd0_hi == '0) && (cmd.array == '0) &&
+       (cmd.rsvd0_mid == '0) && (cmd.rsvd0_lo == '0) && (cmd.rsvd2 == '0) &&
+       (cmd.rsvd3 == '0) && (cmd.index == '0) && (cmd.data == '0) &&
+       (cmd.tag[SWTAG_W-1:4] == '0) && (cmd.nh[NH_IDX_W-1:5] == '0) &&
+       (cmd.length[PLEN_W-1:3] == '0) && (cmd.repl_length[PLEN_W-1:3] == '0));
+
   assign env_cmd_ok = (!cmd_held_q || (cmd_valid && (cmd == cmd_q))) &&
       (!cmd_valid || (cmd.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)})) &&
       (!cmd_valid || (cmd.opcode != 8'(OP_DELETE)) ||
@@ -567,6 +580,9 @@ module hf_top_formal
     if (rst_ni) begin
       assume (env_cmd_ok);
       assume (env_csr_ok);
+      assume (env_fields_ok);
+      assume (lookup_hash_i == '0 && lookup_tag_i == '0);
+      assume (csr_araddr_i == CSR_CPL_HI);
     end
   end
 

@@ -54,6 +54,102 @@ FAULTS = [
      "small_tables", 30, "a_longest_match", "HF_CFG_FORMAL"),
 ]
 
+# Faults against the block proof: name, file, text and replacement (or a
+# list of both), property that must fail, and the bounded depth of the run
+BLOCK_FAULTS = [
+    ("free_count_short", "hf_chunk_alloc.sv",
+     "free_count_q <= OCC_W'(POOL);", "free_count_q <= OCC_W'(POOL - 1);",
+     "p_chunk_count", 20),
+    ("cpl_wrong_slot", "hf_sequencer.sv",
+     "cpl_out_q <= cpl_q[next_slot];", "cpl_out_q <= cpl_q[next_slot+SLOT_W'(1)];",
+     "p_cpl_order", 24),
+]
+
+# Faults against the block harness in the simulator: name, file, text and
+# replacement (or a list of both), and the harness assertion that must fire
+HARNESS_FAULTS = [
+    ("inherited_dropped", "hf_level_stage.sv",
+     "ctx_d.rt_valid  = header.valid;", "ctx_d.rt_valid  = 1'b0;", "s_longest_match"),
+    ("cpl_wrong_slot", "hf_sequencer.sv",
+     "cpl_out_q <= cpl_q[next_slot];", "cpl_out_q <= cpl_q[next_slot+SLOT_W'(1)];",
+     "s_cpl_order"),
+    ("failed_after_write", "hf_sequencer.sv",
+     "cpl_out_q <= cpl_q[next_slot];",
+     "cpl_out_q <= cpl_q[next_slot];\n"
+     "      if (cpl_q[next_slot].opcode == 8'h03) cpl_out_q.status <= ST_NOT_FOUND;",
+     "s_failed_quiet"),
+    ("reclaim_at_once", "hf_reclaim_wait.sv",
+     [("done_q[free_idx]  <= done_now;", "done_q[free_idx]  <= 1'b1;"),
+      ("timer_q[free_idx] <= TIMER_W'(LOOKUP_LATENCY - 1);", "timer_q[free_idx] <= '0;")],
+     None, "s_chunk_reach"),
+    ("pop_twice", "hf_chunk_alloc.sv",
+     [("head_q <= head_q + ID_W'(1);", "head_q <= head_q;"),
+      ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
+     None, "s_chunk_pop"),
+    ("release_uncounted", "hf_chunk_alloc.sv",
+     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -",
+     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) -",
+     "s_chunk_count"),
+]
+
+
+def run_harness_fault(fault):
+    name, file, text, replacement, assertion = fault
+    folder = BUILD / ("harness_" + name)
+    if not plant(folder, file, text, replacement):
+        return name, "not planted: text not found once", None
+    command = shlex.split(os.environ.get("HF_SIM", "")) + [
+        "-F", str(folder / "rtl" / "hf.f"), str(ROOT / "formal" / "hf_top_formal.sv"),
+        str(ROOT / "formal" / "hf_top_formal_tb.sv"), "--top", "hf_top_formal_tb",
+        "--seed", "1", "-D", "HF_CFG_FORMAL"]
+    log = folder / "sim.log"
+    with log.open("w") as out:
+        try:
+            subprocess.run(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT, timeout=1200)
+        except subprocess.TimeoutExpired:
+            return name, "time-out", log
+    if re.search(rf"\b{assertion}\b", log.read_text(errors="replace")):
+        return name, f"{assertion} fired", log
+    return name, f"{assertion} did not fire", log
+
+
+def plant(folder, file, text, replacement):
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    target = folder / "rtl" / file
+    source = target.read_text()
+    edits = text if isinstance(text, list) else [(text, replacement)]
+    for old, new in edits:
+        if source.count(old) != 1:
+            return False
+        source = source.replace(old, new)
+    target.write_text(source)
+    return True
+
+
+def run_block_fault(fault):
+    name, file, text, replacement, prop, depth = fault
+    folder = BUILD / ("block_" + name)
+    if not plant(folder, file, text, replacement):
+        return name, "not planted: text not found once", None
+    (folder / "formal").mkdir()
+    shutil.copy(ROOT / "formal" / "hf_top_formal.sv", folder / "formal")
+    script = (ROOT / "formal" / "hf_top.sby").read_text()
+    script = re.sub(r"^bmc: depth \d+$", f"bmc: depth {depth}", script, flags=re.M)
+    (folder / "formal" / "hf_top.sby").write_text(script)
+    log = folder / "sby.log"
+    with log.open("w") as out:
+        try:
+            subprocess.run(["sby", "-f", "hf_top.sby", "-d", str(folder / "run"), "bmc"],
+                           cwd=folder / "formal", stdout=out, stderr=subprocess.STDOUT,
+                           timeout=3600)
+        except subprocess.TimeoutExpired:
+            return name, "time-out", log
+    text = log.read_text(errors="replace")
+    if "DONE (FAIL" in text and re.search(rf"\b{prop}\b", text):
+        return name, f"{prop} failed", log
+    return name, f"{prop} did not fail", log
+
 
 def run_fault(fault):
     name, file, text, replacement, test, seed, assertion = fault[:7]
@@ -90,16 +186,33 @@ def main():
     parser = argparse.ArgumentParser(description="Plant faults in copies of the RTL.")
     parser.add_argument("--only", nargs="*", help="faults to plant")
     parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
+    parser.add_argument("--block", action="store_true",
+                        help="plant the faults against the block proof instead")
+    parser.add_argument("--harness", action="store_true",
+                        help="plant the faults against the block harness in the simulator")
     args = parser.parse_args()
-    if not os.environ.get("HF_SIM", "").strip():
-        sys.exit("HF_SIM is not set; it names the simulator command (see tools/)")
-    faults = [f for f in FAULTS if not args.only or f[0] in args.only]
+    if args.block:
+        faults = [f for f in BLOCK_FAULTS if not args.only or f[0] in args.only]
+        runner = run_block_fault
+    elif args.harness:
+        if not os.environ.get("HF_SIM", "").strip():
+            sys.exit("HF_SIM is not set; it names the simulator command (see tools/)")
+        faults = [f for f in HARNESS_FAULTS if not args.only or f[0] in args.only]
+        runner = run_harness_fault
+    else:
+        if not os.environ.get("HF_SIM", "").strip():
+            sys.exit("HF_SIM is not set; it names the simulator command (see tools/)")
+        faults = [f for f in FAULTS if not args.only or f[0] in args.only]
+        runner = run_fault
+    if not faults:
+        sys.exit("no fault matches --only")
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(run_fault, faults))
+        results = list(pool.map(runner, faults))
     failed = False
     for name, verdict, _ in results:
         print(f"{name:24} {verdict}")
-        failed |= not verdict.endswith("fired") or "did not" in verdict
+        failed |= "did not" in verdict or not (verdict.endswith("fired") or
+                                               verdict.endswith("failed"))
     return 1 if failed else 0
 
 
