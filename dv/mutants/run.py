@@ -52,6 +52,8 @@ def test_setup(test):
         options = ["--seed", seed, f"+TEST={name.split('.')[0]}", f"+SEED={seed}"]
         if config == "reduced":
             options += ["-D", "HF_CFG_REDUCED"]
+        elif config == "formal":
+            options += ["-D", "HF_CFG_FORMAL"]
         return (["rtl", "dv/models", "dv/tb", "include"],
                 sources + ["-F", "dv/tb/tb.f", "dv/tb/hf_regs_dpi.c"], "tb_top", options)
     if not (ROOT / "dv" / "unit" / test / "tb.f").exists():
