@@ -62,7 +62,11 @@ BLOCK_FAULTS = [
      "p_chunk_count", 20),
     ("cpl_wrong_slot", "hf_sequencer.sv",
      "cpl_out_q <= cpl_q[next_slot];", "cpl_out_q <= cpl_q[next_slot+SLOT_W'(1)];",
-     "p_cpl_order", 24),
+     "p_cpl_order", 20),
+    ("pop_twice", "hf_chunk_alloc.sv",
+     [("head_q <= head_q + ID_W'(1);", "head_q <= head_q;"),
+      ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
+     None, "p_chunk_pop", 20),
 ]
 
 # Faults against the block harness in the simulator: name, file, text and
