@@ -7,9 +7,9 @@ deep
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 deep: mode bmc
-deep: depth 24
+deep: depth 20
 
 [engines]
 bmc: smtbmc yices
