@@ -45,15 +45,23 @@ module hf_ram_tiles
     // Flop array
     // =========================================================================
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    // A one-row memory still has a one-bit address, so it gets a spare row
+    localparam int unsigned FLOP_ROWS = (DEPTH > 1) ? DEPTH : 2;
+
+    logic [WIDTH-1:0] mem_q[FLOP_ROWS];
     logic [WIDTH-1:0] rdata_q;
+    logic [ADDR_W-1:0] wrow;
+    logic [ADDR_W-1:0] rrow;
+
+    assign wrow = (DEPTH > 1) ? waddr_i : '0;
+    assign rrow = (DEPTH > 1) ? raddr_i : '0;
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+        mem_q[wrow] <= wdata_i;
       end
       if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+        rdata_q <= mem_q[rrow];
       end
     end
 
