@@ -207,7 +207,9 @@ module hf_array
   // no queued write can be missed.
   if (SWEEP) begin : g_sweep
     localparam int unsigned TABLE_WORDS = entry_words(0) / NUM_TABLES;
+    localparam int unsigned TABLE_WORD_BITS = $clog2(TABLE_WORDS);
     localparam int unsigned TABLE_ROWS = bank_rows(TABLE_WORDS);
+    localparam logic [WORD_ADDR_W-1:0] TABLE_WORD_MASK = WORD_ADDR_W'(TABLE_WORDS - 1);
     localparam int unsigned PTR_W = (TABLE_ROWS > 1) ? $clog2(TABLE_ROWS) : 1;
     localparam int unsigned FIFO_DEPTH = 4;
     localparam int unsigned FILL_W = $clog2(FIFO_DEPTH + 1);
@@ -244,8 +246,7 @@ module hf_array
     function automatic logic [WORD_ADDR_W-1:0] sweep_word(
         logic [TABLE_W-1:0] tbl, logic [PTR_W-1:0] ptr, logic [BANK_W-1:0] bank);
       logic [WORD_ADDR_W-1:0] row;
-      row = WORD_ADDR_W'(tbl) * WORD_ADDR_W'(TABLE_WORDS) / WORD_ADDR_W'(NUM_BANKS) +
-          WORD_ADDR_W'(ptr);
+      row = ((WORD_ADDR_W'(tbl) << TABLE_WORD_BITS) >> BANK_W) + WORD_ADDR_W'(ptr);
       return (row << BANK_W) | WORD_ADDR_W'(bank);
     endfunction
 
@@ -268,7 +269,7 @@ module hf_array
       assign sw_row[b] = sweep_row(tbl_q, ptr_q[b], BANK_W'(b));
       assign unused_banks[b] = (sweep_word(
           sw_tbl_i, '0, BANK_W'(b)
-      ) / WORD_ADDR_W'(TABLE_WORDS) != WORD_ADDR_W'(sw_tbl_i));
+      ) >> TABLE_WORD_BITS != WORD_ADDR_W'(sw_tbl_i));
 
       hf_secded_dec #(
           .DATA_W(DATA_W)
@@ -376,7 +377,7 @@ module hf_array
     assign sw_valid_o = any && !(head_err && sched_err.valid);
     assign sw_index_o = ROOT_BITS'((sweep_word(
         tbl_q, head[sel].ptr, sel
-    ) % WORD_ADDR_W'(TABLE_WORDS)) << LANE_W);
+    ) & TABLE_WORD_MASK) << LANE_W);
 
     always_comb begin
       sw_rsp_o        = '0;
@@ -403,6 +404,7 @@ module hf_array
     `HF_ASSERT(a_sweep_pop_valid, sw_pop_i |-> sw_valid_o)
     `HF_ASSERT(a_sweep_start_idle, sw_start_i |-> !active_q)
     `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
+    `HF_ASSERT_STATIC(a_sweep_table_pow2, (1 << TABLE_WORD_BITS) == TABLE_WORDS)
   end else begin : g_no_sweep
     // Sweep controls are unused outside the level-16 entry array
     logic unused_sweep;
