@@ -47,3 +47,9 @@ hf_module = $(or $(HF_MODULE_$(1)),$(1))
 # The list RAM is a 2048-row macro 167 um tall, more than the side of a
 # square core at 40%
 HF_UTILIZATION_hf_chunk_alloc_l24 := 25
+
+# Pin-bound planner parts: a core at 40% has too short an edge for their
+# ports at one pin a track
+HF_UTILIZATION_hf_planner_split := 25
+HF_UTILIZATION_hf_planner_back  := 25
+HF_UTILIZATION_hf_planner_meta  := 7
