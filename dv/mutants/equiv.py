@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# equiv.py : prove surviving mutants equivalent with eqy
+# equiv.py : prove surviving mutants equivalent
 # =============================================================================
 
 import argparse
@@ -12,7 +12,8 @@ from pathlib import Path
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from common import HERE, ROOT, TABLE, fail, locate, read_names, read_table
+from common import HERE, ROOT, TABLE, fail, locate, read_table
+from miter import prove_sequential
 
 BUILD = ROOT / "build" / "mutants" / "equiv"
 MODELS = ROOT / "dv" / "models"
@@ -54,8 +55,11 @@ def mutated_copy(row, folder):
     return target
 
 
-def prove(row, parameters):
+def prove(row, proof):
     """Returns (proved, note) for one mutant row."""
+    parameters, scope = proof
+    if scope is not None:
+        return prove_sequential(row, parameters, scope)
     folder = BUILD / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -89,9 +93,18 @@ def prove(row, parameters):
 
 
 def equivalence_list():
-    """Mutant ids to be proved, each with its module parameters."""
-    rows = read_names(HERE / "equivalent.txt", 2)
-    return {fields[0]: [] if fields[1] == "-" else fields[1].split(",") for fields in rows}
+    """Mutant ids to be proved, each with its module parameters and the module
+    of a sequential proof, or None for a proof by eqy."""
+    proofs = {}
+    for number, line in enumerate((HERE / "equivalent.txt").read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) not in (2, 3):
+            fail(f"equivalent.txt:{number}: cannot parse '{line}'")
+        parameters = [] if fields[1] == "-" else fields[1].split(",")
+        proofs[fields[0]] = (parameters, fields[2] if len(fields) == 3 else None)
+    return proofs
 
 
 def main():
@@ -100,10 +113,10 @@ def main():
     args = parser.parse_args()
     rows = {row["id"]: row for row in read_table(args.table)}
     status = 0
-    for ident, parameters in equivalence_list().items():
+    for ident, proof in equivalence_list().items():
         if ident not in rows:
             fail(f"equivalent.txt names unknown mutant {ident}")
-        proved, note = prove(rows[ident], parameters)
+        proved, note = prove(rows[ident], proof)
         print(f"{ident:5} {rows[ident]['file']:28} {note}", flush=True)
         status |= 0 if proved else 1
     return status

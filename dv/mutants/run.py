@@ -275,7 +275,7 @@ def main():
                 limit = max(300.0, 20 * base_time)
                 result, elapsed, detail = run(folder, command, limit)
                 detail = "; ".join(part for part in (note, detail) if part)
-                # A survivor listed as equivalent must be proved so by eqy
+                # A survivor listed as equivalent must be proved so
                 if result == "survived" and row["id"] in equivalent:
                     proved, proof = prove(row, equivalent[row["id"]])
                     result = "equivalent" if proved else result
