@@ -10,7 +10,11 @@ module tb_gls_reset;
   localparam int unsigned RUN_CYCLES = 20_000;
 
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   hf_dut_if dif (.clk(clk));
 
@@ -121,9 +125,16 @@ module tb_gls_reset;
     dif.csr_arvalid = 1'b0;
     dif.csr_rready = 1'b0;
 
+    // The registers reset asynchronously, so the outputs are low before the
+    // first clock edge
+    #1;
+    if (control !== '0) begin
+      $error("control outputs not low in reset before the first clock edge: %b", control);
+    end
+
     repeat (RESET_CYCLES) @(posedge clk);
-    if ($isunknown(control)) begin
-      $error("control outputs unknown in reset: %b", control);
+    if (control !== '0) begin
+      $error("control outputs not low in reset: %b", control);
     end
 
     dif.rst_n = 1'b1;
