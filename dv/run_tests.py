@@ -291,6 +291,9 @@ def main():
     def configuration(config):
         return config if args.config == "list" else args.config
 
+    # A run of the formal configuration keeps its own key width and level
+    # shape, so one configuration for every run leaves it out, by name
+    left_out = []
     jobs = []
     top_lists = [(args.list, args.random_start)]
     if args.random_start_list:
@@ -306,6 +309,9 @@ def main():
             sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                        "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
             plusargs = [f"+TEST={test}", f"+SEED={seed}"]
+            if config == "formal" and args.config != "list":
+                left_out.append(name)
+                continue
             jobs.append(Job(name, sources, "tb_top", int(seed), configuration(config), plusargs,
                             limit, [r"^TEST PASSED"], random_start))
     if not args.no_unit and UNIT_LIST.exists():
@@ -321,6 +327,10 @@ def main():
                             [r"^TEST PASSED", r"^PASS\s*$"], args.random_start))
     if args.only:
         jobs = [j for j in jobs if j.name in args.only]
+        left_out = [name for name in left_out if name in args.only]
+    for name in left_out:
+        print(f"{prefix + name:40} left out: formal configuration, not run in {args.config}",
+              flush=True)
         if not jobs:
             sys.exit("no test matches --only")
 

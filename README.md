@@ -56,24 +56,32 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-which runs `make lint` (the formatter's check, Verilator and slang on the full and
-reduced configurations), `make test` (unit and top-level tests in the simulator, and
-runs from a random start state in the simulator and in Verilator),
-`make elab` (the synthesis front end checks for latches, loops, undriven and
-multiply driven nets, and reads past the end of an array), `make formal`
-(proofs of the write queue, sequencer with ordering rule 7, reclaim wait and
-allocator counts), `make mutants` (33 deliberate one-line faults, each applied to a copy of the RTL and run against its test). Outside
-CI, `make coverage` runs every unit and top-level test in Verilator and
-reports line and branch coverage of the RTL and the test plan's cover points,
-`make model` runs the ordering models (it needs the `rumur` package),
-`make synth` synthesizes the full-size design and times the written netlist
-at the slow corner (it fails on a negative setup slack), `make pnr` lays out
+which runs six steps side by side, one job slot per core: `make lint` (the
+formatter's check, Verilator and slang on the full, reduced and formal
+configurations), `make elab` (the synthesis front end checks the full and
+formal configurations for latches, loops, undriven and multiply driven nets,
+and reads past the end of an array), `make test-sim` (every unit, top-level
+and random-start test in the simulator), `make coverage` (every unit,
+top-level and random-start test in Verilator on the reduced configuration,
+with line and branch coverage of the RTL and the test plan's cover points,
+90% of lines and branches required), `make formal` (proofs of the write
+queue, sequencer with ordering rule 7, reclaim wait and allocator, and a
+bounded run of the block harness at the formal size) and `make mutants`
+(33 deliberate one-line faults, each applied to a copy of the RTL and run
+against its test, or proved equivalent). `make test` is `make test-sim` plus
+the random-start runs in Verilator.
+
+Outside CI, `make formal-deep` runs the longer proofs (the sequencer's
+k-induction among them), `make model` runs the ordering models (it needs the
+`rumur` package), `make synth` synthesizes the full-size design and times the
+written netlist at the slow corner (it fails on a negative setup slack),
+`make synth-units` reports cells and registers per unit, `make pnr` lays out
 the reduced configuration unit by unit and checks each routed unit for
 equivalence with its RTL (`make eqcheck`), `make gls` runs the synthesized
 netlist of the reduced configuration in the simulator, and
 `python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
-tests. The tools behind each step and their versions are listed in
-`tools/README.rst`.
+tests (add `--sim verilator` to run them in Verilator). The tools behind each
+step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -85,21 +93,51 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
-| /24 insert with a new level-24 chunk | 400 cycles | 41 cycles | `make test` (`meas_insert24`) |
+| /24 insert with a new level-24 chunk | 400 cycles | 42 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 515 cycles | `make test` (`meas_insert24_hammer`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,424 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,748 cycles | long list (`meas_default_change.full`), run before the final merge |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | FULL0 | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 627 cycles | `make test` (`meas_change8`) |
-| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 16,287 cycles | long list (`meas_change8.full`), run before the final merge |
-| Single-entry modify, IPv4 /24 | 16 cycles each | 7.79 cycles | `make test` (`meas_modify_rate_short`) |
-| Single-entry modify, IPv4 /32 | 16 cycles each | 9.28 cycles | `make test` (`meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 12.63, 12.85, 13.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 16.69, 16.18 cycles (missed) | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| The modify rates over 100,000 commands | 16 cycles each | not run on the overlapped planner | long list (`meas_modify_rate*`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,558 cells (125,408 registers); worst setup slack -191.9 ps, 1,986 endpoints failing (missed) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 3 proved equivalent, 1 waived, 2 survivors listed as known issues (missed) | `make mutants` |
-| Formal proofs | every property proved | 11 runs pass, among them ordering rule 7 by k-induction and 2 bounded runs (depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 94.7% of lines and 90.7% of branches over 26 top-level runs only, before the final merge; the run over every test was not finished (missed, and not yet in CI) | `make coverage` |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | FULL8 | long list in the simulator (`meas_change8.full`) |
+| Single-entry modify, IPv4 /24 | 16 cycles each | 7.35 cycles | `make test` (`meas_modify_rate_short`) |
+| Single-entry modify, IPv4 /32 | 16 cycles each | 7.45 cycles | `make test` (`meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.49, 9.53 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.68, 12.10 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | LONGMOD | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | SYNTH | `make synth` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | MUTANTS | `make mutants` |
+| Formal proofs | every property proved | 13 checks pass in `make formal` (337 s with two jobs), the block harness bounded to depth 16; 5 runs pass in `make formal-deep` (1,322 s), the sequencer's k-induction among them and the block to depth 20 (engines and depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal`, `make formal-deep` |
+| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks) 310,866 states in 99 s; read-latency-3 safety run 636,970 states in 72 s; 11 variants fail as expected | `make model` |
+| Line and branch coverage of the RTL | 90% each | COVERAGE | `make coverage` |
+
+The cells and registers of each unit of the full-size design, from a
+synthesis run that keeps module borders, are given below. A row includes its
+submodules. The 16 arrays dominate because each is split into eight banks
+with a lookup port and an update port, and every bank of 4,096 bits or less
+is built from flops with its read multiplexers. The six chunk allocators come
+next, mostly for their free maps and list logic.
+
+| Unit | Instances | Cells | Registers |
+|---|---|---|---|
+| Arrays `hf_array` (banked RAMs 175,859 cells and schedulers 30,663 among them) | 16 | 221,618 | 43,024 |
+| Chunk allocators `hf_chunk_alloc` | 6 | 198,943 | 30,758 |
+| Write queues `hf_write_queue` | 8 | 113,020 | 31,338 |
+| Planner `hf_planner` (push engine 34,856 cells among them) | 1 | 68,887 | 17,955 |
+| Scrubber `hf_scrubber` | 1 | 10,769 | 2,152 |
+| Level stages `hf_level_stage` | 7 | 9,328 | 2,313 |
+| Registers `hf_csr` (completion FIFO and error log among them) | 1 | 5,047 | 1,104 |
+| Reclaim waits `hf_reclaim_wait` | 6 | 4,830 | 1,257 |
+| Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,567 | 896 |
+| Sequencer `hf_sequencer` | 1 | 1,984 | 451 |
+| ECMP `hf_ecmp` | 1 | 1,853 | 493 |
+| Resolver `hf_resolver` | 1 | 650 | 186 |
+| Root headers `hf_root_hdr` | 1 | 228 | 93 |
+| Lookup front end `hf_lookup_fe` | 1 | 108 | 99 |
+
+The table was measured by `make synth-units` before the planner's eight-slot
+change, the allocator's metadata port and the last write-queue change were
+merged, so the planner, allocator and write-queue rows are those of the
+earlier RTL.
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
