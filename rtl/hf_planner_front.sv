@@ -364,13 +364,24 @@ module hf_planner_front
 
   // Data only, qualified by rec_valid_q and words_q. Kept out of the reset
   // block, because an unreset register written there takes the reset into
-  // its enable, and the reset net has no buffer tree before layout.
-  always_ff @(posedge clk_i) begin
-    if (pass_take) begin
-      rec_q[pass_slot][level_q[pass_slot]] <= pass_req_i;
-    end
-    if (rsp_take) begin
-      word_q[rsp_slot][rsp_level] <= rsp_i;
+  // its enable, and the reset net has no buffer tree before layout. One
+  // register per slot and level, so that synthesis keeps them as flops.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_data
+    for (genvar w = 0; w < WORDS; w++) begin : g_level_data
+      logic rec_write;
+      logic word_write;
+
+      assign rec_write  = pass_take && (pass_slot == SLOT_W'(s)) && (level_q[s] == LEVEL_W'(w));
+      assign word_write = rsp_take && (rsp_slot == SLOT_W'(s)) && (rsp_level == LEVEL_W'(w));
+
+      always_ff @(posedge clk_i) begin
+        if (rec_write) begin
+          rec_q[s][w] <= pass_req_i;
+        end
+        if (word_write) begin
+          word_q[s][w] <= rsp_i;
+        end
+      end
     end
   end
 
