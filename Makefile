@@ -147,7 +147,8 @@ PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver
              hf_level_stage_l48 hf_level_stage_l56 hf_level_stage_l64 hf_reclaim_wait_l24 \
              hf_errlog hf_array_l56 hf_bank_sched_l16 hf_scrubber hf_chunk_alloc_l24 \
              hf_cmd_fifo hf_planner_front hf_planner_port hf_planner_walk hf_planner_emit \
-             hf_planner_split hf_planner_meta hf_planner_back hf_push_level
+             hf_planner_split hf_planner_meta hf_planner_back hf_planner_plan hf_planner_end \
+             hf_push_level
 PNR_WORK  := $(BUILD)/pnr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

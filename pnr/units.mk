@@ -34,9 +34,11 @@ HF_PARAMS_hf_array_l56 := ARRAY=5 ROWS=256
 HF_MODULE_hf_bank_sched_l16 := hf_bank_sched
 HF_PARAMS_hf_bank_sched_l16 := ARRAY=0 ROWS=8192
 
-# Planner parts, with the widths the planner gives them
-HF_PARAMS_hf_planner_port := PUSH_TAG_W=10 FRONT_TAG_W=3
-HF_PARAMS_hf_push         := RD_TAG_W=10
+# Planner parts, with the widths and counts the planner gives them
+HF_PARAMS_hf_planner_front := WALKS=6 SLOTS=8 SLOT_W=3
+HF_PARAMS_hf_planner_port  := PUSH_TAG_W=10 FRONT_TAG_W=4
+HF_PARAMS_hf_planner_plan  := WQ_IDX_W=3 WORDS_W=15
+HF_PARAMS_hf_push          := RD_TAG_W=10
 
 hf_module = $(or $(HF_MODULE_$(1)),$(1))
 
