@@ -368,20 +368,25 @@ module hf_planner_front
   // register per slot and level, so that synthesis keeps them as flops.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_data
     for (genvar w = 0; w < WORDS; w++) begin : g_level_data
-      logic rec_write;
-      logic word_write;
+      logic       rec_write;
+      logic       word_write;
+      hf_rd_req_t rec_data_q;
+      hf_rd_rsp_t word_data_q;
 
       assign rec_write  = pass_take && (pass_slot == SLOT_W'(s)) && (level_q[s] == LEVEL_W'(w));
       assign word_write = rsp_take && (rsp_slot == SLOT_W'(s)) && (rsp_level == LEVEL_W'(w));
 
       always_ff @(posedge clk_i) begin
         if (rec_write) begin
-          rec_q[s][w] <= pass_req_i;
+          rec_data_q <= pass_req_i;
         end
         if (word_write) begin
-          word_q[s][w] <= rsp_i;
+          word_data_q <= rsp_i;
         end
       end
+
+      assign rec_q[s][w]  = rec_data_q;
+      assign word_q[s][w] = word_data_q;
     end
   end
 

@@ -583,14 +583,20 @@ module hf_scrubber
   // An issued repair ends with the read-modify-write of its word, held on
   // after a write and freed at once when the read found the word clean
   logic [REPAIR_DEPTH-1:0] entry_end;
+  logic [REPAIR_DEPTH-1:0] entry_repaired;
 
+  // Select by compare, as the scheduler count need not be a power of two
   always_comb begin
     for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
       entry_end[e] = 1'b0;
+      entry_repaired[e] = 1'b0;
       for (int unsigned s = 0; s < NUM_SCHED; s++) begin
         if ((repair_q[e].sched == SCHED_W'(s)) && rmw_end[s] &&
             (rmw_q[s].bank == repair_q[e].bank) && (rmw_q[s].row == repair_q[e].row)) begin
           entry_end[e] = 1'b1;
+        end
+        if (repair_q[e].sched == SCHED_W'(s)) begin
+          entry_repaired[e] = rmw_repair_q[s];
         end
       end
     end
@@ -616,7 +622,7 @@ module hf_scrubber
           end
           ENTRY_ISSUED: begin
             if (entry_end[e]) begin
-              repair_q[e].state <= rmw_repair_q[repair_q[e].sched] ? ENTRY_HELD : ENTRY_FREE;
+              repair_q[e].state <= entry_repaired[e] ? ENTRY_HELD : ENTRY_FREE;
               repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
             end
           end

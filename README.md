@@ -96,9 +96,9 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | /24 insert with a new level-24 chunk | 400 cycles | 42 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 515 cycles | `make test` (`meas_insert24_hammer`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,424 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | FULL0 | long list in the simulator (`meas_default_change.full`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,745 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 627 cycles | `make test` (`meas_change8`) |
-| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | FULL8 | long list in the simulator (`meas_change8.full`) |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,322 cycles | long list in the simulator (`meas_change8.full`) |
 | Single-entry modify, IPv4 /24 | 16 cycles each | 7.35 cycles | `make test` (`meas_modify_rate_short`) |
 | Single-entry modify, IPv4 /32 | 16 cycles each | 7.45 cycles | `make test` (`meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.49, 9.53 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
@@ -141,25 +141,58 @@ earlier RTL.
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
-unit, each unit synthesized on its own with its default parameters, from one
-config (`pnr/config.mk`) and the block's constraints. The units laid out so
-far are given in the table below, each with every net routed, no router DRC
-violation, and its routed netlist proved equal to its RTL by `make eqcheck`.
-Slacks are those of the final report at 1,667 ps.
+unit, each unit synthesized on its own from one config (`pnr/config.mk`, with
+the parameters of each laid-out unit in `pnr/units.mk`) and the block's
+constraints. Large units are laid out as their parts: the planner as its
+front, walk, read port, back, plan, end, emitter, split and metadata parts,
+and the push engine as one level. The units are given in the table below.
+Every one has every net routed and no router DRC violation, and its routed
+netlist is proved equal to its RTL by `make eqcheck`. Slacks are those of the
+final report at 1,667 ps, measured by `make pnr-UNIT` on the current RTL.
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_write_queue` | 16,795 | 70.8 / 31.1 | 312.2 / 24.8 |
-| `hf_sequencer` | 2,681 | 106.9 / 37.5 | 331.2 / 4.4 |
-| `hf_level_stage` (level 16) | 2,109 | 218.4 / 27.6 | 493.9 / 3.4 |
-| `hf_cmd_axi` | 5,784 | 220.5 / 59.6 | 496.2 / 21.4 |
-| `hf_ecmp` | 2,055 | 244.3 / 18.4 | 499.3 / 4.6 |
+| `hf_array`, level-56 entries (8 macros) | 4,670 | 86.8 / 51.4 | 329.6 / 18.7 |
+| `hf_bank_sched`, level-16 entries | 2,615 | 136.3 / 28.5 | 340.2 / 4.9 |
+| `hf_write_queue` | 17,233 | 87.0 / 28.2 | 326.0 / 25.9 |
+| `hf_sequencer` | 4,779 | 109.5 / 45.3 | 332.6 / 5.4 |
+| `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
+| `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
 | `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
-| `hf_lookup_fe` | 376 | 907.8 / 21.6 | 945.3 / 6.9 |
+| `hf_level_stage`, level 16 | 2,109 | 218.4 / 27.6 | 493.9 / 3.4 |
+| `hf_level_stage`, level 24 | 2,124 | 190.5 / 12.2 | 480.2 / 3.3 |
+| `hf_level_stage`, level 32 | 2,187 | 206.5 / 16.2 | 475.3 / 2.9 |
+| `hf_level_stage`, level 40 | 2,125 | 197.7 / 27.6 | 473.8 / 2.5 |
+| `hf_level_stage`, level 48 | 2,120 | 200.6 / 16.8 | 472.7 / 2.2 |
+| `hf_level_stage`, level 56 | 2,116 | 212.4 / 28.3 | 474.3 / 2.1 |
+| `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
+| `hf_chunk_alloc`, level 24 | 13,949 | 264.6 / 53.9 | 661.4 / 19.6 |
+| `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
+| `hf_scrubber` | 19,077 | 146.8 / 38.1 | 641.2 / 28.4 |
+| `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
+| `hf_cmd_axi` | 5,784 | 208.0 / 51.2 | 496.4 / 18.2 |
+| `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
+| `hf_planner_front` | 42,379 | -73.1 / 27.1 (missed) | 228.2 / 23.8 |
+| `hf_planner_walk` | 3,304 | 58.2 / 49.6 | 303.5 / 4.9 |
+| `hf_planner_port` | 4,813 | 102.7 / 48.6 | 333.9 / 10.3 |
+| `hf_planner_back` | 762 | 83.1 / 58.8 | 317.5 / 42.4 |
+| `hf_planner_plan` | 7,030 | 42.8 / 34.9 | 301.0 / 31.2 |
+| `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
+| `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
+| `hf_planner_split` | 3,515 | 34.0 / 10.0 | 293.1 / 4.3 |
+| `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
+| `hf_push_level`, level 24 | 6,032 | 210.4 / 10.0 | 500.5 / 10.0 |
 
-The other units (planner, push engine, chunk allocators, arrays, register
-file, scrubber and error log) have not been laid out, nor the level stages of
-levels 24 to 64. `make gls` runs the test `smoke` and a reset from an unknown
+The planner front misses setup at the slow corner on paths from its
+write-queue input to its read-request output, which take both 500 ps port
+delays in a unit layout. The planner and the push engine as whole units, the
+register file `hf_csr` and the completion FIFO `hf_cpl_fifo` were laid out
+on the RTL before the current planner and FIFO changes and failed a check
+(planner -26.0 ps and push engine -113.1 ps setup at the slow corner, and
+router DRC violations at the register-file macro pins of the completion
+FIFO); they are listed with their figures in the known issues. The level-56
+array places its eight macros, which shows the RAM wrapper working with the
+ASAP7 macros. `make gls` runs the test `smoke` and a reset from an unknown
 state on the synthesized netlist of the whole reduced configuration. The
 netlist run leaves out the top-level assertions, which name RTL signals inside
 the block, and relies on the scoreboard.
