@@ -247,6 +247,25 @@ class hf_env;
     wait_done(c, limit);
   endtask
 
+  // The limit counts cycles without any completion, not the whole wait. A
+  // command queued behind a few hundred others can wait far longer than the
+  // limit, because a short prefix in a 16-bit root rewrites thousands of words.
+  task wait_behind(hf_cmd c, int unsigned stall_limit = 200000);
+    int unsigned stalled = 0;
+    int unsigned seen = bfm.completions;
+    while (!c.done && stalled < stall_limit) begin
+      @(posedge vif.clk);
+      if (bfm.completions != seen) begin
+        seen    = bfm.completions;
+        stalled = 0;
+      end else begin
+        stalled++;
+      end
+    end
+    check(c.done, $sformatf(
+          "command %s not completed, no completion in the last %0d cycles", c.describe(), stalled));
+  endtask
+
   task wait_idle(int unsigned limit = 400000);
     int unsigned waited = 0;
     while (!bfm.idle() && waited < limit) begin
@@ -312,7 +331,7 @@ class hf_env;
   // Pool counts after a barrier, against the model
   task check_pools();
     hf_cmd b = barrier();
-    wait_done(b);
+    wait_behind(b);
     for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
       bit [31:0] value;
       bfm.rd(hf_regs::POOL_FREE[level], value);

@@ -50,6 +50,7 @@ class hf_tests;
       "bad_args": bad_args();
       "readback": readback_walk();
       "barrier": barrier_test();
+      "barrier_behind_ranges": barrier_behind_ranges();
       "window_backpressure": window_backpressure();
       "cpl_fifo_full": cpl_fifo_full();
       "window_protocol": window_protocol();
@@ -842,6 +843,41 @@ class hf_tests;
                   ));
       end
     end
+  endtask
+
+  // A barrier queued behind /1 changes in every table. Each change rewrites
+  // half of a level-16 table under full lookup load, so the barrier completes
+  // well past the 200,000 cycles that a single command is given.
+  task barrier_behind_ranges();
+    hf_cmd changes[$];
+    lookups_on(4'b1111);
+    src.uniform_pct = 50;
+    env.bring_up(4'b1100, 4'b0010);
+    env.setup_next_hops(64, 1);
+
+    // Deep routes under both halves of the IPv6 tables
+    for (int t = 2; t < 4; t++) begin
+      void'(env.add(t, 64'h2001_0db8_0000_1100, 56, env.any_nh()));
+      void'(env.add(t, 64'ha001_0db8_0000_1100, 64, env.any_nh()));
+    end
+    env.check_pools();
+
+    // Queued /1 adds and deletes
+    for (int round = 0; round < 3; round++) begin
+      for (int t = 0; t < 4; t++) begin
+        changes.push_back(env.add(t, 64'h8000_0000_0000_0000, 1, env.any_nh()));
+        changes.push_back(env.delete_route(t, 64'h8000_0000_0000_0000, 1));
+      end
+    end
+    env.check_pools();
+    foreach (changes[i]) expect_status(changes[i], hf_regs::S_OK, changes[i].describe());
+
+    // Pools back to the deep routes alone
+    for (int t = 2; t < 4; t++) begin
+      void'(env.delete_route(t, 64'h2001_0db8_0000_1100, 56));
+      void'(env.delete_route(t, 64'ha001_0db8_0000_1100, 64));
+    end
+    env.check_pools();
   endtask
 
   // ===========================================================================
