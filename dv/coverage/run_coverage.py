@@ -15,7 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 BUILD = ROOT / "build" / "coverage"
 RUNS = ROOT / "build" / "dv" / "verilator"
-LISTS = [ROOT / "dv" / "tests" / "tests.list", ROOT / "dv" / "tests" / "unit.list",
+UNIT_LIST = ROOT / "dv" / "tests" / "unit.list"
+LISTS = [ROOT / "dv" / "tests" / "tests.list", UNIT_LIST,
          ROOT / "dv" / "tests" / "random_start.list"]
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 KNOWN = ROOT / "dv" / "known_issues.list"
@@ -46,7 +47,8 @@ def run(command, log=None):
 def names(path):
     for line in path.read_text().splitlines():
         fields = line.split("#", 1)[0].split()
-        if fields:
+        # The regression leaves out the runs of the formal configuration
+        if fields and not (path != UNIT_LIST and len(fields) > 1 and fields[1] == "formal"):
             yield fields[0]
 
 

@@ -105,10 +105,10 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.68, 12.10 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | LONGMOD | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 697,358 cells (137,163 registers); worst setup slack -238.3 ps, 2,360 endpoints failing (missed) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | MUTANTS | `make mutants` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | 13 checks pass in `make formal` (337 s with two jobs), the block harness bounded to depth 16; 5 runs pass in `make formal-deep` (1,322 s), the sequencer's k-induction among them and the block to depth 20 (engines and depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks) 310,866 states in 99 s; read-latency-3 safety run 636,970 states in 72 s; 11 variants fail as expected | `make model` |
-| Line and branch coverage of the RTL | 90% each | COVERAGE | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.1% of lines (3,318 of 3,381) and 93.3% of branches (18,412 of 19,736) over 94 Verilator runs in the reduced configuration; test plan cover point bins 87.1% (561 of 644) | `make coverage` |
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders, are given below. A row includes its
@@ -148,7 +148,10 @@ front, walk, read port, back, plan, end, emitter, split and metadata parts,
 and the push engine as one level. The units are given in the table below.
 Every one has every net routed and no router DRC violation, and its routed
 netlist is proved equal to its RTL by `make eqcheck`. Slacks are those of the
-final report at 1,667 ps, measured by `make pnr-UNIT` on the current RTL.
+final report at 1,667 ps, measured by `make pnr-UNIT`. Two later edits, the
+scrubber's selection of a repair outcome and the register blocks of the
+planner front's read records, were made after these runs and are not laid
+out again.
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
