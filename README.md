@@ -103,7 +103,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv4 /32 | 16 cycles each | 7.45 cycles | `make test` (`meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.49, 9.53 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.68, 12.10 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | LONGMOD | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 697,358 cells (137,163 registers); worst setup slack -238.3 ps, 2,360 endpoints failing (missed) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | 13 checks pass in `make formal` (337 s with two jobs), the block harness bounded to depth 16; 5 runs pass in `make formal-deep` (1,322 s), the sequencer's k-induction among them and the block to depth 20 (engines and depths in `formal/README.rst`); the block invariants are not proved on the block (missed) | `make formal`, `make formal-deep` |
