@@ -584,6 +584,43 @@ A count is read as zero when no push is pending and it equals its pending
 pops, so head eligibility and completion see every push and pop in the cycle
 after it, as before.
 
+Boundaries between update units
+-------------------------------
+
+Every signal that passes from one update unit to another is driven from a
+register of the unit that sends it. A path that starts in one unit therefore
+ends at a register of the next one and never crosses a second boundary in the
+same cycle. The update units are the planner parts, the push engine, the
+chunk allocators and drain waits, the write queues, the sequencer, the update
+side of each bank scheduler, the scrubber, the command window and the
+registers. The lookup pipeline keeps its own stage map and is outside the
+rule.
+
+A register added at a boundary costs a cycle of update latency. The rule
+accepts that cost wherever no ordering rule depends on the signal being
+current. Where a signal must be current, the receiver repeats the part of
+the decision that the added cycle could make stale, from registers of its
+own, with a small check instead of the full one. A planner read that has
+passed the hazard check is offered to its scheduler one cycle later from a
+register, and in that cycle it is compared with the one operation pushed
+since its check, so a push in the added cycle cannot be missed. The
+sequencer takes write-queue pops a cycle late and starts each age one
+higher, so a drain is never counted short.
+
+Signals that cannot leave a register on their way to the next unit are
+listed below, with the share of the 1,667 ps cycle that each side may use.
+
+.. _boundary-exceptions:
+
+=============================== ===================== ========== ========== ==========================================
+Signal                          From, to              Sender     Receiver   Reason
+=============================== ===================== ========== ========== ==========================================
+lookup access bank and valid    level stage, lookup   700 ps     900 ps     a lookup always wins its bank in the
+                                front end, resolver                         cycle it arrives, so the scheduler can
+                                and ECMP to bank                            only choose between candidates it
+                                scheduler                                   registered in the cycle before
+=============================== ===================== ========== ========== ==========================================
+
 Bank scheduler
 --------------
 
