@@ -602,26 +602,63 @@ free, so a pass over an array of W words takes at least W times
 Repeated reports
 ----------------
 
-A hammered word can be reported by a lookup in every cycle, so each report is
-compared with the addresses of the pending repairs and with the last logged
-record. A report that matches a pending repair of its word, or the last
-logged record (same array, bank, row and kind), is neither logged nor
-counted. The last logged record stops filtering, so that a new error in its
-word is logged and counted again, when one of the following happens.
+One upset can be reported many times. A hammered word is reported by a
+lookup in every cycle, and command reads and scrub reads can report the same
+word. The scrubber logs and counts each upset once and drops the other
+reports of it, which are neither logged nor counted. The two cases at the
+end of the rules, a full repair queue and a live double-bit error, can log
+an error that stays in its word again. Every error that a read
+finds is logged and counted, dropped under the rules below, or counted in
+``ERR_OVFL`` no later than 64 cycles after that read. No report waits for a
+later report of its word, so an error is logged even when a command rewrites
+its word before the record is written.
 
-* The repair of its word is performed (the correcting write-back of a
-  single-bit error, or the clean-pattern rewrite of a free chunk's word). The
-  record goes on filtering for 64 cycles after that write, so that lookups
-  which read the word before its repair are not logged a second time.
-* A scrub read of its word finds no error, which shows that the word has been
-  rewritten since.
+Two reports match when they name the same array, bank, row and kind (single
+or double). A report is dropped in the following cases.
+
+* It matches a report of the same reader that is still waiting to be
+  logged.
+* It is a single-bit report that matches a queued repair of its word whose
+  write has not taken place.
+* It matches the last logged record while that record filters.
+* It comes from a read that took place before the scrubber's repair write of
+  its word (the correcting write-back of a single-bit error, or the
+  clean-pattern rewrite of a free chunk's word), whatever its kind. The
+  report that queued the repair or the scrubber's own report of the repair
+  read has logged that upset. The scrubber's own report is not dropped by
+  this rule.
+
+The last logged record filters every matching report until its word is
+repaired or a scrub read finds the word clean, which shows that a command has
+rewritten it. From then on, and for 64 cycles, it filters only reports from
+reads that took place before that write or scrub read. A queued repair does
+the same for single-bit reports. A report from a read after the repair write
+or the clean scrub read is therefore a new upset. It is logged and counted
+once, and a repair is queued for it, even within 64 cycles of the previous
+repair of the word.
+
+Up to four single-bit repairs are queued at a time, and each stays queued
+until 64 cycles after the repair write or clean scrub read of its word. A
+single-bit report that finds the queue full is logged and counted without a
+repair. Its word is repaired by a later report that finds room or by the
+scrub walk, and that later report is logged again unless it matches the last
+logged record.
 
 A double-bit error in a live word is written back unchanged and is never
 repaired, so it is logged once and not again on each scrub pass while it is
 the last logged record. When another error is logged in between, the
-persistent error is logged again at its next report. ``ERR_SINGLE`` and
-``ERR_DOUBLE`` count every report that the filter passes, whether or not the
-log has room for its record.
+persistent error is logged again at its next report.
+
+Every reader of a memory passes its reports through one holding register of
+the scrubber, and the holding registers are served in turn. The readers are
+the lookup stage and the update port of each array, each free list, each
+metadata array, the two FIFOs and the planner. A report that finds its
+reader's register taken by a report that does not match is counted in
+``ERR_OVFL`` and is not logged. When the new report comes from a scrub read
+or a read-modify-write and the waiting one from a lookup or a command read,
+the new report takes the register and the waiting one is counted instead.
+``ERR_SINGLE`` and ``ERR_DOUBLE`` count every report that the rules pass,
+whether or not the log has room for its record.
 
 Free chunks
 -----------
