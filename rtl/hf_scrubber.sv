@@ -94,57 +94,176 @@ module hf_scrubber
     return (words < NUM_BANKS) ? words : NUM_BANKS;
   endfunction
 
+  // Fixed target of a reader's slot: each lookup stage and each update port
+  // reports one array
+  function automatic target_t slot_target(int unsigned slot);
+    target_t target;
+    target = '0;
+    if (slot < ERR_LK_HDR) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(slot - ERR_LK_ENT)};
+    end else if (slot < ERR_LK_NH) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(slot - ERR_LK_HDR + NUM_LEVELS)};
+    end else if (slot == ERR_LK_NH) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(SCHED_NH)};
+    end else if (slot == ERR_LK_GROUP) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(SCHED_GROUP)};
+    end else if (slot == ERR_LK_BUCKET) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(SCHED_BUCKET)};
+    end else if (slot >= ERR_SCHED && slot < ERR_SCHED + NUM_SCHED) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(slot - ERR_SCHED)};
+    end
+    return target;
+  endfunction
+
   // These read only some fields of a report
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_word(hf_err_rpt_t a, hf_err_rpt_t b);
     return (a.array == b.array) && (a.bank == b.bank) && (a.row == b.row);
   endfunction
 
-  // A single-bit error that a later read will report again. Scrub and
-  // read-modify-write reads correct the word, so their reports are kept.
+  function automatic logic same_kind(hf_err_rpt_t a, hf_err_rpt_t b);
+    return same_word(a, b) && (a.double == b.double);
+  endfunction
+
+  // Lookup and command reads leave the word as it is, so their error is
+  // found again by the next read. Scrub and read-modify-write reads correct
+  // the word, so their reports are kept in preference.
   function automatic logic droppable(hf_err_rpt_t report);
-    return !report.double && target_of(report.array).repairable &&
-        (report.source inside {SRC_LOOKUP, SRC_PLANNER});
+    return report.source inside {SRC_LOOKUP, SRC_PLANNER};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Report holders, one per slot
+  // Scrub read-modify-write watch
   // ===========================================================================
 
-  hf_err_rpt_t               held_q     [NUM_ERR];
-  logic        [NUM_ERR-1:0] held_valid;
-  logic        [NUM_ERR-1:0] grant;
-  logic        [NUM_ERR-1:0] lost_d;
-  hf_err_rpt_t               held_d     [NUM_ERR];
+  // Each array holds one scrub read-modify-write at a time and shows its word
+  // until the write-back, or until the read finds the word clean. The scrub
+  // report of the read comes while the word shows, so at its end the outcome
+  // is known: no error, repaired (single-bit, or double-bit in a free chunk),
+  // or a live double-bit error left as it is. The end is seen in the cycle
+  // after the repair write.
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+  } word_event_t;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_ERR; s++) begin
-      held_valid[s] = held_q[s].valid;
+  hf_bank_acc_t                 rmw_q        [NUM_SCHED];
+  logic         [NUM_SCHED-1:0] rmw_error_q;
+  logic         [NUM_SCHED-1:0] rmw_repair_q;
+  logic         [NUM_SCHED-1:0] rmw_end;
+  logic         [NUM_SCHED-1:0] scrub_report;
+  logic         [NUM_SCHED-1:0] ev_repair;
+  logic         [NUM_SCHED-1:0] ev_rewrite;
+  word_event_t                  repaired_q   [NUM_SCHED];
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_watch
+    assign scrub_report[s] = err_i[ERR_SCHED+s].valid && (err_i[ERR_SCHED+s].source == SRC_SCRUB);
+    assign rmw_end[s] = rmw_q[s].req && (!scrub_rmw_i[s].req || (scrub_rmw_i[s].bank != rmw_q[s].bank) ||
+                                         (scrub_rmw_i[s].row != rmw_q[s].row));
+
+    // A repair, or a clean read that shows a rewrite since the upset
+    assign ev_repair[s] = rmw_end[s] && rmw_repair_q[s];
+    assign ev_rewrite[s] = rmw_end[s] && (rmw_repair_q[s] || !rmw_error_q[s]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rmw_q[s]        <= '0;
+        rmw_error_q[s]  <= 1'b0;
+        rmw_repair_q[s] <= 1'b0;
+        repaired_q[s]   <= '0;
+      end else begin
+        rmw_q[s] <= scrub_rmw_i[s];
+
+        if (rmw_end[s]) begin
+          rmw_error_q[s]  <= 1'b0;
+          rmw_repair_q[s] <= 1'b0;
+        end
+        if (scrub_rmw_i[s].req && scrub_report[s]) begin
+          rmw_error_q[s]  <= 1'b1;
+          rmw_repair_q[s] <= !err_i[ERR_SCHED+s].double || scrub_free_i[s];
+        end
+
+        // A report that arrives one cycle after the end still comes from a
+        // read before the repair write
+        repaired_q[s] <= '{valid: ev_repair[s], bank: rmw_q[s].bank, row: rmw_q[s].row};
+      end
     end
+  end
+
+  // ===========================================================================
+  // Report holders, one per reader
+  // ===========================================================================
+
+  // A holder marks its report stale when the word is repaired or found clean
+  // while the report waits, as the read came before that. A stale lookup or
+  // command-read report of a repaired word is dropped at once. Arrivals up to
+  // one cycle after the end of a repair still come from earlier reads.
+  typedef struct packed {
+    hf_err_rpt_t report;
+    logic        stale;
+  } held_t;
+
+  held_t               held_q      [NUM_ERR];
+  held_t               held_d      [NUM_ERR];
+  logic  [NUM_ERR-1:0] held_valid;
+  logic  [NUM_ERR-1:0] held_stale;
+  logic  [NUM_ERR-1:0] held_drop;
+  logic  [NUM_ERR-1:0] arrive_drop;
+  logic  [NUM_ERR-1:0] grant;
+  logic  [NUM_ERR-1:0] lost_d;
+
+  for (genvar s = 0; s < NUM_ERR; s++) begin : g_stale
+    localparam target_t SLOT = slot_target(s);
+
+    if (SLOT.repairable) begin : g_repairable
+      logic held_word;
+      logic arrive_now;
+      logic arrive_late;
+
+      assign held_word = (held_q[s].report.bank == rmw_q[SLOT.sched].bank) &&
+          (held_q[s].report.row == rmw_q[SLOT.sched].row);
+      assign held_stale[s] = held_q[s].stale || (held_word && ev_rewrite[SLOT.sched]);
+      assign held_drop[s] = held_word && ev_repair[SLOT.sched] && droppable(held_q[s].report);
+
+      assign arrive_now = ev_repair[SLOT.sched] && (err_i[s].bank == rmw_q[SLOT.sched].bank) &&
+          (err_i[s].row == rmw_q[SLOT.sched].row);
+      assign arrive_late = repaired_q[SLOT.sched].valid &&
+          (err_i[s].bank == repaired_q[SLOT.sched].bank) &&
+          (err_i[s].row == repaired_q[SLOT.sched].row);
+      assign arrive_drop[s] = err_i[s].valid && droppable(err_i[s]) && (arrive_now || arrive_late);
+    end else begin : g_any
+      assign held_stale[s]  = held_q[s].stale;
+      assign held_drop[s]   = 1'b0;
+      assign arrive_drop[s] = 1'b0;
+    end
+
+    assign held_valid[s] = held_q[s].report.valid;
   end
 
   // A new report takes a free holder, or one freed by this cycle's grant. A
   // busy holder keeps its report unless the new one may not be dropped and the
-  // held one may.
+  // held one may. The report that loses is counted.
   always_comb begin
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       logic busy;
-      held_d[s] = held_q[s];
-      lost_d[s] = 1'b0;
-      busy = held_q[s].valid && !grant[s];
-      if (grant[s]) begin
-        held_d[s].valid = 1'b0;
+      held_d[s]       = held_q[s];
+      held_d[s].stale = held_stale[s];
+      lost_d[s]       = 1'b0;
+      busy            = held_valid[s] && !grant[s] && !held_drop[s];
+      if (grant[s] || held_drop[s]) begin
+        held_d[s].report.valid = 1'b0;
       end
-      if (err_i[s].valid) begin
+      // A report of the word and kind already held is a repeat of it
+      if (err_i[s].valid && !arrive_drop[s]) begin
         if (!busy) begin
-          held_d[s] = err_i[s];
-        end else if (same_word(err_i[s], held_q[s]) && (err_i[s].double == held_q[s].double)) begin
-          held_d[s] = held_q[s];
-        end else if (!droppable(err_i[s]) && droppable(held_q[s])) begin
-          held_d[s] = err_i[s];
-        end else if (!droppable(err_i[s])) begin
+          held_d[s] = '{report: err_i[s], stale: 1'b0};
+        end else if (!same_kind(err_i[s], held_q[s].report)) begin
           lost_d[s] = 1'b1;
+          if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
+            held_d[s] = '{report: err_i[s], stale: 1'b0};
+          end
         end
       end
     end
@@ -196,29 +315,41 @@ module hf_scrubber
     end
   end
 
-  // One-hot select, so no index reaches past the last holder
+  // One-hot select, so no index reaches past the last holder. A report
+  // dropped in the cycle of its grant goes no further.
   hf_err_rpt_t picked;
+  logic        picked_stale;
+  logic        picked_drop;
 
   always_comb begin
-    picked = '0;
+    picked       = '0;
+    picked_stale = 1'b0;
+    picked_drop  = 1'b0;
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       if (grant[s]) begin
-        picked = picked | held_q[s];
+        picked = picked | held_q[s].report;
       end
     end
+    picked_stale = |(grant & held_stale);
+    picked_drop  = |(grant & held_drop);
   end
 
   hf_err_rpt_t cand_q;
+  logic        cand_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= '0;
-      cand_q <= '0;
+      last_q       <= '0;
+      cand_q       <= '0;
+      cand_stale_q <= 1'b0;
     end else begin
-      cand_q.valid <= pick_valid;
       if (pick_valid) begin
-        last_q <= pick;
-        cand_q <= picked;
+        last_q       <= pick;
+        cand_q       <= picked;
+        cand_q.valid <= !picked_drop;
+        cand_stale_q <= picked_stale;
+      end else begin
+        cand_q.valid <= 1'b0;
       end
     end
   end
@@ -244,9 +375,10 @@ module hf_scrubber
     logic [HOLD_W-1:0]  timer;
   } repair_t;
 
-  repair_t                        repair_q     [REPAIR_DEPTH];
+  repair_t                        repair_q            [REPAIR_DEPTH];
   hf_err_rpt_t                    last_log_q;
-  logic                           last_filter;
+  logic                           last_hold_q;
+  logic        [      HOLD_W-1:0] last_timer_q;
 
   logic        [REPAIR_DEPTH-1:0] repair_hit;
   logic        [REPAIR_DEPTH-1:0] repair_free;
@@ -255,16 +387,36 @@ module hf_scrubber
   logic                           wants_repair;
   logic                           queue_full;
   logic                           take;
+  logic                           queue;
   logic        [    REPAIR_W-1:0] free_slot;
   target_t                        cand_target;
+  logic                           cand_word_repaired;
+  logic                           cand_word_rewritten;
+  logic                           cand_stale;
 
   assign cand_target = target_of(cand_q.array);
 
+  // The candidate's word at the end of a scrub read-modify-write of its array
+  always_comb begin
+    cand_word_repaired  = 1'b0;
+    cand_word_rewritten = 1'b0;
+    for (int unsigned s = 0; s < NUM_SCHED; s++) begin
+      if (cand_target.repairable && (cand_target.sched == SCHED_W'(s)) &&
+          (rmw_q[s].bank == cand_q.bank) && (rmw_q[s].row == cand_q.row)) begin
+        cand_word_repaired  = ev_repair[s];
+        cand_word_rewritten = ev_rewrite[s];
+      end
+    end
+  end
+
+  assign cand_stale = cand_stale_q || cand_word_rewritten;
+
+  // A held repair filters only reports of reads before its write
   always_comb begin
     for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
       repair_hit[e] = (repair_q[e].state != ENTRY_FREE) && !cand_q.double &&
           (repair_q[e].array == cand_q.array) && (repair_q[e].bank == cand_q.bank) &&
-          (repair_q[e].row == cand_q.row);
+          (repair_q[e].row == cand_q.row) && ((repair_q[e].state != ENTRY_HELD) || cand_stale);
       repair_free[e] = (repair_q[e].state == ENTRY_FREE);
     end
     free_slot = '0;
@@ -275,18 +427,21 @@ module hf_scrubber
     end
   end
 
-  assign last_hit = last_filter && same_word(
+  // After a repair or a clean read the last record filters stale reports only
+  assign last_hit = last_log_q.valid && same_kind(
       cand_q, last_log_q
-  ) && (cand_q.double == last_log_q.double);
-  assign duplicate = (|repair_hit) || last_hit;
+  ) && (!last_hold_q || cand_stale);
+  assign duplicate = (|repair_hit) || last_hit || (cand_word_repaired && droppable(cand_q));
 
   // Scrub reads write the correction back themselves
   assign wants_repair = !cand_q.double && cand_target.repairable && (cand_q.source != SRC_SCRUB) &&
-      (cand_q.source != SRC_UPDATE);
+      (cand_q.source != SRC_UPDATE) && !cand_stale;
   assign queue_full = ~|repair_free;
 
-  // With the repair queue full a repairable single-bit report waits for its next sighting
-  assign take = cand_q.valid && !duplicate && !(wants_repair && queue_full);
+  // With the repair queue full the record is still logged, and the word is
+  // left to a later report or the walk
+  assign take = cand_q.valid && !duplicate;
+  assign queue = take && wants_repair && !queue_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,115 +460,31 @@ module hf_scrubber
   end
 
   // ===========================================================================
-  // Scrub read-modify-write watch
-  // ===========================================================================
-
-  // Each array holds one scrub read-modify-write at a time and shows its word
-  // until the write-back, or until the read finds the word clean. The scrub
-  // report of the read comes while the word shows, so at its end the outcome
-  // is known: no error, repaired (single-bit, or double-bit in a free chunk),
-  // or a live double-bit error left as it is.
-  typedef struct packed {
-    logic              valid;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0]  row;
-    logic [HOLD_W-1:0] timer;
-  } fixed_t;
-
-  hf_bank_acc_t                 rmw_q        [NUM_SCHED];
-  logic         [NUM_SCHED-1:0] rmw_error_q;
-  logic         [NUM_SCHED-1:0] rmw_repair_q;
-  logic         [NUM_SCHED-1:0] rmw_end;
-  logic         [NUM_SCHED-1:0] scrub_report;
-  fixed_t                       fixed_q      [NUM_SCHED];
-
-  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_watch
-    assign scrub_report[s] = err_i[ERR_SCHED+s].valid && (err_i[ERR_SCHED+s].source == SRC_SCRUB);
-    assign rmw_end[s] = rmw_q[s].req && (!scrub_rmw_i[s].req || (scrub_rmw_i[s].bank != rmw_q[s].bank) ||
-                                         (scrub_rmw_i[s].row != rmw_q[s].row));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rmw_q[s]        <= '0;
-        rmw_error_q[s]  <= 1'b0;
-        rmw_repair_q[s] <= 1'b0;
-        fixed_q[s]      <= '0;
-      end else begin
-        rmw_q[s] <= scrub_rmw_i[s];
-
-        if (rmw_end[s]) begin
-          rmw_error_q[s]  <= 1'b0;
-          rmw_repair_q[s] <= 1'b0;
-        end
-        if (scrub_rmw_i[s].req && scrub_report[s]) begin
-          rmw_error_q[s]  <= 1'b1;
-          rmw_repair_q[s] <= !err_i[ERR_SCHED+s].double || scrub_free_i[s];
-        end
-
-        // Latest repaired word, kept for a record logged just after its repair
-        if (rmw_end[s] && rmw_repair_q[s]) begin
-          fixed_q[s] <= '{
-              valid: 1'b1,
-              bank: rmw_q[s].bank,
-              row: rmw_q[s].row,
-              timer: HOLD_W'(REPEAT_HOLD - 2)
-          };
-        end else if (fixed_q[s].valid) begin
-          fixed_q[s].timer <= fixed_q[s].timer - HOLD_W'(1);
-          if (fixed_q[s].timer == '0) begin
-            fixed_q[s].valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Last logged record
   // ===========================================================================
 
-  // The repair write was granted in the cycle before the watch sees its end,
-  // so the hold counts from REPEAT_HOLD - 2 and the record stops filtering in
-  // the 64th cycle after the write.
+  // The end is seen in the cycle after the repair write, so the hold counts
+  // from REPEAT_HOLD - 2 and the record filters stale reports until the 64th
+  // cycle after the write.
   target_t                 last_target;
-  logic    [NUM_SCHED-1:0] last_repaired;
-  logic    [NUM_SCHED-1:0] last_clean;
+  logic    [NUM_SCHED-1:0] last_rewritten;
   logic    [NUM_SCHED-1:0] last_kept;
-  logic                    cand_repaired_now;
-  logic                    cand_repaired_before;
-  logic    [   HOLD_W-1:0] cand_hold;
-  logic                    last_hold_q;
-  logic    [   HOLD_W-1:0] last_timer_q;
+  logic                    last_filter;
 
   assign last_target = target_of(last_log_q.array);
 
   always_comb begin
-    cand_repaired_now    = 1'b0;
-    cand_repaired_before = 1'b0;
-    cand_hold            = '0;
     for (int unsigned s = 0; s < NUM_SCHED; s++) begin
       logic last_word;
-      logic cand_word;
       last_word = last_log_q.valid && last_target.repairable && (last_target.sched == SCHED_W'(s)) &&
           (rmw_q[s].bank == last_log_q.bank) && (rmw_q[s].row == last_log_q.row);
-      last_repaired[s] = rmw_end[s] && rmw_repair_q[s] && last_word;
-      last_clean[s] = rmw_end[s] && !rmw_error_q[s] && last_word;
+      last_rewritten[s] = ev_rewrite[s] && last_word;
       last_kept[s] = rmw_end[s] && rmw_error_q[s] && !rmw_repair_q[s] && last_word;
-
-      cand_word = cand_target.repairable && (cand_target.sched == SCHED_W'(s));
-      if (cand_word && rmw_end[s] && rmw_repair_q[s] && (rmw_q[s].bank == cand_q.bank) &&
-          (rmw_q[s].row == cand_q.row)) begin
-        cand_repaired_now = 1'b1;
-      end
-      if (cand_word && fixed_q[s].valid && (fixed_q[s].bank == cand_q.bank) &&
-          (fixed_q[s].row == cand_q.row)) begin
-        cand_repaired_before = 1'b1;
-        cand_hold            = fixed_q[s].timer;
-      end
     end
   end
 
-  assign last_filter = last_log_q.valid && !(last_hold_q && (last_timer_q == '0));
+  // Filters every matching report
+  assign last_filter = last_log_q.valid && !last_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,12 +493,9 @@ module hf_scrubber
       last_timer_q <= '0;
     end else if (take) begin
       last_log_q   <= cand_q;
-      last_hold_q  <= cand_repaired_now || cand_repaired_before;
-      last_timer_q <= cand_repaired_now ? HOLD_W'(REPEAT_HOLD - 2) : cand_hold;
-    end else if (|last_clean) begin
-      last_log_q.valid <= 1'b0;
-      last_hold_q      <= 1'b0;
-    end else if (|last_repaired) begin
+      last_hold_q  <= cand_stale;
+      last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
+    end else if (|last_rewritten) begin
       last_hold_q  <= 1'b1;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
     end else if (last_hold_q && (last_timer_q != '0)) begin
@@ -580,23 +648,22 @@ module hf_scrubber
   // Repair queue
   // ===========================================================================
 
-  // An issued repair ends with the read-modify-write of its word, held on
-  // after a write and freed at once when the read found the word clean
+  // A repair or a clean read of its word, by its own read-modify-write or by
+  // the walk, moves an entry to the hold, where it filters only stale
+  // reports. An issued repair whose read finds a live double-bit error ends.
+  logic [REPAIR_DEPTH-1:0] entry_rewritten;
   logic [REPAIR_DEPTH-1:0] entry_end;
-  logic [REPAIR_DEPTH-1:0] entry_repaired;
 
   // Select by compare, as the scheduler count need not be a power of two
   always_comb begin
     for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
+      entry_rewritten[e] = 1'b0;
       entry_end[e] = 1'b0;
-      entry_repaired[e] = 1'b0;
       for (int unsigned s = 0; s < NUM_SCHED; s++) begin
-        if ((repair_q[e].sched == SCHED_W'(s)) && rmw_end[s] &&
-            (rmw_q[s].bank == repair_q[e].bank) && (rmw_q[s].row == repair_q[e].row)) begin
-          entry_end[e] = 1'b1;
-        end
-        if (repair_q[e].sched == SCHED_W'(s)) begin
-          entry_repaired[e] = rmw_repair_q[s];
+        if ((repair_q[e].sched == SCHED_W'(s)) && (rmw_q[s].bank == repair_q[e].bank) &&
+            (rmw_q[s].row == repair_q[e].row)) begin
+          entry_rewritten[e] = ev_rewrite[s];
+          entry_end[e] = rmw_end[s];
         end
       end
     end
@@ -609,43 +676,47 @@ module hf_scrubber
       end
     end else begin
       for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
-        case (repair_q[e].state)
-          ENTRY_PENDING: begin
-            if (entry_loaded[e]) begin
-              repair_q[e].state <= ENTRY_LOADED;
+        if (repair_q[e].state != ENTRY_FREE && entry_rewritten[e]) begin
+          repair_q[e].state <= ENTRY_HELD;
+          repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
+        end else begin
+          case (repair_q[e].state)
+            ENTRY_PENDING: begin
+              if (entry_loaded[e]) begin
+                repair_q[e].state <= ENTRY_LOADED;
+              end
             end
-          end
-          ENTRY_LOADED: begin
-            if (entry_granted[e]) begin
-              repair_q[e].state <= ENTRY_ISSUED;
+            ENTRY_LOADED: begin
+              if (entry_granted[e]) begin
+                repair_q[e].state <= ENTRY_ISSUED;
+              end
             end
-          end
-          ENTRY_ISSUED: begin
-            if (entry_end[e]) begin
-              repair_q[e].state <= entry_repaired[e] ? ENTRY_HELD : ENTRY_FREE;
-              repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
+            ENTRY_ISSUED: begin
+              if (entry_end[e]) begin
+                repair_q[e].state <= ENTRY_FREE;
+              end
             end
-          end
-          ENTRY_HELD: begin
-            if (repair_q[e].timer == '0) begin
-              repair_q[e].state <= ENTRY_FREE;
-            end else begin
-              repair_q[e].timer <= repair_q[e].timer - HOLD_W'(1);
+            ENTRY_HELD: begin
+              if (repair_q[e].timer == '0) begin
+                repair_q[e].state <= ENTRY_FREE;
+              end else begin
+                repair_q[e].timer <= repair_q[e].timer - HOLD_W'(1);
+              end
             end
-          end
-          default: begin
-            if (take && wants_repair && free_slot == REPAIR_W'(e)) begin
-              repair_q[e] <= '{
-                  state: ENTRY_PENDING,
-                  array: cand_q.array,
-                  sched: cand_target.sched,
-                  bank: cand_q.bank,
-                  row: cand_q.row,
-                  timer: '0
-              };
+            default: begin
+              if (queue && free_slot == REPAIR_W'(e)) begin
+                repair_q[e] <= '{
+                    state: ENTRY_PENDING,
+                    array: cand_q.array,
+                    sched: cand_target.sched,
+                    bank: cand_q.bank,
+                    row: cand_q.row,
+                    timer: '0
+                };
+              end
             end
-          end
-        endcase
+          endcase
+        end
       end
     end
   end
@@ -654,19 +725,22 @@ module hf_scrubber
   // Lost reports
   // ===========================================================================
 
-  // Several slots can lose a report in one cycle, so the count leaves as a number
+  // Several holders can lose a report in one cycle, so the count leaves as a
+  // number, from its own register
   logic [NUM_ERR-1:0] lost_q;
+  logic [ LOST_W-1:0] lost_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q <= '0;
+      lost_q       <= '0;
+      lost_count_q <= '0;
     end else begin
-      lost_q <= lost_d;
+      lost_q       <= lost_d;
+      lost_count_q <= LOST_W'($countones(lost_q));
     end
   end
 
-
-  assign lost_count_o = LOST_W'($countones(lost_q));
+  assign lost_count_o = lost_count_q;
 
   // ===========================================================================
   // Assertions
@@ -682,17 +756,26 @@ module hf_scrubber
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
 
-  // Repeated reports: the last record stops filtering 64 cycles after the
-  // repair of its word, at once after a clean scrub read of it, and never
-  // because of a live double-bit error left in place
+  // Repeated reports: after a repair or a clean read of its word the last
+  // record filters stale reports only, for 64 cycles after the write, and a
+  // live double-bit error left in place does not end its filter
+  `HF_ASSERT(a_repeat_hold_starts, (|last_rewritten) && !take |=> last_hold_q && !last_filter)
   `HF_ASSERT(
       a_repeat_hold_ends,
-      (|last_repaired) && !take ##1 (!take && !(|last_repaired)) [* REPEAT_HOLD - 2] |=> !last_filter)
-  `HF_ASSERT(a_repeat_hold_kept, (|last_repaired) && !take |=> last_filter)
-  `HF_ASSERT(a_repeat_clean_ends, (|last_clean) && !take |=> !last_filter)
-  `HF_ASSERT(a_repeat_double_kept,
-             (|last_kept) && last_filter && !last_hold_q && !take |=> last_filter)
-  `HF_ASSERT(a_repeat_one_watch, $onehot0(last_repaired | last_clean | last_kept))
+      (|last_rewritten) && !take ##1 (!take && !(|last_rewritten)) [* REPEAT_HOLD - 1] |=> !last_log_q.valid)
+  `HF_ASSERT(a_repeat_double_kept, (|last_kept) && last_filter && !take |=> last_filter)
+  `HF_ASSERT(a_repeat_one_watch, $onehot0(last_rewritten | last_kept))
+
+  // One open repair per word, beside any held ones
+  for (genvar e = 0; e < REPAIR_DEPTH; e++) begin : g_entry_sva
+    for (genvar f = e + 1; f < REPAIR_DEPTH; f++) begin : g_pair
+      `HF_ASSERT(a_repair_unique,
+                 !(repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
+                   repair_q[f].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
+                   repair_q[e].array == repair_q[f].array && repair_q[e].bank == repair_q[f].bank &&
+                   repair_q[e].row == repair_q[f].row))
+    end
+  end
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sva
     `HF_ASSERT(a_gnt_has_req, scrub_gnt_i[s] |-> scrub_o[s].req)

@@ -75,21 +75,21 @@ module tb_scrubber;
     WORD_DOUBLE_FREE
   } word_state_e;
 
-  word_state_e word_state      [int];
-  int unsigned rmw_seen        [NUM_SCHED];
-  int          rmw_step        [NUM_SCHED];
-  int          repair_write_at = -1;
-  int unsigned repair_writes = 0;
+  word_state_e  word_state           [int];
+  int unsigned  rmw_seen             [NUM_SCHED];
+  int           rmw_step             [NUM_SCHED];
+  int           repair_write_at = -1;
+  int unsigned  repair_writes = 0;
 
-  hf_err_rpt_t  logged            [        $];
+  hf_err_rpt_t  logged               [        $];
   int unsigned  singles = 0;
   int unsigned  doubles = 0;
   int unsigned  overflows = 0;
-  hf_bank_acc_t granted           [NUM_SCHED] [$];
+  hf_bank_acc_t granted              [NUM_SCHED] [$];
   bit           auto_grant = 1'b1;
   bit           rmw_exclusive = 1'b0;
   int unsigned  grant_delay = 0;
-  int unsigned  waited            [NUM_SCHED];
+  int unsigned  waited               [NUM_SCHED];
 
   int           cycle = 0;
 
@@ -110,8 +110,7 @@ module tb_scrubber;
     for (int s = 0; s < NUM_SCHED; s++) begin
       scrub_gnt[s] <= 1'b0;
       // As in the scheduler, no scrub read while one is between read and write
-      if (scrub[s].req && auto_grant && !scrub_gnt[s] && !(rmw_exclusive && scrub_rmw[s].req))
-      begin
+      if (scrub[s].req && auto_grant && !scrub_gnt[s] && !(rmw_exclusive && scrub_rmw[s].req)) begin
         if (waited[s] >= grant_delay) begin
           scrub_gnt[s] <= 1'b1;
           waited[s] = 0;
@@ -196,9 +195,8 @@ module tb_scrubber;
         rmw_step[s]++;
         scrub_free[s] = (state == WORD_DOUBLE_FREE);
         if (rmw_step[s] == 2 && state != WORD_CLEAN) begin
-          model_err[s] = report(
-              SRC_SCRUB, state != WORD_SINGLE, array_of(s), scrub_rmw[s].bank, scrub_rmw[s].row
-          );
+          model_err[s] = report(SRC_SCRUB, state != WORD_SINGLE, array_of(s), scrub_rmw[s].bank,
+                                scrub_rmw[s].row);
         end
         if ((rmw_step[s] == 3 && state inside {WORD_CLEAN, WORD_DOUBLE_LIVE}) || rmw_step[s] == 4)
         begin
@@ -422,6 +420,66 @@ module tb_scrubber;
     end
   endtask
 
+  // Lookups of one word of REPEAT_ARRAY, each reported three cycles after
+  // its read. A read sees the upset from the upset's cycle until the repair
+  // write, and no lookup reads the bank in the cycle of the write.
+  int unsigned hammer_bank;
+  int unsigned hammer_row;
+  bit          hammer_double;
+  bit          hammer_on = 1'b0;
+  int          upset_at = -1;
+
+  function automatic bit read_sees_upset(int read_cycle);
+    if (upset_at < 0 || read_cycle < upset_at) return 1'b0;
+    return !(repair_write_at >= upset_at && read_cycle >= repair_write_at);
+  endfunction
+
+  function automatic hf_err_rpt_t hammer_report();
+    return report(SRC_LOOKUP, hammer_double, REPEAT_ARRAY, hammer_bank, hammer_row);
+  endfunction
+
+  task automatic start_upset(int unsigned bank, int unsigned row, bit is_double,
+                             word_state_e state = WORD_SINGLE);
+    hammer_bank                                   = bank;
+    hammer_row                                    = row;
+    hammer_double                                 = is_double;
+    upset_at                                      = cycle;
+    word_state[word_key(REPEAT_SCHED, bank, row)] = state;
+  endtask
+
+  // Fillers keep every other reader's holder busy with one report each, so a
+  // report of the lookup or scrub reader waits most of an arbiter round
+  bit fill_on = 1'b0;
+
+  task automatic hammer_cycles(int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      clear_reports();
+      if (hammer_on && read_sees_upset(cycle - 3)) err[ERR_LK_ENT+REPEAT_SCHED] = hammer_report();
+      if (fill_on) begin
+        for (int s = 0; s < NUM_ERR; s++) begin
+          if (s != ERR_LK_ENT + REPEAT_SCHED && s != ERR_SCHED + REPEAT_SCHED)
+            err[s] = report(SRC_UPDATE, 1'b1, ARR_CMD_FIFO, s % NUM_BANKS, 1000 + s);
+        end
+      end
+    end
+  endtask
+
+  // Records of one word of REPEAT_ARRAY, and the cycle of each
+  int logged_at[$];
+
+  always @(posedge clk) if (rst_n && log_push) logged_at.push_back(cycle);
+
+  function automatic int unsigned count_word(int unsigned bank, int unsigned row, int kind = -1);
+    int unsigned found = 0;
+    foreach (logged[i]) begin
+      if (logged[i].array == REPEAT_ARRAY && logged[i].bank == bank && logged[i].row == row &&
+          (kind < 0 || logged[i].double == kind))
+        found++;
+    end
+    return found;
+  endfunction
+
   // Walk until the array of REPEAT_SCHED has had one more scrub read
   task automatic walk_once();
     int unsigned reads = granted[REPEAT_SCHED].size();
@@ -437,22 +495,20 @@ module tb_scrubber;
   endtask
 
   // Cycles until the next repair write, at most 200
-  task automatic wait_repair_write(string what, hf_err_rpt_t lookup = '0);
+  task automatic wait_repair_write(string what);
     int unsigned waited_cycles = 0;
-    repair_write_at = -1;
-    while (repair_write_at < 0 && waited_cycles < 200) begin
-      repeat_cycles(1, lookup);
+    int          prior = repair_write_at;
+    while (repair_write_at == prior && waited_cycles < 200) begin
+      hammer_cycles(1);
       waited_cycles++;
     end
-    check({what, ": repair written"}, repair_write_at >= 0, 1);
+    check({what, ": repair written"}, repair_write_at != prior, 1);
   endtask
 
   task automatic test_repeat();
-    hf_err_rpt_t word;
     hf_err_rpt_t clean_word;
     hf_err_rpt_t live_word;
     hf_err_rpt_t free_word;
-    int          first_write;
 
     // Reset for a known walk position: bank 0, then 1, then 2 of row 0
     rst_n = 1'b0;
@@ -460,76 +516,215 @@ module tb_scrubber;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     reset_counts();
-    grant_delay   = 0;
+    grant_delay = 0;
     repair_writes = 0;
     rmw_exclusive = 1'b1;
 
-    // A hammered single-bit word: lookups report it until 20 cycles after its
-    // repair write, and those late reports are not logged
-    word = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 5, 9);
-    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
-    wait_repair_write("repeat: hammered word", word);
-    repeat_cycles(20, word);
-    repeat_cycles(REPEAT_HOLD + 30);
-    check("repeat: hammered word logged once", logged.size(), 1);
+    // A hammered single-bit word: lookups report it until their reads pass
+    // the repair write, and reports of reads before the write are not logged
+    hammer_on = 1'b1;
+    start_upset(5, 9, 1'b0);
+    wait_repair_write("repeat: hammered word");
+    hammer_cycles(REPEAT_HOLD + 30);
+    check("repeat: hammered word logged once", count_word(5, 9), 1);
     check("repeat: hammered word repaired once", repair_writes, 1);
 
     // A new upset of the word after the hold is logged and counted again
-    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
-    repeat_cycles(3, word);
+    start_upset(5, 9, 1'b0);
     wait_repair_write("repeat: new upset");
-    first_write = repair_write_at;
-    check("repeat: new upset after repair logged", logged.size(), 2);
+    hammer_cycles(REPEAT_HOLD + 30);
+    check("repeat: new upset after repair logged", count_word(5, 9), 2);
     check("repeat: new upset after repair counted", singles, 2);
-
-    // Within the hold a report of the word is still filtered, after it not
-    while (cycle < first_write + REPEAT_HOLD - 6) repeat_cycles(1);
-    repeat_cycles(1, word);
-    repeat_cycles(10);
-    check("repeat: report within the hold filtered", logged.size(), 2);
-    while (cycle < first_write + REPEAT_HOLD + 2) repeat_cycles(1);
-    word_state[word_key(REPEAT_SCHED, 5, 9)] = WORD_SINGLE;
-    repeat_cycles(1, word);
-    repeat_cycles(30);
-    check("repeat: report after the hold logged", logged.size(), 3);
+    check("repeat: new upset repaired", repair_writes, 2);
+    check("repeat: hammer loses nothing", overflows, 0);
+    hammer_on = 1'b0;
+    reset_counts();
 
     // A double-bit record stops filtering when a scrub read finds its word
     // clean, because the word has been rewritten since
     clean_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
     repeat_cycles(3, clean_word);
     repeat_cycles(10);
-    check("repeat: double-bit record logged", logged.size(), 4);
+    check("repeat: double-bit record logged", logged.size(), 1);
     repeat_cycles(3, clean_word);
     repeat_cycles(10);
-    check("repeat: double-bit record filters", logged.size(), 4);
+    check("repeat: double-bit record filters", logged.size(), 1);
     walk_once();
     repeat_cycles(3, clean_word);
     repeat_cycles(10);
-    check("repeat: new error after a clean scrub read logged", logged.size(), 5);
+    check("repeat: new error after a clean scrub read logged", logged.size(), 2);
 
     // A live double-bit error found by the walk is logged once, and the
     // read that leaves it in place does not end the filter
     live_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 1, 0);
     word_state[word_key(REPEAT_SCHED, 1, 0)] = WORD_DOUBLE_LIVE;
     walk_once();
-    check("repeat: live double-bit word logged", logged.size(), 6);
+    check("repeat: live double-bit word logged", logged.size(), 3);
     repeat_cycles(REPEAT_HOLD + 10, live_word);
-    check("repeat: live double-bit word logged once", logged.size(), 6);
+    check("repeat: live double-bit word logged once", logged.size(), 3);
 
     // A double-bit error in a free chunk is rewritten, which is its repair
     free_word = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 2, 0);
     word_state[word_key(REPEAT_SCHED, 2, 0)] = WORD_DOUBLE_FREE;
     repair_write_at = -1;
     walk_once();
-    check("repeat: free-chunk double logged", logged.size(), 7);
+    check("repeat: free-chunk double logged", logged.size(), 4);
     check("repeat: free-chunk double rewritten", repair_write_at >= 0, 1);
     while (cycle < repair_write_at + REPEAT_HOLD + 2) repeat_cycles(1);
     repeat_cycles(3, free_word);
     repeat_cycles(10);
-    check("repeat: new error after the rewrite logged", logged.size(), 8);
+    check("repeat: new error after the rewrite logged", logged.size(), 5);
     check("repeat: double count", doubles, 5);
-    check("repeat: single count", singles, 3);
+    check("repeat: single count", singles, 0);
     repeat_cycles(20);
+  endtask
+
+  // Reset for a known walk position, with the array model idle
+  task automatic restart();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    word_state.delete();
+    reset_counts();
+    logged_at.delete();
+    grant_delay   = 0;
+    repair_writes = 0;
+    rmw_exclusive = 1'b1;
+    auto_grant    = 1'b1;
+    upset_at      = -1;
+  endtask
+
+  // A second upset of a word inside the 64 cycles after its repair write is
+  // a new upset: logged and counted once, and repaired
+  task automatic test_hold_window();
+    int first_write;
+    restart();
+    hammer_on = 1'b1;
+    start_upset(4, 6, 1'b0);
+    wait_repair_write("window: first upset");
+    first_write = repair_write_at;
+    while (cycle < first_write + 10) hammer_cycles(1);
+    start_upset(4, 6, 1'b0);
+    wait_repair_write("window: second upset");
+    check("window: second upset repaired inside the hold",
+          repair_write_at - first_write < REPEAT_HOLD, 1);
+    hammer_cycles(2 * REPEAT_HOLD);
+    check("window: single records", count_word(4, 6, 0), 2);
+    check("window: single count", singles, 2);
+    check("window: repairs", repair_writes, 2);
+
+    // A live double-bit upset inside the hold is logged once and goes on
+    // being filtered after the hold has run out
+    first_write = repair_write_at;
+    while (cycle < first_write + 20) hammer_cycles(1);
+    start_upset(4, 6, 1'b1, WORD_DOUBLE_LIVE);
+    hammer_cycles(3 * REPEAT_HOLD);
+    check("window: double record once", count_word(4, 6, 1), 1);
+    check("window: double count", doubles, 1);
+    check("window: nothing lost", overflows, 0);
+    hammer_on = 1'b0;
+    word_state.delete();
+    upset_at = -1;
+    hammer_cycles(10);
+  endtask
+
+  // The walk repairs a word while lookup reports of it wait in their holder.
+  // Those reports come from reads before the write and are dropped, and the
+  // scrubber's own report of the repair read is the one record.
+  task automatic test_stale_held();
+    int unsigned reads;
+    int unsigned waited_cycles = 0;
+    restart();
+    fill_on   = 1'b1;
+    hammer_on = 1'b0;
+    start_upset(0, 0, 1'b0);
+    reads = granted[REPEAT_SCHED].size();
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      hammer_cycles(1);
+      waited_cycles++;
+    end
+    scrub_rate = '0;
+    hammer_on  = 1'b1;
+    hammer_cycles(3 * NUM_ERR);
+    hammer_on = 1'b0;
+    fill_on   = 1'b0;
+    hammer_cycles(2 * NUM_ERR);
+    check("stale: walk read granted", granted[REPEAT_SCHED].size() > reads, 1);
+    check("stale: walk read of the word",
+          granted[REPEAT_SCHED][reads].bank == 0 && granted[REPEAT_SCHED][reads].row == 0, 1);
+    check("stale: repaired", repair_writes, 1);
+    check("stale: one record", count_word(0, 0), 1);
+    foreach (logged[i]) begin
+      if (logged[i].array == REPEAT_ARRAY)
+        check("stale: record source", logged[i].source, SRC_SCRUB);
+    end
+    upset_at = -1;
+  endtask
+
+  // Reports whose word a command rewrites before they are logged: with the
+  // repair queue full and with a busy holder
+  task automatic test_rewrite_wait();
+    int          read_at;
+    int unsigned found;
+    restart();
+
+    // Four queued repairs that are not granted fill the queue
+    auto_grant = 1'b0;
+    for (int w = 0; w < 4; w++) begin
+      @(negedge clk);
+      clear_reports();
+      err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, w, 40);
+    end
+    hammer_cycles(20);
+    check("rewrite: queued repairs logged", logged.size(), 4);
+
+    // One report, then the word is rewritten and no read reports it again
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 6, 41);
+    read_at = cycle - 3;
+    hammer_cycles(70);
+    check("rewrite: full queue report logged", count_word(6, 41), 1);
+    check("rewrite: full queue report counted", singles, 5);
+    foreach (logged[i]) begin
+      if (logged[i].row == 41)
+        check("rewrite: full queue record within the bound", logged_at[i] - read_at <= 64, 1);
+    end
+    auto_grant = 1'b1;
+    hammer_cycles(100);
+    check("rewrite: queued repairs issued", granted[REPEAT_SCHED].size(), 4);
+    foreach (granted[REPEAT_SCHED][i])
+      check("rewrite: no repair for the full queue report", granted[REPEAT_SCHED][i].row, 40);
+
+    // Three reports of different words from one reader in three cycles while
+    // every other holder is busy: each is logged or counted as lost, and the
+    // holder is free for at most two of them
+    reset_counts();
+    logged_at.delete();
+    fill_on = 1'b1;
+    hammer_cycles(2);
+    for (int w = 0; w < 3; w++) begin
+      @(negedge clk);
+      clear_reports();
+      for (int s = 0; s < NUM_ERR; s++) begin
+        if (s != ERR_LK_ENT + REPEAT_SCHED && s != ERR_SCHED + REPEAT_SCHED)
+          err[s] = report(SRC_UPDATE, 1'b1, ARR_CMD_FIFO, s % NUM_BANKS, 1000 + s);
+      end
+      err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 7, 50 + w);
+      if (w == 0) read_at = cycle - 3;
+    end
+    hammer_cycles(3 * NUM_ERR);
+    fill_on = 1'b0;
+    hammer_cycles(NUM_ERR);
+    found = count_word(7, 50) + count_word(7, 51) + count_word(7, 52);
+    check("rewrite: busy holder reports logged or counted", found + overflows, 3);
+    check("rewrite: busy holder loss counted", overflows >= 1, 1);
+    foreach (logged[i]) begin
+      if (logged[i].array == REPEAT_ARRAY)
+        check("rewrite: busy holder record within the bound", logged_at[i] - read_at <= 64 + 2, 1);
+    end
   endtask
 
   // ===========================================================================
@@ -555,6 +750,9 @@ module tb_scrubber;
     test_walk();
     test_random();
     test_repeat();
+    test_hold_window();
+    test_stale_held();
+    test_rewrite_wait();
 
     if (errors == 0 && checks > 20) begin
       $display("tb_scrubber: %0d checks", checks);
