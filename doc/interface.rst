@@ -621,12 +621,11 @@ or double). A report is dropped in the following cases.
 * It is a single-bit report that matches a queued repair of its word whose
   write has not taken place.
 * It matches the last logged record while that record filters.
-* It comes from a read that took place before the scrubber's repair write of
-  its word (the correcting write-back of a single-bit error, or the
-  clean-pattern rewrite of a free chunk's word), whatever its kind. The
-  report that queued the repair or the scrubber's own report of the repair
-  read has logged that upset. The scrubber's own report is not dropped by
-  this rule.
+* It is a lookup or command-read report from a read that took place before
+  the scrubber's repair write of its word (the correcting write-back of a
+  single-bit error, or the clean-pattern rewrite of a free chunk's word),
+  whatever its kind. The report that queued the repair, or the scrubber's
+  own report of the repair read, logs that upset.
 
 The last logged record filters every matching report until its word is
 repaired or a scrub read finds the word clean, which shows that a command has
