@@ -762,3 +762,17 @@ header
 Single-entry next-hop modifications, average over        16 cycles each
 100,000 commands
 ======================================================== =================
+
+The table sets no limit for a change of a route of length 1 to 15, and the
+time of such a change is given here as expected behaviour. A /p route with p
+of 1 to 13 covers W = 2^(14-p) level-16 words, four entries to a word. The
+change reads every word of that range twice, once to decide its status and
+once to write it, and rewrites each word that changes. With uniformly random
+lookups it is expected to take about
+
+    T = 3.9 × W + 2 × C cycles
+
+where C is the number of inheriting chunks of the largest level below the
+route whose headers change. A /1 (8,192 words) therefore takes about 32,000
+cycles and a /6 (256 words) about 1,000. A /14 or /15 route lies within one
+level-16 word and changes like a longer route of one word.
