@@ -645,37 +645,38 @@ Errors and scrubbing
 Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. Each reader of a memory has one holding register in the
 scrubber, and a round-robin arbiter passes one held report per cycle to the
-filter, so a report waits at most one round of the readers (47 in the full
-and reduced configurations). A report that
-finds its register taken by a report of another word is counted as lost. The
-filter compares each report with the pending repairs and the last logged
-record, logs the rest, and issues a correcting read-modify-write through the
-array's scrub slot. A full repair queue does not hold a report back. The
-record is logged and the word is left to the walk or a later report.
+filter, so a report waits at most one round of the readers (47 in the full and
+reduced configurations). A report that finds its register taken by a report of
+another word or kind is counted as lost. The filter compares each report with
+the pending repairs and the last logged record, logs the rest, and issues a
+correcting read-modify-write through the array's scrub slot. A full repair
+queue does not hold a report back. The record is logged and the word is left
+to the walk or a later report.
 
-The scrubber watches each array's scrub read-modify-write (the word, its
-scrub report and the chunk's free bit) to tell when a word is repaired or
-found clean. At that point every held report of the word is marked stale,
-because its read came first. A stale lookup or command-read report of a
-repaired word is dropped at once, and so are such reports that arrive in the
-two cycles after the write. Lookup and update reads report two or three cycles after
+The scrubber watches each array's scrub read-modify-write (the word, its scrub
+report and the chunk's free bit) to tell when a word is repaired or found
+clean. At that point every held report of the word is marked stale, because
+its read came first. A stale lookup or command-read report of a repaired word
+is dropped at once, and so are such reports that arrive in the two cycles
+after the write. Lookup and update reads report two or three cycles after
 their read, and no read of the bank takes place in the cycle of the write, so
 this window separates reads before the write from reads after it exactly.
 After the repair or clean read, the repair entry and the last logged record
-filter only stale reports, for 64 cycles, so a new upset of the word is
-logged and repaired at once. A live double-bit error is left in place, so its
-record keeps filtering and the word is logged once.
+filter only stale reports, for 64 cycles, so a new upset of the word is logged
+and repaired at once. A live double-bit error is left in place, so its record
+keeps filtering and the word is logged once.
 
-The scrubber also walks every word of every array at the rate set in ``SCRUB_RATE``, bank first and
-then row, with one walk position per array. Each scrub read is a
-read-modify-write in the bank scheduler. A single-bit error is written back
-corrected. A double-bit error is written back as the clean pattern when the
-allocator reports the word's chunk free, and left failing otherwise. The
-scheduler takes the free bit two cycles after the scrub grant, and the
-allocator holds any pop of that chunk from the cycle after the grant until
-the write-back, so a pop either left the free map before the read or waits
-for the clean word. A double-bit error in a live word stays until the tables
-are reloaded after a reset, because the command set has no raw repair write.
+The scrubber also walks every word of every array at the rate set in
+``SCRUB_RATE``, bank first and then row, with one walk position per array.
+Each scrub read is a read-modify-write in the bank scheduler. A single-bit
+error is written back corrected. A double-bit error is written back as the
+clean pattern when the allocator reports the word's chunk free, and left
+failing otherwise. The scheduler takes the free bit two cycles after the scrub
+grant, and the allocator holds any pop of that chunk from the cycle after the
+grant until the write-back, so a pop either left the free map before the read
+or waits for the clean word. A double-bit error in a live word stays until the
+tables are reloaded after a reset, because the command set has no raw repair
+write.
 
 Reset and initialization
 ========================
