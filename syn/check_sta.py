@@ -10,6 +10,30 @@ import sys
 NOT_TIMED = 1e29
 
 
+def group_table(text):
+    """Prints the worst setup slack of each path group, None when unparsed."""
+    lines = re.findall(r"^group_setup_ps\s+(.*)$", text, re.M)
+    if not lines:
+        print("FAIL timing: no path group slacks in the report")
+        return None
+    rows = []
+    for line in lines:
+        fields = line.split()
+        if len(fields) == 2 and fields[1] == "untimed":
+            rows.append((fields[0], "not timed", ""))
+            continue
+        try:
+            name, worst, failing = fields[0], float(fields[1]), int(fields[2])
+        except (IndexError, ValueError):
+            print(f"FAIL timing: unparsed group line '{line}'")
+            return None
+        rows.append((name, f"{worst:.1f}", str(failing)))
+    print(f"{'path group':<16} {'worst setup (ps)':>16} {'failing':>8}")
+    for name, worst, failing in rows:
+        print(f"{name:<16} {worst:>16} {failing:>8}")
+    return rows
+
+
 def main(path):
     try:
         text = open(path, encoding="utf-8").read()
@@ -27,6 +51,9 @@ def main(path):
         return 1
     if slack >= NOT_TIMED:
         print("FAIL timing: no path was timed")
+        return 1
+    groups = group_table(text)
+    if groups is None:
         return 1
     if slack < 0:
         print(f"FAIL timing: worst setup slack {slack:.1f} ps")

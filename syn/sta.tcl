@@ -32,6 +32,60 @@ set_wire_load_model -name hf_estimate -library hf_wire_load
 # left to the timing after routing.
 set sta_recovery_removal_checks_enabled 0
 
+# Path groups by the unit of the capturing register, first match wins
+set unit_groups {
+  planner_front   {^u_planner\.u_front\.}
+  planner_port    {^u_planner\.u_port\.}
+  planner_plan    {^u_planner\.u_plan\.}
+  planner_meta    {^u_planner\.u_meta\.}
+  planner_split   {^u_planner\.u_split\.}
+  push_engine     {^u_planner\.u_push\.}
+  planner_other   {^u_planner\.}
+  write_queues    {^g_wq\[}
+  allocators      {^g_alloc\[}
+  sched_entry     {^g_ent\[[0-9]+\]\.u_array\.u_sched\.}
+  sched_header    {^g_hdr\[[0-9]+\]\.u_array\.u_sched\.}
+  sched_nexthop   {^u_nh_array\.u_sched\.}
+  sched_group     {^u_group_array\.u_sched\.}
+  sched_bucket    {^u_bucket_array\.u_sched\.}
+  arrays          {^(g_ent|g_hdr)\[[0-9]+\]\.u_array\.|^u_(nh|group|bucket)_array\.}
+  sequencer       {^u_sequencer\.|^u_root_hdr\.}
+  cpl_fifo        {^u_csr\.u_cpl_fifo\.}
+  errlog          {^u_csr\.u_errlog\.}
+  registers       {^u_csr\.}
+  cmd_window      {^u_cmd_axi\.}
+  scrubber        {^u_scrubber\.}
+  lookup          {^(g_level|g_level_pad|u_lookup_fe|u_resolver|u_ecmp)}
+  reset_sync      {^u_rst_sync\.}
+}
+array set group_cells {}
+set group_names {}
+foreach {name pattern} $unit_groups {
+  lappend group_names $name
+  set group_cells($name) {}
+}
+lappend group_names other
+set group_cells(other) {}
+foreach cell [all_registers -cells] {
+  set cell_name [get_full_name $cell]
+  set found other
+  foreach {name pattern} $unit_groups {
+    if {[regexp $pattern $cell_name]} {
+      set found $name
+      break
+    }
+  }
+  lappend group_cells($found) $cell
+}
+foreach name $group_names {
+  if {[llength $group_cells($name)] > 0} {
+    group_path -name $name -to $group_cells($name)
+  }
+}
+group_path -name outputs -to [all_outputs]
+lappend group_names outputs
+set group_cells(outputs) [all_outputs]
+
 # Reports
 set setup [worst_slack -max]
 set hold  [worst_slack -min]
@@ -43,6 +97,19 @@ puts $out "endpoints        [llength [all_registers -data_pins]] register data p
 puts $out "worst_setup_ps   [format %.1f $setup]"
 puts $out "total_setup_ps   [format %.1f [total_negative_slack -max]]"
 puts $out "worst_hold_ps    [format %.1f $hold]"
+foreach name $group_names {
+  if {[llength $group_cells($name)] == 0} { continue }
+  set worst [find_timing_paths -path_delay max -path_group $name -group_path_count 1 -sort_by_slack]
+  if {[llength $worst] == 0} {
+    puts $out "group_setup_ps   $name untimed"
+    continue
+  }
+  # A path object lives only until the next search, so its slack is read first
+  set worst_slack [get_property [lindex $worst 0] slack]
+  set failing [llength [find_timing_paths -path_delay max -path_group $name \
+                          -group_path_count 100000 -slack_max 0]]
+  puts $out "group_setup_ps   $name [format %.1f $worst_slack] $failing"
+}
 close $out
 
 report_checks -path_delay max -group_path_count 100000 -slack_max 0 \
