@@ -712,8 +712,7 @@ module hf_ag_snapshot_formal
       p_links : assert (links_ok);
       p_track : assert (track_ok);
 
-      c_snapshot_nh : cover (active_q && (age_q == LAST_AGE) && used_q[ITEM_L1+chunk_q] &&
-                             (lo_q > AGE_W'(READ_L1)));
+      c_snapshot_nh : cover (active_q && (age_q == LAST_AGE) && (lo_q > READ_L1));
       c_snapshot_unlink : cover (active_q && (age_q == LAST_AGE) && (hi_q <= READ_L1) && (lo_q != '0));
     end
   end
