@@ -9,3 +9,11 @@ hf_chunk_alloc_formal.sv
 hf_chunk_alloc_formal_tb.sv
 hf_top_formal.sv
 hf_top_formal_tb.sv
+hf_ag_walk_formal.sv
+hf_ag_walk_formal_tb.sv
+hf_ag_snapshot_formal.sv
+hf_ag_snapshot_formal_tb.sv
+hf_ag_secded_formal.sv
+hf_ag_secded_formal_tb.sv
+hf_ag_bank_formal.sv
+hf_ag_bank_formal_tb.sv

@@ -16,10 +16,23 @@ FORMAL_RUNS := hf_top.bmc             hf_sequencer.rule7    hf_sequencer.progres
 FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.cover \
                     hf_chunk_alloc.bmc    hf_reclaim_wait.cover
 
+# Invariant 1 by assume-guarantee: the walk over free array contents, the
+# decoders it takes as given, the lookup bank at the write port and the
+# snapshot lemma of the write discipline
+FORMAL_AG_RUNS := hf_ag_secded.nh       hf_ag_secded.group    hf_ag_secded.header \
+                  hf_ag_secded.bucket   hf_ag_snapshot.prove  hf_ag_walk.prove \
+                  hf_ag_bank.prove
+FORMAL_AG_DEEP_RUNS := hf_ag_secded.entry hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
+
+FORMAL_RUNS      += $(FORMAL_AG_RUNS)
+FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
+
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
-               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb
+               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb \
+               hf_ag_walk_formal_tb hf_ag_snapshot_formal_tb hf_ag_secded_formal_tb \
+               hf_ag_bank_formal_tb
 
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))
