@@ -96,6 +96,115 @@ HARNESS_FAULTS = [
      "s_chunk_count"),
 ]
 
+# The snapshot faults also drop the helper invariant, which would otherwise
+# fail first, so that the lemma itself is seen to fail
+TRACK_DROPPED = ("      p_track : assert (track_ok);\n", "")
+
+# Faults against the invariant-1 proofs: name, file under the repository,
+# text and replacement (or a list of both), proof file, task, depth of its
+# run from reset (None keeps the file's), and the property that must fail
+# with a counterexample. The snapshot faults weaken the write discipline in a
+# copy of its harness.
+AG_FAULTS = [
+    ("ent_double_ignored", "rtl/hf_level_stage.sv",
+     "      if (ent_double) begin\n        ctx_d.err = 1'b1;",
+     "      if (1'b0) begin\n        ctx_d.err = 1'b1;",
+     "hf_ag_walk", "prove", 34, "p_walk_stages"),
+    ("inherited_dropped", "rtl/hf_level_stage.sv",
+     "ctx_d.rt_valid  = header.valid;", "ctx_d.rt_valid  = 1'b0;",
+     "hf_ag_walk", "prove", 34, "p_walk_stages"),
+    ("bypass_reads", "rtl/hf_level_stage.sv",
+     "return valid && !bypass && (ipv6 || IPV4_LEVEL);", "return valid && (ipv6 || IPV4_LEVEL);",
+     "hf_ag_walk", "prove", 34, "p_walk_l0"),
+    ("header_bank_from_key", "rtl/hf_level_stage.sv",
+     "hdr_acc_o.bank = ctx_i.chunk[BANK_W-1:0];", "hdr_acc_o.bank = ctx_i.key[BANK_W-1:0];",
+     "hf_ag_walk", "prove", 34, "p_walk_l1"),
+    ("nh_bank_shifted", "rtl/hf_resolver.sv",
+     "nh_acc_o.bank = ctx_i.rt_nh[BANK_W-1:0];", "nh_acc_o.bank = ctx_i.rt_nh[BANK_W:1];",
+     "hf_ag_walk", "prove", 34, "p_walk_nh"),
+    ("group_read_always", "rtl/hf_ecmp.sv",
+     "group_acc_o.req  = ctx_i.valid && ctx_i.ecmp;", "group_acc_o.req  = ctx_i.valid;",
+     "hf_ag_walk", "prove", 34, "p_walk_group"),
+    ("result_tag_flipped", "rtl/hf_resolver.sv",
+     "result_d.tag    = ecmp_rsp_i.tag;", "result_d.tag    = ecmp_rsp_i.tag ^ TAG_W'(1);",
+     "hf_ag_walk", "prove", 34, "p_walk_result"),
+    ("check_bit_double", "rtl/hf_secded_dec.sv",
+     "assign check_hit = ($countones(syndrome) == 1);", "assign check_hit = 1'b0;",
+     "hf_ag_secded", "header", None, "p_secded_single"),
+    ("data_bit_inverted", "rtl/hf_secded_dec.sv",
+     "assign data_o    = data_in ^ flip;", "assign data_o    = data_in ^ flip ^ DATA_W'(1);",
+     "hf_ag_secded", "header", None, "p_secded_clean"),
+    ("double_never", "rtl/hf_secded_dec.sv",
+     "assign double_o  = (syndrome != '0) & ~single_o;", "assign double_o  = 1'b0;",
+     "hf_ag_secded", "header", None, "p_secded_double"),
+    ("lookup_bank_ignored", "rtl/hf_bank_sched.sv",
+     "assign use0 = cand_q[0].valid && !(lk_req_i && (lk_bank_i == cand_q[0].bank));",
+     "assign use0 = cand_q[0].valid;",
+     "hf_ag_bank", "prove", 8, "p_bank_lookup"),
+    ("done_at_read", "rtl/hf_bank_sched.sv",
+     "(((grant.src == REQ_OP) && grant.we) ||", "(((grant.src == REQ_OP)) ||",
+     "hf_ag_bank", "prove", 8, "p_bank_done"),
+    ("live_after_unlink", "formal/hf_ag_snapshot_formal.sv",
+     [("if (l1_live_i) begin\n          chunk_ok &= (state_q[c] == CHUNK_LINKED) && !unlink[c];",
+       "if (l1_live_i) begin\n          chunk_ok &= (state_q[c] != CHUNK_FREE);"), TRACK_DROPPED],
+     None, "hf_ag_snapshot", "prove", 26, "p_snapshot"),
+    ("fresh_anywhere", "formal/hf_ag_snapshot_formal.sv",
+     [("chunk_ok &= (state_q[c] == CHUNK_LINKED) && !unlink[c];\n        end else begin\n"
+       "          chunk_ok &= (state_q[c] == CHUNK_FREE) || (state_q[c] == CHUNK_OWNED);\n"
+       "        end\n      end\n      if (link[c]) begin",
+       "chunk_ok &= (state_q[c] == CHUNK_LINKED) && !unlink[c];\n        end\n      end\n"
+       "      if (link[c]) begin"), TRACK_DROPPED],
+     None, "hf_ag_snapshot", "prove", 26, "p_snapshot"),
+    ("rule7_ignored", "formal/hf_ag_snapshot_formal.sv",
+     [("if (live_rank[r] && (rank_age_q[lower] < DRAIN)) begin", "if (1'b0) begin"), TRACK_DROPPED],
+     None, "hf_ag_snapshot", "prove", 26, "p_snapshot"),
+    ("lookup_bank_written", "formal/hf_ag_snapshot_formal.sv",
+     [("if (starting && l0_we_i && (l0_table_i == watch_table_i)) begin", "if (1'b0) begin"),
+      TRACK_DROPPED],
+     None, "hf_ag_snapshot", "prove", 26, "p_snapshot"),
+    ("root_with_entry", "formal/hf_ag_snapshot_formal.sv",
+     [("      order_ok &= !(root_we_i && l0_we_i);\n", ""), TRACK_DROPPED],
+     None, "hf_ag_snapshot", "prove", 26, "p_snapshot"),
+    ("drain_ignored", "formal/hf_ag_snapshot_formal.sv",
+     "((state_q[c] == CHUNK_DRAIN) && (drain_age_q[c] == DRAIN))", "(state_q[c] == CHUNK_DRAIN)",
+     "hf_ag_snapshot", "prove", 26, "p_track"),
+    ("second_parent", "formal/hf_ag_snapshot_formal.sv",
+     "chunk_ok &= (parents_d[c] == 5'd1);", "chunk_ok &= 1'b1;",
+     "hf_ag_snapshot", "prove", 26, "p_links"),
+]
+
+
+def run_ag_fault(fault):
+    name, file, text, replacement, proof, task, depth, prop = fault
+    folder = BUILD / ("ag_" + name)
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    shutil.copytree(ROOT / "formal", folder / "formal")
+    target = folder / file
+    source = target.read_text()
+    edits = text if isinstance(text, list) else [(text, replacement)]
+    for old, new in edits:
+        if source.count(old) != 1:
+            return name, "not planted: text not found once", None
+        source = source.replace(old, new)
+    target.write_text(source)
+    script = (folder / "formal" / f"{proof}.sby").read_text()
+    if depth is not None:
+        script = re.sub(rf"^{task}: depth \d+$", f"{task}: depth {depth}", script, flags=re.M)
+    (folder / "formal" / f"{proof}.sby").write_text(script)
+    log = folder / "sby.log"
+    with log.open("w") as out:
+        try:
+            subprocess.run(["sby", "-f", f"{proof}.sby", "-d", str(folder / "run"), task],
+                           cwd=folder / "formal", stdout=out, stderr=subprocess.STDOUT,
+                           timeout=3600)
+        except subprocess.TimeoutExpired:
+            return name, "time-out", log
+    text = log.read_text(errors="replace")
+    if "DONE (FAIL" in text and re.search(rf"failed assertion \S*\b{prop}\b", text):
+        return name, f"{prop} failed", log
+    return name, f"{prop} did not fail", log
+
 
 def run_harness_fault(fault):
     name, file, text, replacement, assertion = fault
@@ -194,8 +303,13 @@ def main():
                         help="plant the faults against the block proof instead")
     parser.add_argument("--harness", action="store_true",
                         help="plant the faults against the block harness in the simulator")
+    parser.add_argument("--ag", action="store_true",
+                        help="plant the faults against the invariant-1 proofs instead")
     args = parser.parse_args()
-    if args.block:
+    if args.ag:
+        faults = [f for f in AG_FAULTS if not args.only or f[0] in args.only]
+        runner = run_ag_fault
+    elif args.block:
         faults = [f for f in BLOCK_FAULTS if not args.only or f[0] in args.only]
         runner = run_block_fault
     elif args.harness:
