@@ -19,10 +19,10 @@ FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.c
 # Invariant 1 by assume-guarantee: the walk over free array contents, the
 # decoders it takes as given, the lookup bank at the write port and the
 # snapshot lemma of the write discipline
-FORMAL_AG_RUNS := hf_ag_secded.nh       hf_ag_secded.group    hf_ag_secded.header \
-                  hf_ag_secded.bucket   hf_ag_snapshot.prove  hf_ag_walk.prove \
-                  hf_ag_bank.prove
-FORMAL_AG_DEEP_RUNS := hf_ag_secded.entry hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
+FORMAL_AG_RUNS := hf_ag_secded.entry    hf_ag_walk.prove      hf_ag_secded.nh \
+                  hf_ag_snapshot.prove  hf_ag_secded.header   hf_ag_secded.group \
+                  hf_ag_secded.bucket   hf_ag_bank.prove
+FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)

@@ -9,13 +9,12 @@ group
 bucket
 
 [options]
-# The harness holds no state, so one step covers every cycle
-mode bmc
+# The harness holds no state, so the proof is one frame deep
+mode prove
 depth 1
-entry: timeout 3600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 entry: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. -G DATA_W=88 --top hf_ag_secded_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ag_secded_formal.sv
