@@ -9,3 +9,7 @@ hf_chunk_alloc_formal.sv
 hf_chunk_alloc_formal_tb.sv
 hf_top_formal.sv
 hf_top_formal_tb.sv
+hf_inv_pool_formal.sv
+hf_inv_pool_formal_tb.sv
+hf_inv_latency_formal.sv
+hf_inv_latency_formal_tb.sv
