@@ -41,7 +41,7 @@ FAULTS = [
       ("timer_q[free_idx] <= TIMER_W'(LOOKUP_LATENCY - 1);", "timer_q[free_idx] <= '0;")],
      None, "collapse_reuse", 28, "a_chunk_reach"),
     ("pop_twice", "hf_chunk_alloc.sv",
-     [("head_q <= head_q + ID_W'(1);", "head_q <= head_q;"),
+     [("head_q      <= head_q + ID_W'(1);", "head_q      <= head_q;"),
       ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
      None, "no_space", 14, "a_pop_free"),
     ("release_uncounted", "hf_chunk_alloc.sv",
@@ -64,7 +64,7 @@ BLOCK_FAULTS = [
      "cpl_out_q <= cpl_q[next_slot];", "cpl_out_q <= cpl_q[next_slot+SLOT_W'(1)];",
      "p_cpl_order", 20),
     ("pop_twice", "hf_chunk_alloc.sv",
-     [("head_q <= head_q + ID_W'(1);", "head_q <= head_q;"),
+     [("head_q      <= head_q + ID_W'(1);", "head_q      <= head_q;"),
       ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
      None, "p_chunk_pop", 20),
 ]
@@ -87,7 +87,7 @@ HARNESS_FAULTS = [
       ("timer_q[free_idx] <= TIMER_W'(LOOKUP_LATENCY - 1);", "timer_q[free_idx] <= '0;")],
      None, "s_chunk_reach"),
     ("pop_twice", "hf_chunk_alloc.sv",
-     [("head_q <= head_q + ID_W'(1);", "head_q <= head_q;"),
+     [("head_q      <= head_q + ID_W'(1);", "head_q      <= head_q;"),
       ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
      None, "s_chunk_pop"),
     ("release_uncounted", "hf_chunk_alloc.sv",
@@ -96,6 +96,33 @@ HARNESS_FAULTS = [
      "s_chunk_count"),
 ]
 
+
+# Faults against the unbounded proofs: name, file, text and replacement (or a
+# list of both), run as sby file and task, and the property that must fail
+PROOF_FAULTS = [
+    ("reclaim_at_once", "hf_reclaim_wait.sv",
+     [("done_q[free_idx]  <= done_now;", "done_q[free_idx]  <= 1'b1;"),
+      ("timer_q[free_idx] <= TIMER_W'(LOOKUP_LATENCY - 1);", "timer_q[free_idx] <= '0;")],
+     None, "hf_reclaim_wait", "prove", "p_ready_drained"),
+    ("drain_short", "hf_reclaim_wait.sv",
+     "done_q[i]  <= 1'b1;\n            timer_q[i] <= TIMER_W'(LOOKUP_LATENCY - 1);",
+     "done_q[i]  <= 1'b1;\n            timer_q[i] <= TIMER_W'(2);",
+     "hf_inv_pool", "bmc", "p_release_owner"),
+    ("pop_twice", "hf_chunk_alloc.sv",
+     [("head_q      <= head_q + ID_W'(1);", "head_q      <= head_q;"),
+      ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
+     None, "hf_inv_pool", "bmc", "p_pop_free"),
+    ("clean_from_head", "hf_chunk_alloc.sv",
+     "list_addr = tail_q;", "list_addr = head_q;",
+     "hf_inv_pool", "bmc", "p_release_owner"),
+    ("release_uncounted", "hf_chunk_alloc.sv",
+     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -",
+     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) -",
+     "hf_inv_pool", "bmc", "p_count"),
+    ("lookup_lost_in_init", "hf_lookup_fe.sv",
+     "ctx_d.valid     = valid_i;", "ctx_d.valid     = valid_i && init_done_i;",
+     "hf_inv_latency", "ontime", "p_result_on_time"),
+]
 
 def run_harness_fault(fault):
     name, file, text, replacement, assertion = fault
@@ -155,6 +182,29 @@ def run_block_fault(fault):
     return name, f"{prop} did not fail", log
 
 
+def run_proof_fault(fault):
+    name, file, text, replacement, sby, task, prop = fault
+    folder = BUILD / ("proof_" + name)
+    if not plant(folder, file, text, replacement):
+        return name, "not planted: text not found once", None
+    shutil.copytree(ROOT / "formal", folder / "formal")
+    log = folder / "sby.log"
+    with log.open("w") as out:
+        try:
+            subprocess.run(["sby", "-f", sby + ".sby", "-d", str(folder / "run"), task],
+                           cwd=folder / "formal", stdout=out, stderr=subprocess.STDOUT,
+                           timeout=3600)
+        except subprocess.TimeoutExpired:
+            return name, "time-out", log
+    text = log.read_text(errors="replace")
+    if "DONE (FAIL" in text and re.search(rf"\b{prop}\b", text):
+        return name, f"{prop} failed", log
+    # A PDR run holds one property and may end without a trace
+    if re.search(r"\(abc pdr\) returned FAIL", text):
+        return name, f"{prop} failed (PDR, the run's only property)", log
+    return name, f"{prop} did not fail", log
+
+
 def run_fault(fault):
     name, file, text, replacement, test, seed, assertion = fault[:7]
     define = fault[7] if len(fault) > 7 else "HF_CFG_REDUCED"
@@ -194,8 +244,13 @@ def main():
                         help="plant the faults against the block proof instead")
     parser.add_argument("--harness", action="store_true",
                         help="plant the faults against the block harness in the simulator")
+    parser.add_argument("--proof", action="store_true",
+                        help="plant the faults against the unbounded proofs instead")
     args = parser.parse_args()
-    if args.block:
+    if args.proof:
+        faults = [f for f in PROOF_FAULTS if not args.only or f[0] in args.only]
+        runner = run_proof_fault
+    elif args.block:
         faults = [f for f in BLOCK_FAULTS if not args.only or f[0] in args.only]
         runner = run_block_fault
     elif args.harness:
