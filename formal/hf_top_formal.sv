@@ -463,6 +463,83 @@ module hf_top_formal
   end
 
   // ===========================================================================
+  // Life of one chunk
+  // ===========================================================================
+
+  // A popped chunk is followed through the completion of an ADD, a lookup
+  // that walks into it, the completion of a DELETE of the same route, its
+  // reclaim and its release. A return of the chunk starts over.
+  typedef enum logic [2:0] {
+    STORY_IDLE,
+    STORY_POPPED,
+    STORY_ADDED,
+    STORY_WALKED,
+    STORY_DELETED,
+    STORY_RECLAIMED
+  } story_e;
+
+  story_e          story_q;
+  logic [ID_W-1:0] story_chunk_q;
+  taken_t          story_route_q;
+  logic            story_done;
+  logic            story_same_route;
+
+  assign story_same_route = (head.tbl == story_route_q.tbl) &&
+      (head.length == story_route_q.length) && (head.prefix == story_route_q.prefix);
+  assign story_done = (story_q == STORY_RECLAIMED) && release_chunk &&
+      (release_id == story_chunk_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      story_q       <= STORY_IDLE;
+      story_chunk_q <= '0;
+      story_route_q <= '0;
+    end else if ((story_q != STORY_IDLE) && push && (push_id == story_chunk_q)) begin
+      story_q <= STORY_IDLE;
+    end else begin
+      unique case (story_q)
+        STORY_IDLE: begin
+          if (pop_valid && !pop_err) begin
+            story_q       <= STORY_POPPED;
+            story_chunk_q <= pop_id;
+          end
+        end
+        STORY_POPPED: begin
+          if (cpl_push && (queue_count_q != '0) && (cpl.status == ST_OK) &&
+              (head.opcode == 8'(OP_ADD))) begin
+            story_q       <= STORY_ADDED;
+            story_route_q <= head;
+          end
+        end
+        STORY_ADDED: begin
+          if (level1_ctx.walking && (watch_chunk == story_chunk_q)) begin
+            story_q <= STORY_WALKED;
+          end
+        end
+        STORY_WALKED: begin
+          if (cpl_push && (queue_count_q != '0) && (cpl.status == ST_OK) &&
+              (head.opcode == 8'(OP_DELETE)) && story_same_route) begin
+            story_q <= STORY_DELETED;
+          end
+        end
+        STORY_DELETED: begin
+          if (reclaim && (reclaim_id == story_chunk_q)) begin
+            story_q <= STORY_RECLAIMED;
+          end
+        end
+        STORY_RECLAIMED: begin
+          if (story_done) begin
+            story_q <= STORY_IDLE;
+          end
+        end
+        default: begin
+          story_q <= STORY_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
   // Completions
   // ===========================================================================
 
@@ -511,7 +588,8 @@ module hf_top_formal
   // A command waits at the FIFO output until the planner takes it, and only
   // route commands are sent, so next hops stay FORWARD with adjacency 0. A
   // DELETE carries the replacement that the control plane keeps, so it is
-  // sent only when every earlier command has completed.
+  // sent only when every earlier command has completed. Every other field,
+  // and the hash and tag of lookups, is free.
   logic   cmd_held_q;
   hf_cmd_t cmd_q;
   logic   env_cmd_ok;
@@ -536,18 +614,6 @@ module hf_top_formal
   // A register read is held until taken
   assign env_csr_ok = !csr_held_q || (csr_arvalid_i && (csr_araddr_i == csr_araddr_q));
 
-  // Fields that no property reads are fixed in the proof, to keep the
-  // solver's choices few: key bits below the formal key, reserved and
-  // unused fields, the upper tag and next-hop bits, and the hash and tag of
-  // lookups. A next hop of 16 or more still gives BAD_ARG.
-  logic env_fields_ok;
-
-  assign env_fields_ok = !cmd_valid ||
-      ((cmd.prefix[63-KEY_W:0] == '0) && (cmd.rsvd0_hi == '0) && (cmd.array == '0) &&
-       (cmd.rsvd0_mid == '0) && (cmd.rsvd0_lo == '0) && (cmd.rsvd2 == '0) &&
-       (cmd.rsvd3 == '0) && (cmd.index == '0) && (cmd.data == '0) &&
-       (cmd.tag[SWTAG_W-1:4] == '0) && (cmd.nh[NH_IDX_W-1:5] == '0) &&
-       (cmd.length[PLEN_W-1:3] == '0) && (cmd.repl_length[PLEN_W-1:3] == '0));
 
   assign env_cmd_ok = (!cmd_held_q || (cmd_valid && (cmd == cmd_q))) &&
       (!cmd_valid || (cmd.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)})) &&
@@ -580,8 +646,6 @@ module hf_top_formal
     if (rst_ni) begin
       assume (env_cmd_ok);
       assume (env_csr_ok);
-      assume (env_fields_ok);
-      assume (lookup_hash_i == '0 && lookup_tag_i == '0);
       assume (csr_araddr_i == CSR_CPL_HI);
     end
   end
@@ -604,6 +668,7 @@ module hf_top_formal
       c_watch_deep : cover (watch_check && (watch_length_q > RLEN_W'(ROOT_BITS)));
       c_watch_versions : cover (watch_check && ($countones(watch_allowed_q) > 1));
       c_reclaim : cover (take);
+      c_story : cover (story_done);
     end
   end
 `endif
@@ -632,6 +697,7 @@ module hf_top_formal
   c_watch_versions : cover property (@(posedge clk_i) disable iff (!rst_ni)
       watch_check && ($countones(watch_allowed_q) > 1));
   c_reclaim : cover property (@(posedge clk_i) disable iff (!rst_ni) take);
+  c_story : cover property (@(posedge clk_i) disable iff (!rst_ni) story_done);
 `endif
 
 endmodule

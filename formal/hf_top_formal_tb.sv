@@ -48,6 +48,8 @@ module hf_top_formal_tb;
   int unsigned        completions = 0;
   int unsigned        failures = 0;
   int unsigned        reclaims = 0;
+  int unsigned        stories = 0;
+  int unsigned        story_cycle = 0;
 
   always #5 clk = !clk;
 
@@ -77,15 +79,17 @@ module hf_top_formal_tb;
   );
 
   // Route commands on the watched table most of the time, with some bad
-  // lengths, next hops and replacements
+  // lengths, next hops and replacements, and random ignored fields
   function automatic hf_cmd_t random_command();
     hf_cmd_t c;
-    c             = '0;
+    for (int word = 0; word < $bits(hf_cmd_t) / 32; word++) begin
+      c[word*32+:32] = $urandom;
+    end
     c.opcode      = 8'(($urandom_range(2) == 0) ? OP_DELETE : $urandom_range(3, 1));
     c.tbl         = ($urandom_range(3) != 0) ? watch_table : TABLE_W'($urandom);
     c.tag         = SWTAG_W'($urandom);
     c.length      = PLEN_W'(($urandom_range(15) == 0) ? 5 : $urandom_range(MAX_DEPTH));
-    c.prefix      = {KEY_W'($urandom), (64 - KEY_W)'(0)};
+    c.prefix[63-:KEY_W] = KEY_W'($urandom);
     c.nh          = NH_IDX_W'(($urandom_range(15) == 0) ? 16 : $urandom_range(15));
     c.repl_valid  = ($urandom_range(3) == 0);
     c.repl_length = PLEN_W'($urandom_range(MAX_DEPTH));
@@ -185,6 +189,8 @@ module hf_top_formal_tb;
       completions += int'(u_harness.cpl_push);
       failures    += int'(u_harness.cpl_push && (u_harness.cpl.status != ST_OK));
       reclaims    += int'(u_harness.take);
+      if (u_harness.story_done && stories == 0) story_cycle = cycle;
+      stories     += int'(u_harness.story_done);
       #1;
       if (cycle == RESET_AT) begin
         rst_n = 1'b0;
@@ -199,8 +205,10 @@ module hf_top_formal_tb;
     $display("block harness: %0d with several versions, %0d past the first level", multi, deep);
     $display("block harness: %0d completions, %0d failed, %0d chunks drained", completions,
              failures, reclaims);
+    $display("block harness: %0d chunk lives from pop to release, the first ending at cycle %0d",
+             stories, story_cycle);
     if (checks == 0 || multi == 0 || deep == 0 || completions == 0 || failures == 0 ||
-        reclaims == 0) begin
+        reclaims == 0 || stories == 0) begin
       $error("stimulus missed a case");
     end
     $finish;
