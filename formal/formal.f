@@ -13,3 +13,5 @@ hf_inv_pool_formal.sv
 hf_inv_pool_formal_tb.sv
 hf_inv_latency_formal.sv
 hf_inv_latency_formal_tb.sv
+hf_inv_fifo_formal.sv
+hf_inv_fifo_formal_tb.sv
