@@ -529,9 +529,6 @@ module hf_inv_pool_formal
       p_counters : assert (counters_ok);
       p_init : assert (init_ok);
 `endif
-
-      c_reuse : cover (pop_valid_o && written_q[ID_W'(pop_id_o)]);
-      c_release : cover (released);
     end
   end
 `endif

@@ -94,6 +94,10 @@ HARNESS_FAULTS = [
      "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -",
      "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) -",
      "s_chunk_count"),
+    ("intake_unlimited", "hf_planner_front.sv",
+     "(reserved < RESERVED_W'(SLOTS)) && (cpl_free_i > 9'(reserved));",
+     "1'b1;",
+     "s_queue"),
 ]
 
 
@@ -115,10 +119,13 @@ PROOF_FAULTS = [
     ("clean_from_head", "hf_chunk_alloc.sv",
      "list_addr = tail_q;", "list_addr = head_q;",
      "hf_inv_pool", "bmc", "p_release_owner"),
-    ("release_uncounted", "hf_chunk_alloc.sv",
-     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -",
-     "free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) -",
+    ("free_count_short", "hf_chunk_alloc.sv",
+     "free_count_q <= OCC_W'(POOL);", "free_count_q <= OCC_W'(POOL - 1);",
      "hf_inv_pool", "bmc", "p_count"),
+    ("fifo_read_in_write", "hf_ecc_fifo.sv",
+     "assign read_issue = (TWO_PORT || !ram_write) && (stored_q != '0) &&",
+     "assign read_issue = (stored_q != '0) &&",
+     "hf_inv_fifo", "cmd", "p_fifo_order"),
     ("lookup_lost_in_init", "hf_lookup_fe.sv",
      "ctx_d.valid     = valid_i;", "ctx_d.valid     = valid_i && init_done_i;",
      "hf_inv_latency", "ontime", "p_result_on_time"),
@@ -202,6 +209,8 @@ def run_proof_fault(fault):
     # A PDR run holds one property and may end without a trace
     if re.search(r"\(abc pdr\) returned FAIL", text):
         return name, f"{prop} failed (PDR, the run's only property)", log
+    if "DONE (UNKNOWN" in text:
+        return name, f"{prop} did not fail: the run ended undecided", log
     return name, f"{prop} did not fail", log
 
 
