@@ -9,8 +9,10 @@ FORMAL_JOBS  ?= 3
 # Runs that decide within a few minutes, as file.task, longest first so that
 # the slots finish together. These run in CI.
 FORMAL_RUNS := hf_top.bmc             hf_sequencer.rule7    hf_sequencer.progress \
-               hf_sequencer.cover     hf_write_queue.prove  hf_reclaim_wait.prove \
-               hf_chunk_alloc.count   hf_write_queue.cover
+               hf_inv_pool.prove      hf_inv_fifo.cmd       hf_inv_fifo.cpl \
+               hf_inv_latency.ontime  hf_inv_latency.stray  hf_sequencer.cover \
+               hf_write_queue.prove   hf_reclaim_wait.prove hf_chunk_alloc.count \
+               hf_write_queue.cover
 
 # Deeper and slower runs, outside CI
 FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.cover \
@@ -19,7 +21,8 @@ FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.c
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
-               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb
+               hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb \
+               hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb
 
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))
