@@ -122,6 +122,11 @@ PROOF_FAULTS = [
     ("free_count_short", "hf_chunk_alloc.sv",
      "free_count_q <= OCC_W'(POOL);", "free_count_q <= OCC_W'(POOL - 1);",
      "hf_inv_pool", "bmc", "p_count"),
+    ("failed_after_write", "hf_sequencer.sv",
+     "cpl_out_q <= cpl_q[next_slot];",
+     "cpl_out_q <= cpl_q[next_slot];\n"
+     "      if (cpl_q[next_slot].opcode == 8'h03) cpl_out_q.status <= ST_NOT_FOUND;",
+     "hf_sequencer", "prove", "p_done_in_order"),
     ("fifo_read_in_write", "hf_ecc_fifo.sv",
      "assign read_issue = (TWO_PORT || !ram_write) && (stored_q != '0) &&",
      "assign read_issue = (stored_q != '0) &&",
