@@ -102,7 +102,8 @@ HARNESS_FAULTS = [
 
 
 # Faults against the unbounded proofs: name, file, text and replacement (or a
-# list of both), run as sby file and task, and the property that must fail
+# list of both), run as sby file and task, the property that must fail, and
+# optionally the depth of the run
 PROOF_FAULTS = [
     ("reclaim_at_once", "hf_reclaim_wait.sv",
      [("done_q[free_idx]  <= done_now;", "done_q[free_idx]  <= 1'b1;"),
@@ -126,7 +127,7 @@ PROOF_FAULTS = [
      "cpl_out_q <= cpl_q[next_slot];",
      "cpl_out_q <= cpl_q[next_slot];\n"
      "      if (cpl_q[next_slot].opcode == 8'h03) cpl_out_q.status <= ST_NOT_FOUND;",
-     "hf_sequencer", "prove", "p_done_in_order"),
+     "hf_sequencer", "prove", "p_done_in_order", 8),
     ("fifo_read_in_write", "hf_ecc_fifo.sv",
      "assign read_issue = (TWO_PORT || !ram_write) && (stored_q != '0) &&",
      "assign read_issue = (stored_q != '0) &&",
@@ -195,11 +196,17 @@ def run_block_fault(fault):
 
 
 def run_proof_fault(fault):
-    name, file, text, replacement, sby, task, prop = fault
+    name, file, text, replacement, sby, task, prop = fault[:7]
     folder = BUILD / ("proof_" + name)
     if not plant(folder, file, text, replacement):
         return name, "not planted: text not found once", None
     shutil.copytree(ROOT / "formal", folder / "formal")
+    # A deeper base case, set in the copy, where the fault lies past the
+    # proof's own depth
+    if len(fault) > 7:
+        script = folder / "formal" / (sby + ".sby")
+        script.write_text(re.sub(rf"^{task}: depth \d+$", f"{task}: depth {fault[7]}",
+                                 script.read_text(), flags=re.M))
     log = folder / "sby.log"
     with log.open("w") as out:
         try:
