@@ -220,7 +220,7 @@ def run_proof_fault(fault):
         return name, f"{prop} failed", log
     # A PDR run holds one property and may end without a trace
     if re.search(r"\(abc pdr\) returned FAIL", text):
-        return name, f"{prop} failed (PDR, the run's only property)", log
+        return name, f"{prop}, the PDR run's only property, failed", log
     if "DONE (UNKNOWN" in text:
         return name, f"{prop} did not fail: the run ended undecided", log
     return name, f"{prop} did not fail", log
