@@ -17,3 +17,9 @@ hf_ag_secded_formal.sv
 hf_ag_secded_formal_tb.sv
 hf_ag_bank_formal.sv
 hf_ag_bank_formal_tb.sv
+hf_inv_pool_formal.sv
+hf_inv_pool_formal_tb.sv
+hf_inv_latency_formal.sv
+hf_inv_latency_formal_tb.sv
+hf_inv_fifo_formal.sv
+hf_inv_fifo_formal_tb.sv
