@@ -544,12 +544,43 @@ words.
 
 The allocator also keeps a free map, one flop per chunk (19,456 in the full
 configuration and 1,216 in the reduced one), set while the chunk is in the
-free list. It is set for every chunk when initialization ends and for a
-chunk that is pushed back or released after cleaning, and cleared when a
-pop starts its metadata check. It answers the scrub read-modify-write in
-flight on the level's entry and header arrays with the free bit of its chunk,
-from a register. The pop's metadata check waits while such a read-modify-write
-is on the popped chunk.
+free list. The initialization sweep sets it one chunk per cycle, a chunk that
+is pushed back or released after cleaning is set again, and a pop clears its
+chunk when its metadata check starts. The map has one write port, fed from a
+register with one change per cycle. The pop check and the release wait out a
+cycle with a push, so no two changes meet.
+
+The map answers the scrub read-modify-write in flight on the level's entry
+and header arrays with the free bit of its chunk, from a register, two cycles
+after the read-modify-write appears. One read port serves both arrays and is
+steered by registers only. It reads for the entry array from the cycle after
+the entry scrub appears and for the header array otherwise, and a header
+scrub that appears while an entry scrub is in flight takes the next cycle. A
+read sees the change still waiting in the write register. The pop's metadata
+check waits while such a read-modify-write is on the popped chunk, so a
+chunk cannot leave the free list between the read and the write-back.
+
+The reasons that keep each port of the map in flops are given below. Maps of
+4,096 bits or less, which are every level but level 24 in the full
+configuration and every level in the reduced one, would be flops in the RAM
+wrappers in any case.
+
+=========== ========================== ==========================================
+Port        Use                        Reason for flops
+=========== ========================== ==========================================
+Write       initialization, push,      A RAM word holds the bits of many chunks
+            release, pop check         and the wrappers' macros have no write
+                                       mask, so every change would need a read
+                                       of its word first, which is a third port
+Read        entry and header scrub     A RAM read and the answer register would
+                                       take both cycles, so each array would
+                                       need a port of its own in the cycle its
+                                       scrub appears. A flop read fits in either
+                                       cycle, so one port serves both arrays.
+                                       The metadata RAM cannot answer, because
+                                       planner reads own its port with a fixed
+                                       two-cycle latency.
+=========== ========================== ==========================================
 
 Write queues and ordering
 -------------------------

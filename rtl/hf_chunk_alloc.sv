@@ -170,8 +170,22 @@ module hf_chunk_alloc
 
   // Free map and scrub fence
   logic         [       POOL-1:0] free_map_q;
+  logic                           free_wr_d;
+  logic         [       ID_W-1:0] free_wr_id_d;
+  logic                           free_wr_set_d;
+  logic                           free_wr_q;
+  logic         [       ID_W-1:0] free_wr_id_q;
+  logic                           free_wr_set_q;
   logic         [       ID_W-1:0] scrub_ent_id;
   logic         [       ID_W-1:0] scrub_hdr_id;
+  logic                           ent_req_q;
+  logic                           hdr_req_q;
+  logic         [       ID_W-1:0] hdr_id_q;
+  logic                           hdr_late_d;
+  logic                           hdr_late_q;
+  logic                           free_rd_hdr;
+  logic         [       ID_W-1:0] free_rd_id;
+  logic                           free_rd_bit;
   logic                           pop_fenced;
   logic                           popped_free_q;
 
@@ -231,7 +245,7 @@ module hf_chunk_alloc
     list_we    = 1'b0;
     list_addr  = head_q;
     list_wcode = init_code;
-    unique case (list_op)
+    case (list_op)
       LIST_INIT: begin
         list_we   = 1'b1;
         list_addr = init_idx_q;
@@ -328,7 +342,8 @@ module hf_chunk_alloc
       if (list_op == LIST_PUSH) begin
         head_q      <= head_prev_q;
         head_prev_q <= head_prev_q - ID_W'(1);
-      end else if (list_op == LIST_POP) begin
+      end
+      if (list_op == LIST_POP) begin
         head_q      <= head_q + ID_W'(1);
         head_prev_q <= head_q;
       end
@@ -375,11 +390,11 @@ module hf_chunk_alloc
       .wr_i          (meta_wr_i),
       .wr_id_i       (ID_W'(meta_wr_id_i)),
       .wr_data_i     (meta_wr_data_i),
-      .pop_req_i     (pop_state_q == POP_CHECK && !pop_fenced),
+      .pop_req_i     (pop_state_q == POP_CHECK && !pop_fenced && !push_i),
       .pop_id_i      (pop_id_q),
       .pop_gnt_o     (meta_pop_gnt),
       .clean_rd_req_i(clean_state_q == CLEAN_META_RD),
-      .clean_wr_req_i(clean_state_q == CLEAN_FREE),
+      .clean_wr_req_i(clean_state_q == CLEAN_FREE && !push_i),
       .clean_id_i    (clean_id_q),
       .clean_rd_gnt_o(meta_clean_rd_gnt),
       .clean_wr_gnt_o(meta_clean_wr_gnt),
@@ -401,7 +416,7 @@ module hf_chunk_alloc
     end else begin
       pop_valid_q <= 1'b0;
       pop_err_q   <= 1'b0;
-      unique case (pop_state_q)
+      case (pop_state_q)
         POP_IDLE, POP_WAIT: begin
           if (list_op == LIST_POP) begin
             pop_state_q <= POP_LIST;
@@ -455,28 +470,89 @@ module hf_chunk_alloc
   assign pop_fenced = (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||
       (scrub_hdr_i.req && scrub_hdr_id == pop_id_q);
 
+  // Free bit with the change that is still on its way to the map
+  function automatic logic free_bit(logic [POOL-1:0] map, logic wr, logic [ID_W-1:0] wr_id,
+                                    logic wr_set, logic [ID_W-1:0] id);
+    return (wr && wr_id == id) ? wr_set : map[id];
+  endfunction
+
+  // Write port, one change per cycle from a register. Pushes and the metadata
+  // grants that free or take a chunk never meet, because the pop check and
+  // the release wait out a push cycle.
+  always_comb begin
+    free_wr_d     = 1'b1;
+    free_wr_id_d  = init_idx_q;
+    free_wr_set_d = 1'b1;
+    if (init_busy_q) begin
+      free_wr_id_d = init_idx_q;
+    end else if (list_op == LIST_PUSH) begin
+      free_wr_id_d = ID_W'(push_id_i);
+    end else if (meta_clean_wr_gnt) begin
+      free_wr_id_d = clean_id_q;
+    end else if (meta_pop_gnt) begin
+      free_wr_id_d  = pop_id_q;
+      free_wr_set_d = 1'b0;
+    end else begin
+      free_wr_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_map_q       <= '0;
-      popped_free_q    <= 1'b0;
+      free_wr_q     <= 1'b0;
+      free_wr_id_q  <= '0;
+      free_wr_set_q <= 1'b0;
+      free_map_q    <= '0;
+    end else begin
+      free_wr_q     <= free_wr_d;
+      free_wr_id_q  <= free_wr_id_d;
+      free_wr_set_q <= free_wr_set_d;
+      if (free_wr_q) begin
+        free_map_q[free_wr_id_q] <= free_wr_set_q;
+      end
+    end
+  end
+
+  // One read port serves both arrays, chosen from registers only. The entry
+  // scrub reads it from the cycle after it appears, except in the cycle after
+  // a header scrub that appeared while an entry scrub was in flight. Each
+  // answer is then read at most one cycle after its scrub appears, in time for
+  // the sample two cycles after, and the fence keeps pops of the chunk out of
+  // that window.
+  assign hdr_late_d = scrub_hdr_i.req && ent_req_q && !hdr_late_q &&
+      !(hdr_req_q && hdr_id_q == scrub_hdr_id);
+  assign free_rd_hdr = hdr_late_q || !ent_req_q;
+  assign free_rd_id = free_rd_hdr ? scrub_hdr_id : scrub_ent_id;
+  assign free_rd_bit = free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, free_rd_id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_req_q        <= 1'b0;
+      hdr_req_q        <= 1'b0;
+      hdr_id_q         <= '0;
+      hdr_late_q       <= 1'b0;
       scrub_ent_free_o <= 1'b0;
       scrub_hdr_free_o <= 1'b0;
     end else begin
-      if (init_last) begin
-        free_map_q <= '1;
+      ent_req_q  <= scrub_ent_i.req;
+      hdr_req_q  <= scrub_hdr_i.req;
+      hdr_id_q   <= scrub_hdr_id;
+      hdr_late_q <= hdr_late_d;
+      if (!free_rd_hdr && scrub_ent_i.req) begin
+        scrub_ent_free_o <= free_rd_bit;
       end
-      if (list_op == LIST_PUSH) begin
-        free_map_q[ID_W'(push_id_i)] <= 1'b1;
+      if (free_rd_hdr && scrub_hdr_i.req) begin
+        scrub_hdr_free_o <= free_rd_bit;
       end
-      if (meta_clean_wr_gnt) begin
-        free_map_q[clean_id_q] <= 1'b1;
-      end
-      if (meta_pop_gnt) begin
-        free_map_q[pop_id_q] <= 1'b0;
-        popped_free_q        <= free_map_q[pop_id_q];
-      end
-      scrub_ent_free_o <= free_map_q[scrub_ent_id];
-      scrub_hdr_free_o <= free_map_q[scrub_hdr_id];
+    end
+  end
+
+  // Free bit of a popped chunk as its check starts, for the assertions only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_free_q <= 1'b0;
+    end else if (meta_pop_gnt) begin
+      popped_free_q <= free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, pop_id_q);
     end
   end
 
@@ -527,7 +603,7 @@ module hf_chunk_alloc
       clean_word_q    <= '0;
       clean_hdr_req_q <= 1'b0;
     end else begin
-      unique case (clean_state_q)
+      case (clean_state_q)
         CLEAN_IDLE: begin
           if (list_op == LIST_FETCH) begin
             clean_state_q <= CLEAN_FETCH;
@@ -543,19 +619,12 @@ module hf_chunk_alloc
           end
         end
         CLEAN_META_WAIT: begin
-          // An unreadable dirty mask means every word is cleaned
-          clean_mask_q    <= meta_double ? '1 : meta_rdata.dirty_mask;
-          clean_hdr_req_q <= 1'b1;
-          clean_state_q   <= CLEAN_WRITE;
+          clean_state_q <= CLEAN_WRITE;
         end
         CLEAN_WRITE: begin
           if (!clean_ent_req_q || clean_ent_gnt_i) begin
             clean_ent_req_q <= |clean_mask_q;
             clean_word_q    <= clean_next_word;
-            clean_mask_q    <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
-          end
-          if (clean_hdr_gnt_i) begin
-            clean_hdr_req_q <= 1'b0;
           end
           if (!clean_ent_req_q && clean_mask_q == '0 && !clean_hdr_req_q) begin
             clean_state_q <= CLEAN_FREE;
@@ -570,6 +639,19 @@ module hf_chunk_alloc
           clean_state_q <= CLEAN_IDLE;
         end
       endcase
+
+      // Dirty words and header of the chunk being cleaned. An unreadable
+      // dirty mask means every word is cleaned.
+      if (clean_state_q == CLEAN_META_WAIT) begin
+        clean_mask_q    <= meta_double ? '1 : meta_rdata.dirty_mask;
+        clean_hdr_req_q <= 1'b1;
+      end
+      if (clean_state_q == CLEAN_WRITE && (!clean_ent_req_q || clean_ent_gnt_i)) begin
+        clean_mask_q <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
+      end
+      if (clean_state_q == CLEAN_WRITE && clean_hdr_gnt_i) begin
+        clean_hdr_req_q <= 1'b0;
+      end
     end
   end
 
@@ -617,6 +699,21 @@ module hf_chunk_alloc
 
   `HF_ASSERT_STATIC(a_pool_power_of_two, POOL >= 2 && (POOL & (POOL - 1)) == 0)
   `HF_ASSERT_STATIC(a_pool_fits_id, POOL <= (1 << CHUNK_W))
+
+  // Free bits of the chunks that the checks below name, sampled as wires
+  logic push_map_free;
+  logic release_map_free;
+  logic ent_map_free;
+  logic hdr_map_free;
+
+  assign push_map_free = free_bit(
+      free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, ID_W'(push_id_i)
+  );
+  assign release_map_free = free_bit(
+      free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, clean_id_q
+  );
+  assign ent_map_free = free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, scrub_ent_id);
+  assign hdr_map_free = free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, scrub_hdr_id);
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -666,9 +763,18 @@ module hf_chunk_alloc
 
   // Free map and scrub fence
   `HF_ASSERT(a_pop_not_fenced, meta_pop_gnt |-> !pop_fenced)
-  `HF_ASSERT(a_push_was_taken, list_op == LIST_PUSH |-> !free_map_q[ID_W'(push_id_i)])
-  `HF_ASSERT(a_release_was_taken, meta_clean_wr_gnt |-> !free_map_q[clean_id_q])
+  `HF_ASSERT(a_map_one_change, $onehot0({init_busy_q, list_op == LIST_PUSH, meta_clean_wr_gnt,
+                                         meta_pop_gnt}))
+  `HF_ASSERT(a_push_was_taken, list_op == LIST_PUSH |-> !push_map_free)
+  `HF_ASSERT(a_release_was_taken, meta_clean_wr_gnt |-> !release_map_free)
   `HF_ASSERT(a_pop_from_map, pop_valid_o && !pop_err_o |-> popped_free_q)
+  `HF_ASSERT(a_hdr_scrub_held, hdr_late_q && scrub_hdr_i.req |-> scrub_hdr_id == hdr_id_q)
+  `HF_ASSERT(a_ent_answer_safe, scrub_ent_i.req && $past(scrub_ent_i.req) && $past
+                                (scrub_ent_i.req, 2) && $stable(scrub_ent_id) && $past(scrub_ent_id)
+                                == $past(scrub_ent_id, 2) && scrub_ent_free_o |-> ent_map_free)
+  `HF_ASSERT(a_hdr_answer_safe, scrub_hdr_i.req && $past(scrub_hdr_i.req) && $past
+                                (scrub_hdr_i.req, 2) && $stable(scrub_hdr_id) && $past(scrub_hdr_id)
+                                == $past(scrub_hdr_id, 2) && scrub_hdr_free_o |-> hdr_map_free)
   `HF_ASSERT(a_scrub_ent_range, scrub_ent_i.req |-> 32'(word_chunk(
                                 scrub_ent_i.bank, scrub_ent_i.row)) < POOL)
   `HF_ASSERT(a_scrub_hdr_range, scrub_hdr_i.req |-> 32'({scrub_hdr_i.row, scrub_hdr_i.bank}) < POOL)

@@ -725,6 +725,23 @@ module tb_alloc;
     scrub_hdr.req = 1'b0;
   endtask
 
+  // Both arrays show a scrub in the same cycle, and both answers are due two
+  // edges later
+  task automatic probe_free_both(int unsigned ent_id, int unsigned hdr_id, string phase);
+    @(negedge clk);
+    scrub_ent = entry_word(ent_id, $urandom_range(CHUNK_WORDS - 1));
+    scrub_hdr = header_word(hdr_id);
+    repeat (2) @(negedge clk);
+    check(scrub_ent_free == (state[ent_id] == CH_FREE), $sformatf(
+          "%s: chunk %0d entry free answer %0b beside a header scrub, model %s", phase, ent_id,
+          scrub_ent_free, state[ent_id].name()));
+    check(scrub_hdr_free == (state[hdr_id] == CH_FREE), $sformatf(
+          "%s: chunk %0d header free answer %0b beside an entry scrub, model %s", phase, hdr_id,
+          scrub_hdr_free, state[hdr_id].name()));
+    scrub_ent.req = 1'b0;
+    scrub_hdr.req = 1'b0;
+  endtask
+
   // A pop of a chunk under a scrub read-modify-write waits until the scrub ends
   task automatic fenced_pop(bit header);
     int unsigned id;
@@ -780,6 +797,32 @@ module tb_alloc;
     end
     foreach (ids[i]) begin
       probe_free(ids[i], i % 2, "pushed");
+    end
+    for (int i = 0; i < 32; i++) begin
+      probe_free_both($urandom_range(POOL - 1), $urandom_range(POOL - 1), "both");
+    end
+
+    // A header scrub that starts under a long entry scrub
+    begin
+      int unsigned ent_id;
+      int unsigned hdr_id;
+      ent_id = $urandom_range(POOL - 1);
+      @(negedge clk);
+      scrub_ent = entry_word(ent_id, 0);
+      for (int i = 0; i < 8; i++) begin
+        hdr_id = $urandom_range(POOL - 1);
+        @(negedge clk);
+        scrub_hdr = header_word(hdr_id);
+        repeat (2) @(negedge clk);
+        check(scrub_hdr_free == (state[hdr_id] == CH_FREE), $sformatf(
+              "under entry scrub: chunk %0d header free answer %0b, model %s", hdr_id,
+              scrub_hdr_free, state[hdr_id].name()));
+        check(scrub_ent_free == (state[ent_id] == CH_FREE), $sformatf(
+              "long entry scrub: chunk %0d free answer %0b, model %s", ent_id, scrub_ent_free,
+              state[ent_id].name()));
+        scrub_hdr.req = 1'b0;
+      end
+      scrub_ent.req = 1'b0;
     end
 
     // Another chunk's scrub does not hold a pop
