@@ -622,10 +622,6 @@ module hf_chunk_alloc
           clean_state_q <= CLEAN_WRITE;
         end
         CLEAN_WRITE: begin
-          if (!clean_ent_req_q || clean_ent_gnt_i) begin
-            clean_ent_req_q <= |clean_mask_q;
-            clean_word_q    <= clean_next_word;
-          end
           if (!clean_ent_req_q && clean_mask_q == '0 && !clean_hdr_req_q) begin
             clean_state_q <= CLEAN_FREE;
           end
@@ -647,7 +643,9 @@ module hf_chunk_alloc
         clean_hdr_req_q <= 1'b1;
       end
       if (clean_state_q == CLEAN_WRITE && (!clean_ent_req_q || clean_ent_gnt_i)) begin
-        clean_mask_q <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
+        clean_ent_req_q <= |clean_mask_q;
+        clean_word_q    <= clean_next_word;
+        clean_mask_q    <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
       end
       if (clean_state_q == CLEAN_WRITE && clean_hdr_gnt_i) begin
         clean_hdr_req_q <= 1'b0;
