@@ -555,10 +555,11 @@ and header arrays with the free bit of its chunk, from a register, two cycles
 after the read-modify-write appears. One read port serves both arrays and is
 steered by registers only. It reads for the entry array from the cycle after
 the entry scrub appears and for the header array otherwise, and a header
-scrub that appears while an entry scrub is in flight takes the next cycle. A
-read sees the change still waiting in the write register. The pop's metadata
-check waits while such a read-modify-write is on the popped chunk, so a
-chunk cannot leave the free list between the read and the write-back.
+scrub that appears while an entry scrub is already in flight is read in the
+next cycle. A read sees the change still waiting in the write register. The
+pop's metadata check waits while such a read-modify-write is on the popped
+chunk, so a chunk cannot leave the free list between the read and the
+write-back.
 
 The reasons that keep each port of the map in flops are given below. Maps of
 4,096 bits or less, which are every level but level 24 in the full
