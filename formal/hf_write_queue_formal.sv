@@ -13,20 +13,24 @@ module hf_write_queue_formal
     input logic rst_ni,
 
     // Planner side
-    input logic             push_i,
-    input hf_wq_op_t        push_op_i,
-    input logic             commit_i,
-    input logic             abort_i,
-    input logic [SEQ_W-1:0] abort_seq_i,
+    input logic                  push_i,
+    input hf_wq_op_t             push_op_i,
+    input logic                  commit_i,
+    input logic                  abort_i,
+    input logic      [SEQ_W-1:0] abort_seq_i,
 
     // Scheduler side
     input logic       pop_i,
     input hf_rd_req_t hz_req_i,
 
+    // Sequencer's eligibility of the head
+    input logic eligible_i,
+
     output logic      full_o,
     output logic      head_valid_o,
     output hf_wq_op_t head_o,
     output logic      hz_hit_o,
+    output logic      head_eligible_o,
 
     // Planner state, for a testbench that drives legal stimulus
     output logic [SEQ_W-1:0] open_seq_o,
@@ -46,18 +50,20 @@ module hf_write_queue_formal
   hf_write_queue #(
       .DEPTH(DEPTH)
   ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_i),
-      .push_op_i   (push_op_i),
-      .full_o      (full_o),
-      .abort_i     (abort_i),
-      .abort_seq_i (abort_seq_i),
-      .head_valid_o(head_valid_o),
-      .head_o      (head_o),
-      .pop_i       (pop_i),
-      .hz_req_i    (hz_req_i),
-      .hz_hit_o    (hz_hit_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (push_i),
+      .push_op_i      (push_op_i),
+      .full_o         (full_o),
+      .abort_i        (abort_i),
+      .abort_seq_i    (abort_seq_i),
+      .head_valid_o   (head_valid_o),
+      .head_o         (head_o),
+      .pop_i          (pop_i),
+      .eligible_i     (eligible_i),
+      .head_eligible_o(head_eligible_o),
+      .hz_req_i       (hz_req_i),
+      .hz_hit_o       (hz_hit_o)
   );
 
   // ===========================================================================
@@ -100,18 +106,19 @@ module hf_write_queue_formal
 
   // Slot 0 is the head. Aborted ops are the newest, so an abort shortens the
   // queue from the tail.
-  hf_wq_op_t              ref_q      [DEPTH];
-  hf_wq_op_t              ref_d      [DEPTH];
+  hf_wq_op_t              ref_q              [DEPTH];
+  hf_wq_op_t              ref_d              [DEPTH];
   logic      [FILL_W-1:0] ref_count_q;
   logic      [FILL_W-1:0] ref_count_d;
   logic      [ DEPTH-1:0] ref_valid;
   logic      [ DEPTH-1:0] ref_aborted;
   logic      [ DEPTH-1:0] ref_hazard;
   logic                   ref_hz_hit;
+  logic                   ref_hz_push;
   logic                   ref_abort_tail;
   logic                   ref_head_committed;
   logic      [ SEQ_W-1:0] ref_oldest_seq;
-  logic      [ SEQ_W-1:0] ref_age        [DEPTH];
+  logic      [ SEQ_W-1:0] ref_age            [DEPTH];
   logic                   ref_ordered;
 
   always_comb begin
@@ -119,16 +126,18 @@ module hf_write_queue_formal
     dropped = '0;
     ref_abort_tail = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
-      ref_valid[i]   = (FILL_W'(i) < ref_count_q);
+      ref_valid[i] = (FILL_W'(i) < ref_count_q);
       ref_aborted[i] = ref_valid[i] && abort_i && (ref_q[i].seq == abort_seq_i);
       ref_hazard[i]  = ref_valid[i] && (ref_q[i].array == hz_req_i.array) &&
           (ref_q[i].bank == hz_req_i.bank) && (ref_q[i].row == hz_req_i.row);
-      dropped        = dropped + FILL_W'(ref_aborted[i]);
+      dropped = dropped + FILL_W'(ref_aborted[i]);
       if ((i > 0) && ref_aborted[i-1] && !ref_aborted[i] && ref_valid[i]) begin
         ref_abort_tail = 1'b0;
       end
     end
-    ref_hz_hit = |ref_hazard;
+    ref_hz_push = push_i && (push_op_i.array == hz_req_i.array) &&
+        (push_op_i.bank == hz_req_i.bank) && (push_op_i.row == hz_req_i.row);
+    ref_hz_hit = (|ref_hazard) || ref_hz_push;
 
     // Queued ops sit in command order within the window
     ref_ordered = 1'b1;
@@ -179,10 +188,30 @@ module hf_write_queue_formal
   assign ref_oldest_seq     = ref_q[0].seq;
   assign ref_head_committed = (ref_oldest_seq != open_seq_q) || open_committed_q;
 
-  assign open_seq_o         = open_seq_q;
-  assign open_committed_o   = open_committed_q;
-  assign open_aborted_o     = open_aborted_q;
-  assign head_committed_o   = ref_head_committed;
+  // Head and eligibility one cycle back, for the registered eligibility
+  logic      past_eligible_q;
+  hf_wq_op_t past_head_q;
+  logic      kind_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_eligible_q <= 1'b0;
+    end else begin
+      past_eligible_q <= eligible_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    past_head_q <= ref_q[0];
+  end
+
+  assign kind_kept = past_eligible_q && (ref_q[0].seq == past_head_q.seq) &&
+      (ref_q[0].cls == past_head_q.cls) && (ref_q[0].array == past_head_q.array);
+
+  assign open_seq_o = open_seq_q;
+  assign open_committed_o = open_committed_q;
+  assign open_aborted_o = open_aborted_q;
+  assign head_committed_o = ref_head_committed;
 
   // ===========================================================================
   // Environment rules
@@ -195,6 +224,7 @@ module hf_write_queue_formal
   logic env_commit_ok;
   logic env_pop_ok;
   logic env_window_ok;
+  logic env_eligible_ok;
 
   assign env_window_ok = (ref_count_q == '0) ||
       ((SEQ_W'(open_seq_q + 1'b1) - ref_oldest_seq) < SEQ_W'(WINDOW));
@@ -205,6 +235,7 @@ module hf_write_queue_formal
       ((abort_seq_i == open_seq_q) && !open_committed_q && !open_aborted_q && !commit_i);
   assign env_commit_ok = !commit_i || !open_aborted_q;
   assign env_pop_ok = !pop_i || ((ref_count_q != '0) && ref_head_committed);
+  assign env_eligible_ok = !eligible_i || ((ref_count_q != '0) && ref_head_committed);
 
   // ===========================================================================
   // Proof properties
@@ -223,6 +254,7 @@ module hf_write_queue_formal
     assume (env_abort_ok);
     assume (env_commit_ok);
     assume (env_pop_ok);
+    assume (env_eligible_ok);
   end
 
   always_comb begin
@@ -235,13 +267,15 @@ module hf_write_queue_formal
       p_no_overflow : assert (ref_count_q <= FILL_W'(DEPTH));
       p_abort_tail : assert (ref_abort_tail);
       p_ordered : assert (ref_ordered);
+      p_eligible_committed : assert (!head_eligible_o || (head_valid_o && ref_head_committed));
+      p_eligible_kind : assert (!head_eligible_o || kind_kept);
 
       // Internal state matches the reference
       p_count : assert (u_queue.count_q == ref_count_q);
       p_tail : assert (u_queue.wr_ptr_q == u_queue.rd_ptr_q + PTR_W'(ref_count_q));
       for (int i = 0; i < DEPTH; i++) begin
-        assert (!ref_valid[i] || (u_queue.entry_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_q[i]));
-        assert (u_queue.occupied_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_valid[i]);
+        assert (!ref_valid[i] || (u_queue.entry_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_q[i]));
+        assert (u_queue.occupied_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_valid[i]);
       end
 
       c_full : cover (full_o);
@@ -249,6 +283,8 @@ module hf_write_queue_formal
       c_hazard_tail : cover (hz_hit_o && ref_hazard[DEPTH-1] && !ref_hazard[0]);
       c_abort_two : cover (abort_i && (ref_aborted == DEPTH'(6)) && pop_i);
       c_push_pop : cover ((ref_count_q == FILL_W'(DEPTH - 1)) && pop_i && push_i);
+      c_hazard_push : cover (hz_hit_o && ref_hz_push && (ref_hazard == '0));
+      c_eligible_kept : cover (head_eligible_o && (ref_q[0] != past_head_q));
     end
   end
 `endif
@@ -258,10 +294,16 @@ module hf_write_queue_formal
   // ===========================================================================
 
 `ifndef FORMAL
-  a_env_push : assume property (@(posedge clk_i) disable iff (!rst_ni) env_push_ok);
-  a_env_abort : assume property (@(posedge clk_i) disable iff (!rst_ni) env_abort_ok);
-  a_env_commit : assume property (@(posedge clk_i) disable iff (!rst_ni) env_commit_ok);
-  a_env_pop : assume property (@(posedge clk_i) disable iff (!rst_ni) env_pop_ok);
+  a_env_push :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_push_ok);
+  a_env_abort :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_abort_ok);
+  a_env_commit :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_commit_ok);
+  a_env_pop :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_pop_ok);
+  a_env_eligible :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_eligible_ok);
 
   `HF_ASSERT(s_head_valid, head_valid_o == (ref_count_q != '0))
   `HF_ASSERT(s_head_op, head_valid_o |-> (head_o == ref_q[0]))
@@ -270,20 +312,29 @@ module hf_write_queue_formal
   `HF_ASSERT(s_no_overflow, ref_count_q <= FILL_W'(DEPTH))
   `HF_ASSERT(s_abort_tail, abort_i |-> ref_abort_tail)
   `HF_ASSERT(s_ordered, ref_ordered)
+  `HF_ASSERT(s_eligible_committed, head_eligible_o |-> (head_valid_o && ref_head_committed))
+  `HF_ASSERT(s_eligible_kind, head_eligible_o |-> kind_kept)
   `HF_ASSERT(s_count, u_queue.count_q == ref_count_q)
   `HF_ASSERT(s_tail, u_queue.wr_ptr_q == u_queue.rd_ptr_q + PTR_W'(ref_count_q))
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_slot
-    `HF_ASSERT(s_slot, ref_valid[i] |-> (u_queue.entry_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_q[i]))
-    `HF_ASSERT(s_occupied, u_queue.occupied_q[u_queue.rd_ptr_q + PTR_W'(i)] == ref_valid[i])
+    `HF_ASSERT(s_slot, ref_valid[i] |-> (u_queue.entry_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_q[i]))
+    `HF_ASSERT(s_occupied, u_queue.occupied_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_valid[i])
   end
 
-  c_full : cover property (@(posedge clk_i) disable iff (!rst_ni) full_o);
-  c_hazard_tail : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full_o);
+  c_hazard_tail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       hz_hit_o && ref_hazard[DEPTH-1] && !ref_hazard[0]);
-  c_abort : cover property (@(posedge clk_i) disable iff (!rst_ni) abort_i && (ref_aborted != '0));
-  c_push_pop : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_i && (ref_aborted != '0));
+  c_push_pop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (ref_count_q == FILL_W'(DEPTH - 1)) && pop_i && push_i);
+  c_eligible_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      head_eligible_o && (ref_q[0] != past_head_q));
 `endif
 
 endmodule

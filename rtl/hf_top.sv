@@ -164,6 +164,7 @@ module hf_top
   logic          [    NUM_WQ-1:0]       wq_head_valid;
   hf_wq_op_t                            wq_head         [      NUM_WQ];
   logic          [    NUM_WQ-1:0]       wq_eligible;
+  logic          [    NUM_WQ-1:0]       head_eligible;
   logic          [    NUM_WQ-1:0]       wq_pop;
   logic          [ NUM_SCHED-1:0]       sched_done;
   logic                                 root_done;
@@ -444,18 +445,20 @@ module hf_top
     hf_write_queue #(
         .DEPTH(WQ_DEPTH)
     ) u_wq (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_n),
-        .push_i      (wq_push[q]),
-        .push_op_i   (wq_op),
-        .full_o      (wq_full[q]),
-        .abort_i     (seq_abort),
-        .abort_seq_i (seq_id),
-        .head_valid_o(wq_head_valid[q]),
-        .head_o      (wq_head[q]),
-        .pop_i       (wq_pop[q]),
-        .hz_req_i    (hz_req),
-        .hz_hit_o    (hz_hit[q])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .push_i         (wq_push[q]),
+        .push_op_i      (wq_op),
+        .full_o         (wq_full[q]),
+        .abort_i        (seq_abort),
+        .abort_seq_i    (seq_id),
+        .head_valid_o   (wq_head_valid[q]),
+        .head_o         (wq_head[q]),
+        .pop_i          (wq_pop[q]),
+        .eligible_i     (wq_eligible[q]),
+        .head_eligible_o(head_eligible[q]),
+        .hz_req_i       (hz_req),
+        .hz_hit_o       (hz_hit[q])
     );
   end
 
@@ -502,7 +505,7 @@ module hf_top
       .rst_ni       (rst_n),
       .op_valid_i   (wq_head_valid[0]),
       .op_i         (wq_head[0]),
-      .op_eligible_i(wq_eligible[0]),
+      .op_eligible_i(head_eligible[0]),
       .op_done_o    (root_done),
       .root_hdr_o   (root_hdr)
   );
@@ -623,7 +626,7 @@ module hf_top
         .lk_rdata_o     (ent_lk_rdata[l]),
         .op_valid_i     (wq_head_valid[l]),
         .op_i           (wq_head[l]),
-        .op_eligible_i  (wq_eligible[l]),
+        .op_eligible_i  (head_eligible[l]),
         .op_done_o      (sched_done[l]),
         .rd_valid_i     (rd_valid),
         .rd_req_i       (rd_req),
@@ -668,7 +671,7 @@ module hf_top
         .lk_rdata_o     (hdr_lk_rdata[l]),
         .op_valid_i     (wq_head_valid[l]),
         .op_i           (wq_head[l]),
-        .op_eligible_i  (wq_eligible[l]),
+        .op_eligible_i  (head_eligible[l]),
         .op_done_o      (sched_done[S]),
         .rd_valid_i     (rd_valid),
         .rd_req_i       (rd_req),
@@ -710,7 +713,7 @@ module hf_top
       .lk_rdata_o     (nh_lk_rdata),
       .op_valid_i     (wq_head_valid[WQ_SHARED]),
       .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_NH]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
@@ -751,7 +754,7 @@ module hf_top
       .lk_rdata_o     (group_lk_rdata),
       .op_valid_i     (wq_head_valid[WQ_SHARED]),
       .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_GROUP]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
@@ -792,7 +795,7 @@ module hf_top
       .lk_rdata_o     (bucket_lk_rdata),
       .op_valid_i     (wq_head_valid[WQ_SHARED]),
       .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (wq_eligible[WQ_SHARED]),
+      .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_BUCKET]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),

@@ -23,6 +23,10 @@ module hf_write_queue
     output hf_wq_op_t head_o,
     input  logic      pop_i,
 
+    // Head eligibility from the sequencer, registered for the schedulers
+    input  logic eligible_i,
+    output logic head_eligible_o,
+
     input  hf_rd_req_t hz_req_i,
     output logic       hz_hit_o
 );
@@ -149,15 +153,50 @@ module hf_write_queue
     head_q <= head_d;
   end
 
-  assign full_o       = (count_q == FILL_W'(DEPTH));
-  assign head_valid_o = (count_q != '0);
-  assign head_o       = head_q;
+  assign head_o = head_q;
+
+  // ===========================================================================
+  // Full and head eligibility
+  // ===========================================================================
+
+  // All three leave the queue from flops. The full and valid flags are the
+  // count's own compares moved ahead of the register, so they are exact in
+  // every cycle.
+  logic full_q;
+  logic valid_q;
+  logic eligible_q;
+  logic head_same;
+
+  // The sequencer's eligibility of an op depends only on its command, class
+  // and array, so a new head of the same kind keeps it across a pop. Any
+  // other new head waits one cycle for its own.
+  assign head_same = (head_d.seq == head_q.seq) && (head_d.cls == head_q.cls) &&
+      (head_d.array == head_q.array);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q     <= 1'b0;
+      valid_q    <= 1'b0;
+      eligible_q <= 1'b0;
+    end else begin
+      full_q     <= (count_d == FILL_W'(DEPTH));
+      valid_q    <= (count_d != '0);
+      eligible_q <= eligible_i && (!pop_i || head_same) && (count_d != '0);
+    end
+  end
+
+  assign full_o          = full_q;
+  assign head_valid_o    = valid_q;
+  assign head_eligible_o = eligible_q;
 
   // ===========================================================================
   // Hazard CAM
   // ===========================================================================
 
+  // The op pushed in this cycle counts as queued, because the planner read
+  // registers the check and is offered only in the next cycle
   logic [DEPTH-1:0] hz_match;
+  logic             hz_push;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -168,7 +207,9 @@ module hf_write_queue
     end
   end
 
-  assign hz_hit_o = |hz_match;
+  assign hz_push = push_i && (push_op_i.array == hz_req_i.array) &&
+      (push_op_i.bank == hz_req_i.bank) && (push_op_i.row == hz_req_i.row);
+  assign hz_hit_o = (|hz_match) || hz_push;
 
   // ===========================================================================
   // Assertions
@@ -183,6 +224,29 @@ module hf_write_queue
       logic [PTR_W-1:0] distance;
       distance         = PTR_W'(i) - rd_ptr_q;
       occupied_span[i] = (FILL_W'(distance) < count_q);
+    end
+  end
+
+  // A request that found no hazard finds no op of its word in the next cycle,
+  // the cycle in which the planner offers it
+  hf_rd_req_t             hz_req_q;
+  logic                   hz_clear_q;
+  logic       [DEPTH-1:0] hz_late_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hz_req_q   <= '0;
+      hz_clear_q <= 1'b0;
+    end else begin
+      hz_req_q   <= hz_req_i;
+      hz_clear_q <= !hz_hit_o;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      hz_late_match[i] = occupied_q[i] && (entry_q[i].array == hz_req_q.array) &&
+          (entry_q[i].bank == hz_req_q.bank) && (entry_q[i].row == hz_req_q.row);
     end
   end
 
@@ -221,6 +285,11 @@ module hf_write_queue
   `HF_ASSERT(a_kept_count, kept_count == (count_q - abort_count))
   `HF_ASSERT(a_head_copy, head_valid_o |-> (head_q == entry_q[rd_ptr_q]))
   `HF_ASSERT(a_occupied_span, occupied_q == occupied_span)
+  `HF_ASSERT(a_full_exact, full_o == (count_q == FILL_W'(DEPTH)))
+  `HF_ASSERT(a_valid_exact, head_valid_o == (count_q != '0))
+  `HF_ASSERT(a_hz_clear_holds, hz_clear_q |-> (hz_late_match == '0))
+  `HF_ASSERT(a_eligible_valid, head_eligible_o |-> head_valid_o)
+  `HF_ASSERT(a_eligible_kept, head_eligible_o |-> eligible_i)
   `HF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
 
 endmodule

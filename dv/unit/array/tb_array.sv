@@ -104,6 +104,7 @@ module tb_array;
   logic [NUM_WQ-1:0] head_valid;
   hf_wq_op_t head[NUM_WQ];
   logic [NUM_WQ-1:0] eligible;
+  logic [NUM_WQ-1:0] head_eligible;
   logic [NUM_WQ-1:0] pop;
   logic seq_commit;
   logic seq_abort;
@@ -169,6 +170,8 @@ module tb_array;
           .head_valid_o(head_valid[q]),
           .head_o      (head[q]),
           .pop_i       (pop[q]),
+          .eligible_i  (eligible[q]),
+          .head_eligible_o(head_eligible[q]),
           .hz_req_i    (hz_req),
           .hz_hit_o    (hz_hit[q])
       );
@@ -176,6 +179,7 @@ module tb_array;
       assign wq_full[q] = 1'b0;
       assign head_valid[q] = 1'b0;
       assign head[q] = '0;
+      assign head_eligible[q] = 1'b0;
       assign hz_hit[q] = 1'b0;
     end
   end
@@ -214,7 +218,7 @@ module tb_array;
       .rst_ni       (rst_n),
       .op_valid_i   (head_valid[Q_LEVEL]),
       .op_i         (head[Q_LEVEL]),
-      .op_eligible_i(eligible[Q_LEVEL]),
+      .op_eligible_i(head_eligible[Q_LEVEL]),
       .op_done_o    (root_done),
       .root_hdr_o   (root_hdr)
   );
@@ -233,7 +237,7 @@ module tb_array;
       .lk_rdata_o    (ent_lk_rdata),
       .op_valid_i    (head_valid[Q_LEVEL]),
       .op_i          (head[Q_LEVEL]),
-      .op_eligible_i (eligible[Q_LEVEL]),
+      .op_eligible_i (head_eligible[Q_LEVEL]),
       .op_done_o     (done[0]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
@@ -273,7 +277,7 @@ module tb_array;
       .lk_rdata_o    (hdr_lk_rdata),
       .op_valid_i    (head_valid[Q_LEVEL]),
       .op_i          (head[Q_LEVEL]),
-      .op_eligible_i (eligible[Q_LEVEL]),
+      .op_eligible_i (head_eligible[Q_LEVEL]),
       .op_done_o     (done[1]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
@@ -313,7 +317,7 @@ module tb_array;
       .lk_rdata_o    (nh_lk_rdata),
       .op_valid_i    (head_valid[Q_SHARED]),
       .op_i          (head[Q_SHARED]),
-      .op_eligible_i (eligible[Q_SHARED]),
+      .op_eligible_i (head_eligible[Q_SHARED]),
       .op_done_o     (done[2]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
@@ -570,6 +574,10 @@ module tb_array;
     return 1'b0;
   endfunction
 
+  function automatic bit push_match(hf_wq_op_t op, hf_rd_req_t req);
+    return op.array == req.array && op.bank == req.bank && op.row == req.row;
+  endfunction
+
   task automatic perform(int unsigned fifo_sel, int unsigned performer);
     int unsigned id;
     hf_wq_op_t   op;
@@ -628,9 +636,13 @@ module tb_array;
         expect_true(!head_valid[Q_SHARED], "shared queue has a head the model lacks");
       end
 
-      // Hazard CAM against the model queues
-      expect_true(hz_hit[Q_LEVEL] == queued_match(level_fifo, hz_req), "level queue hazard");
-      expect_true(hz_hit[Q_SHARED] == queued_match(shared_fifo, hz_req), "shared queue hazard");
+      // Hazard CAM against the model queues, with the op pushed this cycle
+      expect_true(hz_hit[Q_LEVEL] == (queued_match(level_fifo, hz_req) ||
+                                      (wq_push[Q_LEVEL] && push_match(wq_op, hz_req))),
+                  "level queue hazard");
+      expect_true(hz_hit[Q_SHARED] == (queued_match(shared_fifo, hz_req) ||
+                                       (wq_push[Q_SHARED] && push_match(wq_op, hz_req))),
+                  "shared queue hazard");
 
       // Drained: no LIVE write for 32 cycles and nothing queued
       expect_true(
