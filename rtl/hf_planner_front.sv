@@ -144,6 +144,12 @@ module hf_planner_front
   logic                                                      issue_match;
   logic       [        SLOT_W-1:0]                           read_slot;
   logic       [        SLOT_W-1:0]                           match_slot;
+  logic       [         SLOTS-1:0]                           from_head_q;
+  logic       [         SLOTS-1:0]                           issue_want;
+  logic       [         SLOTS-1:0]                           match_want;
+  logic       [         SLOTS-1:0]                           issue_hot;
+  logic       [         SLOTS-1:0]                           match_hot;
+  logic       [         SLOTS-1:0]                           read_hot;
   logic                                                      bypass;
   logic                                                      bypass_want;
   hf_array_e                                                 last_array_q;
@@ -154,6 +160,7 @@ module hf_planner_front
   logic                                                      rsp_next;
   hf_rd_req_t                                                rsp_req;
   logic       [        SLOT_W-1:0]                           pass_slot;
+  hf_rd_req_t                                                pass_req;
   logic                                                      push_any;
   hf_rd_req_t                                                push_addr;
 
@@ -229,10 +236,6 @@ module hf_planner_front
     walking    = '0;
     start_any  = 1'b0;
     start_slot = '0;
-    issue_any   = 1'b0;
-    issue_slot  = '0;
-    issue_match = 1'b0;
-    match_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
     end
@@ -244,16 +247,43 @@ module hf_planner_front
         start_any  = 1'b1;
         start_slot = s;
       end
-      if (valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s]) begin
-        issue_any  = 1'b1;
-        issue_slot = s;
-        if (req_q[s].array == last_array_q) begin
-          issue_match = 1'b1;
-          match_slot  = s;
-        end
-      end
     end
   end
+
+  // Walk reads waiting for the port, oldest first. The slots from the head on
+  // are held as a mask, so the choice is a circular priority over single
+  // bits rather than a walk from the head's index.
+  function automatic logic [SLOTS-1:0] oldest(logic [SLOTS-1:0] want, logic [SLOTS-1:0] from_head);
+    logic [SLOTS-1:0] late;
+    logic [SLOTS-1:0] pool;
+    late = want & from_head;
+    pool = (late != '0) ? late : want;
+    return pool & ~(pool - 1'b1);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_of(logic [SLOTS-1:0] hot);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot = slot | (hot[s] ? SLOT_W'(s) : '0);
+    end
+    return slot;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      issue_want[s] = valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s];
+      match_want[s] = issue_want[s] && (req_q[s].array == last_array_q);
+    end
+  end
+
+  assign issue_hot   = oldest(issue_want, from_head_q);
+  assign match_hot   = oldest(match_want, from_head_q);
+  assign issue_any   = (issue_want != '0);
+  assign issue_match = (match_want != '0);
+  assign issue_slot  = slot_of(issue_hot);
+  assign match_slot  = slot_of(match_hot);
+  assign read_hot    = issue_match ? match_hot : issue_hot;
 
   // The next read of a walk is offered in the cycle its word arrives
   // Reads of one array in a row are granted on consecutive cycles, so a
@@ -266,11 +296,9 @@ module hf_planner_front
   assign issue_fire  = issue_any && !bypass && rd_ready_i;
 
   always_comb begin
-    rd_req_o = req_q[0];
-    for (int s = 1; s < SLOTS; s++) begin
-      if (read_slot == SLOT_W'(s)) begin
-        rd_req_o = req_q[s];
-      end
+    rd_req_o = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      rd_req_o = rd_req_o | (read_hot[s] ? req_q[s] : '0);
     end
     if (bypass) begin
       rd_req_o = rsp_req;
@@ -285,6 +313,11 @@ module hf_planner_front
   assign pass_take = pass_i && valid_q[pass_slot] && (walk_q[pass_slot] == W_WAIT) &&
       (gen_q[pass_slot] == pass_tag_i[0]);
 
+  // A walk has one read in flight, and its request stays in the slot until
+  // the word returns, so the slot names the read that passes. The port's
+  // check has moved on to the next read by then.
+  assign pass_req = req_q[pass_slot];
+
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
     logic      [ROOT_BITS-1:0] index;
@@ -296,7 +329,7 @@ module hf_planner_front
     word = hf_word_t'(rsp_i.data);
     index = key_index(prefix_q[rsp_slot], rsp_level);
     entry = word[index[LANE_W-1:0]];
-    rsp_next  = !(stale_q[rsp_slot] || stale_set[rsp_slot]) && !rsp_i.double &&
+    rsp_next  = !stale_q[rsp_slot] && !rsp_i.double &&
         !readback_q[rsp_slot] && (rsp_level != target) && entry.child;
     if (rsp_level + 1'b1 == target) begin
       rsp_req = entry_addr(target, cmd_q[rsp_slot].tbl, entry.payload, range_base_q[rsp_slot]);
@@ -348,7 +381,7 @@ module hf_planner_front
       logic             hit;
       distance = seq_q[s] - wq_op_i.seq;
       younger[s] = valid_q[s] && (distance != '0) && (distance < SEQ_W'(SLOTS));
-      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req_i == push_addr) &&
+      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req == push_addr) &&
           ((read_lanes[s] & push_lanes) != '0);
       for (int w = 0; w < WORDS; w++) begin
         hit = hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr) &&
@@ -378,7 +411,7 @@ module hf_planner_front
 
       always_ff @(posedge clk_i) begin
         if (rec_write) begin
-          rec_data_q <= pass_req_i;
+          rec_data_q <= pass_req;
         end
         if (word_write) begin
           word_data_q <= rsp_i;
@@ -414,6 +447,7 @@ module hf_planner_front
       head_q        <= '0;
       take_q        <= 1'b0;
       take_slot_q   <= '0;
+      from_head_q   <= '1;
       last_array_q  <= ARR_ENT_L16;
       for (int s = 0; s < SLOTS; s++) begin
         walk_q[s] <= W_NONE;
@@ -463,9 +497,9 @@ module hf_planner_front
         walk_q[read_slot] <= W_WAIT;
       end
 
-      // A stale walk that has no read in flight stops at once
+      // A stale walk that has no read in flight stops
       for (int s = 0; s < SLOTS; s++) begin
-        if ((stale_q[s] || stale_set[s]) && (walk_q[s] == W_ISSUE) &&
+        if (stale_q[s] && (walk_q[s] == W_ISSUE) &&
             !(issue_fire && (read_slot == SLOT_W'(s)))) begin
           walk_q[s] <= W_DONE;
         end
@@ -490,7 +524,8 @@ module hf_planner_front
 
       // The back takes the oldest command and frees its slot at the end
       if (back_take_i) begin
-        head_q <= head_q + 1'b1;
+        head_q      <= head_q + 1'b1;
+        from_head_q <= ~((SLOTS'(1) << SLOT_W'(head_q + 1'b1)) - 1'b1);
         if (walk_q[head_slot] == W_PEND) begin
           walk_q[head_slot] <= W_NONE;
         end
@@ -535,6 +570,8 @@ module hf_planner_front
 
   `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
   `HF_ASSERT(a_walks_bound, walking <= OCC_W'(WALKS))
+  `HF_ASSERT(a_from_head, from_head_q == ~((SLOTS'(1) << head_slot) - 1'b1))
+  `HF_ASSERT(a_read_onehot, $onehot0(read_hot) && (issue_any == (read_hot != '0)))
   `HF_ASSERT(a_in_flight_bound, ({1'b0, tail_q - head_q}) <= (SEQ_W + 1)'(SLOTS))
   logic               pass_take_q;
   logic [ SLOT_W-1:0] pass_slot_q;
@@ -559,7 +596,7 @@ module hf_planner_front
   `HF_ASSERT(a_take_free, take |-> !valid_q[tail_slot])
   `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))
   logic unused;
-  assign unused = ^{cmd_end_seq_i[SEQ_W-1:SLOT_W], dec_root_level, dec_rb_lane, dec_shared_op, dec_level_length, dec_new_header,
+  assign unused = ^{pass_req_i, cmd_end_seq_i[SEQ_W-1:SLOT_W], dec_root_level, dec_rb_lane, dec_shared_op, dec_level_length, dec_new_header,
                     dec_repl_own, dec_repl_length, dec_range_words};
 
 

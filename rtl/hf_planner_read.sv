@@ -63,68 +63,75 @@ module hf_planner_read
   // Issue queue
   // ===========================================================================
 
-  // The hazard check is made on the oldest slot not yet cleared and a slot
-  // keeps its clearance, so the head stays offered until its grant. The slot
-  // behind the head is offered as the next read, which lets a scheduler grant
-  // reads on consecutive cycles.
+  // The hazard check is made on the oldest slot not yet cleared, and its
+  // result is registered in the slot. The write queues count the op pushed in
+  // the cycle of the check as queued, so no push can fall between the check
+  // and the offer a cycle later. A slot keeps its clearance, so the head
+  // stays offered until its grant, and the slot behind the head is offered as
+  // the next read, which lets a scheduler grant reads on consecutive cycles.
   localparam int unsigned SLOTS = 3;
   localparam int unsigned SLOT_W = $clog2(SLOTS + 1);
 
   typedef struct packed {
     logic                valid;
     logic                clear;
+    logic                offer;
+    logic                root;
     hf_rd_req_t          req;
     logic [RD_TAG_W-1:0] tag;
   } slot_t;
 
-  slot_t              slot_q     [SLOTS];
-  slot_t              slot_d     [SLOTS];
-  logic  [ SLOTS-1:0] slot_clear;
-  logic  [SLOT_W-1:0] count_q;
-  logic  [SLOT_W-1:0] count_left;
-  logic  [ OCC_W-1:0] pending_q;
-  logic               check_any;
-  logic  [SLOT_W-1:0] check_sel;
-  logic               head_ready;
-  logic               issue_root;
-  logic               issue_done;
-  logic               next_root;
-  logic               req_fire;
+  slot_t                slot_q     [SLOTS];
+  slot_t                slot_d     [SLOTS];
+  logic  [   SLOTS-1:0] slot_clear;
+  logic  [  SLOT_W-1:0] count_q;
+  logic  [  SLOT_W-1:0] count_left;
+  logic  [   OCC_W-1:0] pending_q;
+  logic                 check_any;
+  logic  [  SLOT_W-1:0] check_sel;
+  logic  [RD_TAG_W-1:0] check_tag;
+  logic                 check_pass;
+  logic                 pass_q;
+  logic  [RD_TAG_W-1:0] pass_tag_q;
+  logic                 head_ready;
+  logic                 issue_root;
+  logic                 issue_done;
+  logic                 req_fire;
 
   always_comb begin
-    check_any  = 1'b0;
-    check_sel  = '0;
-    hz_req_o   = slot_q[0].req;
-    pass_tag_o = slot_q[0].tag;
+    check_any = 1'b0;
+    check_sel = '0;
+    hz_req_o  = slot_q[0].req;
+    check_tag = slot_q[0].tag;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_q[i].valid && !slot_q[i].clear) begin
-        check_any  = 1'b1;
-        check_sel  = SLOT_W'(i);
-        hz_req_o   = slot_q[i].req;
-        pass_tag_o = slot_q[i].tag;
+        check_any = 1'b1;
+        check_sel = SLOT_W'(i);
+        hz_req_o  = slot_q[i].req;
+        check_tag = slot_q[i].tag;
       end
     end
   end
 
-  assign pass_o = check_any && !hz_hit_i;
+  assign check_pass = check_any && !hz_hit_i;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       slot_clear[i] = slot_q[i].valid &&
-          (slot_q[i].clear || (check_any && (check_sel == SLOT_W'(i)) && !hz_hit_i));
+          (slot_q[i].clear || (check_pass && (check_sel == SLOT_W'(i))));
     end
   end
 
-  assign head_ready      = slot_clear[0];
-  assign issue_root      = (slot_q[0].req.array == ARR_HDR_ROOT);
+  assign head_ready      = slot_q[0].valid && slot_q[0].clear;
+  assign issue_root      = slot_q[0].root;
   assign issue_done      = head_ready && (issue_root || rd_gnt_i);
-  assign next_root       = (slot_q[1].req.array == ARR_HDR_ROOT);
   assign req_ready_o     = (pending_q < OCC_W'(DEPTH)) && (count_q < SLOT_W'(SLOTS));
   assign req_fire        = req_valid_i && req_ready_o;
 
-  assign rd_valid_o      = head_ready && !issue_root;
+  // Offers leave from flops
+  assign rd_valid_o      = slot_q[0].offer;
   assign rd_req_o        = slot_q[0].req;
-  assign rd_next_valid_o = rd_valid_o && slot_clear[1] && !next_root;
+  assign rd_next_valid_o = slot_q[0].offer && slot_q[1].offer;
   assign rd_next_req_o   = slot_q[1].req;
 
   always_comb begin
@@ -143,8 +150,12 @@ module hf_planner_read
     if (req_fire) begin
       slot_d[count_left].valid = 1'b1;
       slot_d[count_left].clear = 1'b0;
+      slot_d[count_left].root  = (req_i.array == ARR_HDR_ROOT);
       slot_d[count_left].req   = req_i;
       slot_d[count_left].tag   = req_tag_i;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_d[i].offer = slot_d[i].valid && slot_d[i].clear && !slot_d[i].root;
     end
   end
 
@@ -153,14 +164,23 @@ module hf_planner_read
       for (int i = 0; i < SLOTS; i++) begin
         slot_q[i] <= '0;
       end
-      count_q <= '0;
+      count_q    <= '0;
+      pass_q     <= 1'b0;
+      pass_tag_q <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         slot_q[i] <= slot_d[i];
       end
-      count_q <= count_left + SLOT_W'(req_fire);
+      count_q    <= count_left + SLOT_W'(req_fire);
+      pass_q     <= check_pass;
+      pass_tag_q <= check_tag;
     end
   end
+
+  // A read counts as passing in the cycle it is first offered, the first in
+  // which a push is no longer covered by its check
+  assign pass_o     = pass_q;
+  assign pass_tag_o = pass_tag_q;
 
   // ===========================================================================
   // Response tracking
@@ -273,5 +293,8 @@ module hf_planner_read
   `HF_ASSERT(a_next_promoted, (rd_next_valid_o && issue_done) |=> (rd_valid_o && (rd_req_o == $past
                               (rd_next_req_o))))
   `HF_ASSERT(a_slots_packed, !slot_q[0].valid |-> (count_q == '0))
+  `HF_ASSERT(a_offer_cleared,
+             rd_valid_o |-> (slot_q[0].valid && slot_q[0].clear && !slot_q[0].root))
+  `HF_ASSERT(a_offer_after_check, (req_fire && !issue_done && (count_q == '0)) |=> !rd_valid_o)
 
 endmodule

@@ -37,6 +37,7 @@ module tb_planner;
   hf_header_t    [NUM_TABLES-1:0]       root_hdr;
   hf_rd_req_t                           hz_req;
   logic                                 hz_hit;
+  logic                                 hz_hit_push;
   logic          [    NUM_WQ-1:0]       wq_push;
   hf_wq_op_t                            wq_op;
   logic          [    NUM_WQ-1:0]       wq_full;
@@ -90,7 +91,7 @@ module tb_planner;
       .rd_rsp_i         (rd_rsp),
       .root_hdr_i       (root_hdr),
       .hz_req_o         (hz_req),
-      .hz_hit_i         (hz_hit),
+      .hz_hit_i         (hz_hit || hz_hit_push),
       .sw_start_o       (sw_start),
       .sw_tbl_o         (sw_tbl),
       .sw_busy_i        (sw_busy),
@@ -614,6 +615,10 @@ module tb_planner;
     sw_rsp   = sw_valid ? sweep_kept_rsp[0] : '0;
     sw_index = sw_valid ? ROOT_BITS'(sweep_kept_index[0]) : '0;
   end
+
+  // The queues count the op pushed in the cycle of a check as queued
+  assign hz_hit_push = (wq_push != '0) && (wq_op.array == hz_req.array) &&
+      (wq_op.bank == hz_req.bank) && (wq_op.row == hz_req.row);
 
   // Inputs that answer this cycle's requests
   always @(posedge clk) begin
