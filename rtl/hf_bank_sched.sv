@@ -102,13 +102,16 @@ module hf_bank_sched
     KIND_SCRUB = 2'd2
   } read_kind_e;
 
+  // The source is kept encoded and one-hot, so that next cycle's choice
+  // starts from single bits
   typedef struct packed {
-    logic              valid;
-    req_e              src;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0]  row;
-    logic              we;
-    logic [CODE_W-1:0] wdata;
+    logic               valid;
+    req_e               src;
+    logic [NUM_REQ-1:0] hot;
+    logic [BANK_W-1:0]  bank;
+    logic [ROW_W-1:0]   row;
+    logic               we;
+    logic [CODE_W-1:0]  wdata;
   } cand_t;
 
   typedef struct packed {
@@ -198,10 +201,10 @@ module hf_bank_sched
   end
 
   assign op_done_o = grant.valid &&
-      (((grant.src == REQ_OP) && grant.we) || ((grant.src == REQ_RMW_WRITE) && rmw_q.is_op));
-  assign rd_gnt_o = grant.valid && (grant.src == REQ_READ);
-  assign clean_gnt_o = grant.valid && (grant.src == REQ_CLEAN);
-  assign scrub_gnt_o = grant.valid && (grant.src == REQ_SCRUB);
+      ((grant.hot[REQ_OP] && grant.we) || (grant.hot[REQ_RMW_WRITE] && rmw_q.is_op));
+  assign rd_gnt_o = grant.valid && grant.hot[REQ_READ];
+  assign clean_gnt_o = grant.valid && grant.hot[REQ_CLEAN];
+  assign scrub_gnt_o = grant.valid && grant.hot[REQ_SCRUB];
 
   // ===========================================================================
   // Read pipeline
@@ -391,25 +394,19 @@ module hf_bank_sched
   // cycle (none, first, second) and the outcome selects one set at the end,
   // so the late lookup bank only drives the final mux. An outcome that grants
   // the planner read offers the planner's next read in its place, so reads
-  // can be granted on consecutive cycles.
-  //
-  // The planner's read valid comes from the hazard check of every write
-  // queue and arrives late, so each outcome is also worked out with the read
-  // present and absent, and the valid only picks between the two.
+  // can be granted on consecutive cycles. The read valids and the queue
+  // head's eligibility come from registers of their units.
   localparam int unsigned NUM_HYP = 3;
 
-  logic                    read_mine;
-  logic                    next_mine;
-  logic [NUM_HYP-1:0][1:0] hyp_valid     [      2];
-  req_e                    hyp_src       [NUM_HYP] [2][2];
-  logic [NUM_HYP-1:0]      hyp_read_next;
+  logic                                 next_mine;
+  logic [NUM_HYP-1:0][1:0][NUM_REQ-1:0] hyp_pick;
+  logic [NUM_HYP-1:0]                   hyp_read_next;
 
-  assign read_mine = req_base[REQ_READ];
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
     logic                             taken_valid;
-    req_e                             taken_src;
+    logic [  NUM_REQ-1:0]             taken_hot;
     logic                             taken_we;
     logic [   BANK_W-1:0]             taken_bank;
     logic [    ROW_W-1:0]             taken_row;
@@ -418,26 +415,28 @@ module hf_bank_sched
     logic [    ROW_W-1:0]             rmw_row;
     logic [REQ_CODES-1:0]             avail;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
+    logic [   BANK_W-1:0]             first_bank;
+    logic [  NUM_REQ-1:0]             ahead;
 
     always_comb begin
       taken_valid = 1'b0;
-      taken_src   = REQ_RMW_WRITE;
+      taken_hot   = '0;
       taken_we    = 1'b0;
       taken_bank  = '0;
       taken_row   = '0;
       if (h > 0) begin
         taken_valid = cand_q[(h>0)?h-1:0].valid;
-        taken_src   = cand_q[(h>0)?h-1:0].src;
+        taken_hot   = cand_q[(h>0)?h-1:0].hot;
         taken_we    = cand_q[(h>0)?h-1:0].we;
         taken_bank  = cand_q[(h>0)?h-1:0].bank;
         taken_row   = cand_q[(h>0)?h-1:0].row;
       end
 
       // Read-modify-write slot after this cycle
-      rmw_busy = rmw_q.busy && !rmw_ends && !(taken_valid && (taken_src == REQ_RMW_WRITE));
+      rmw_busy = rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]);
       rmw_bank = rmw_q.bank;
       rmw_row  = rmw_q.row;
-      if (taken_valid && !taken_we && (taken_src != REQ_READ)) begin
+      if (taken_valid && !taken_we && !taken_hot[REQ_READ]) begin
         rmw_busy = 1'b1;
         rmw_bank = taken_bank;
         rmw_row  = taken_row;
@@ -448,8 +447,9 @@ module hf_bank_sched
       bank = req_bank;
       hyp_read_next[h] = 1'b0;
       if (taken_valid) begin
-        avail[taken_src] = 1'b0;
-        if (taken_src == REQ_READ) begin
+        avail[NUM_REQ-1:0] = avail[NUM_REQ-1:0] & ~taken_hot;
+        if (taken_hot[REQ_READ]) begin
+          avail[REQ_READ]  = next_mine;
           bank[REQ_READ]   = rd_next_req_i.bank;
           hyp_read_next[h] = 1'b1;
         end
@@ -467,54 +467,70 @@ module hf_bank_sched
       end
 
       // First: highest priority. Second: highest priority in another bank.
-      for (int read = 0; read < 2; read++) begin
-        avail[REQ_READ]     = (read != 0);
-        hyp_valid[read][h]  = '0;
-        hyp_src[h][read][0] = REQ_RMW_WRITE;
-        hyp_src[h][read][1] = REQ_RMW_WRITE;
-        for (int r = NUM_REQ - 1; r >= 0; r--) begin
-          if (avail[r]) begin
-            hyp_valid[read][h][0] = 1'b1;
-            hyp_src[h][read][0]   = req_e'(r);
-          end
+      // Both are one-hot picks, so no request table is read by index.
+      hyp_pick[h] = '0;
+      first_bank = '0;
+      ahead = '0;
+      for (int r = 0; r < NUM_REQ; r++) begin
+        hyp_pick[h][0][r] = avail[r] && (ahead == '0);
+        ahead[r] = avail[r];
+        if (hyp_pick[h][0][r]) begin
+          first_bank = bank[r];
         end
-        for (int r = NUM_REQ - 1; r >= 0; r--) begin
-          if (avail[r] && hyp_valid[read][h][0] && (bank[r] != bank[hyp_src[h][read][0]])) begin
-            hyp_valid[read][h][1] = 1'b1;
-            hyp_src[h][read][1]   = req_e'(r);
-          end
-        end
+      end
+      ahead = '0;
+      for (int r = 0; r < NUM_REQ; r++) begin
+        hyp_pick[h][1][r] = avail[r] && (bank[r] != first_bank) && (ahead == '0);
+        ahead[r] = avail[r] && (bank[r] != first_bank);
       end
     end
   end
 
-  cand_t cand_read  [2] [2];
-  cand_t cand_d     [2];
-  logic  read_offer;
+  cand_t cand_d[2];
 
+  // The outcome picks its set last, and each candidate is an AND-OR of the
+  // requests under its one-hot pick
   always_comb begin
-    int unsigned outcome;
-    outcome = use0 ? 1 : (use1 ? 2 : 0);
-    for (int read = 0; read < 2; read++) begin
-      for (int k = 0; k < 2; k++) begin
-        req_e src;
-        src                      = hyp_src[outcome][read][k];
-        cand_read[read][k].valid = hyp_valid[read][outcome][k];
-        cand_read[read][k].src   = src;
-        cand_read[read][k].bank  = req_bank[src];
-        cand_read[read][k].row   = req_row[src];
-        cand_read[read][k].we    = req_we[src];
-        cand_read[read][k].wdata = req_wdata[src];
-        if ((src == REQ_READ) && hyp_read_next[outcome]) begin
-          cand_read[read][k].bank = rd_next_req_i.bank;
-          cand_read[read][k].row  = rd_next_req_i.row;
-        end
-      end
+    logic [1:0][NUM_REQ-1:0] pick;
+    logic                    read_next;
+    pick      = hyp_pick[0];
+    read_next = hyp_read_next[0];
+    if (use0) begin
+      pick      = hyp_pick[1];
+      read_next = hyp_read_next[1];
+    end else if (use1) begin
+      pick      = hyp_pick[2];
+      read_next = hyp_read_next[2];
     end
-
-    read_offer = hyp_read_next[outcome] ? next_mine : read_mine;
     for (int k = 0; k < 2; k++) begin
-      cand_d[k] = read_offer ? cand_read[1][k] : cand_read[0][k];
+      logic [       2:0] src;
+      logic [BANK_W-1:0] bank;
+      logic [ ROW_W-1:0] row;
+      logic              we;
+      logic [CODE_W-1:0] wdata;
+      src = '0;
+      bank = '0;
+      row = '0;
+      we = 1'b0;
+      wdata = '0;
+      for (int r = 0; r < NUM_REQ; r++) begin
+        src   = src | (pick[k][r] ? 3'(r) : '0);
+        bank  = bank | (pick[k][r] ? req_bank[r] : '0);
+        row   = row | (pick[k][r] ? req_row[r] : '0);
+        we    = we | (pick[k][r] && req_we[r]);
+        wdata = wdata | (pick[k][r] ? req_wdata[r] : '0);
+      end
+      cand_d[k].valid = (pick[k] != '0);
+      cand_d[k].src   = req_e'(src);
+      cand_d[k].hot   = pick[k];
+      cand_d[k].bank  = bank;
+      cand_d[k].row   = row;
+      cand_d[k].we    = we;
+      cand_d[k].wdata = wdata;
+      if (pick[k][REQ_READ] && read_next) begin
+        cand_d[k].bank = rd_next_req_i.bank;
+        cand_d[k].row  = rd_next_req_i.row;
+      end
     end
   end
 
@@ -557,6 +573,11 @@ module hf_bank_sched
   `HF_ASSERT(
       a_rmw_word_held,
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
+  `HF_ASSERT(a_picks_onehot, $onehot0(hyp_pick[0][0]) && $onehot0(hyp_pick[0][1]) && $onehot0
+             (hyp_pick[1][0]) && $onehot0(hyp_pick[1][1]) && $onehot0(hyp_pick[2][0]) && $onehot0
+             (hyp_pick[2][1]))
+  `HF_ASSERT(a_hot0_src, cand_q[0].valid |-> (cand_q[0].hot == (NUM_REQ'(1) << cand_q[0].src)))
+  `HF_ASSERT(a_hot1_src, cand_q[1].valid |-> (cand_q[1].hot == (NUM_REQ'(1) << cand_q[1].src)))
   `HF_ASSERT(a_src0_range, cand_q[0].valid |-> cand_q[0].src <= REQ_SCRUB)
   `HF_ASSERT(a_src1_range, cand_q[1].valid |-> cand_q[1].src <= REQ_SCRUB)
   `HF_ASSERT(a_rewrite_scrub, scrub_rewrite |-> scrub_rmw_o.req && !rmw_q.ready)
