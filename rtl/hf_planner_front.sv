@@ -82,6 +82,7 @@ module hf_planner_front
   logic       [         SLOTS-1:0]                           gen_q;
   logic       [         SLOTS-1:0]                           stale_q;
   logic       [         SLOTS-1:0]                           stale_set;
+  logic       [         SLOTS-1:0]                           stale_rec;
   logic       [         SLOTS-1:0]                           younger;
   walk_e                                                     walk_q           [SLOTS];
   hf_cmd_t                                                   cmd_q            [SLOTS];
@@ -378,16 +379,19 @@ module hf_planner_front
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic [SEQ_W-1:0] distance;
-      logic             hit;
+      logic             pass_hit;
+      logic             rec_hit;
       distance = seq_q[s] - wq_op_i.seq;
       younger[s] = valid_q[s] && (distance != '0) && (distance < SEQ_W'(SLOTS));
-      hit        = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req == push_addr) &&
+      pass_hit   = pass_take && (pass_slot == SLOT_W'(s)) && (pass_req == push_addr) &&
           ((read_lanes[s] & push_lanes) != '0);
+      rec_hit = 1'b0;
       for (int w = 0; w < WORDS; w++) begin
-        hit = hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr) &&
-                      ((rec_lanes_q[s][w] & push_lanes) != '0));
+        rec_hit = rec_hit || (rec_valid_q[s][w] && (rec_q[s][w] == push_addr) &&
+                              ((rec_lanes_q[s][w] & push_lanes) != '0));
       end
-      stale_set[s] = push_any && younger[s] && hit;
+      stale_rec[s] = push_any && younger[s] && rec_hit;
+      stale_set[s] = stale_rec[s] || (push_any && younger[s] && pass_hit);
     end
   end
 
@@ -551,8 +555,9 @@ module hf_planner_front
       !(walk_q[head_slot] inside {W_ISSUE, W_WAIT});
   assign next_cmd_o = cmd_q[head_slot];
   assign next_seq_o = head_q;
-  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || stale_set[head_slot]);
-  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !(stale_q[head_slot] || stale_set[head_slot]);
+  // A finished walk has no read that can pass, so only its records can be hit
+  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || stale_rec[head_slot]);
+  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !(stale_q[head_slot] || stale_rec[head_slot]);
   assign next_words_o = words_q[head_slot];
 
   // Words of the command in the back, which holds the slot after the head
@@ -570,6 +575,8 @@ module hf_planner_front
 
   `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
   `HF_ASSERT(a_walks_bound, walking <= OCC_W'(WALKS))
+  `HF_ASSERT(a_done_no_pass,
+             (walk_q[head_slot] == W_DONE) |-> (stale_set[head_slot] == stale_rec[head_slot]))
   `HF_ASSERT(a_from_head, from_head_q == ~((SLOTS'(1) << head_slot) - 1'b1))
   `HF_ASSERT(a_read_onehot, $onehot0(read_hot) && (issue_any == (read_hot != '0)))
   `HF_ASSERT(a_in_flight_bound, ({1'b0, tail_q - head_q}) <= (SEQ_W + 1)'(SLOTS))
