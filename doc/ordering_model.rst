@@ -142,10 +142,15 @@ copy          reads both words and writes word 1 in full with lane 0 of word 0
 
 The front walks sets and walks as soon as they arrive. One read per cycle
 goes through the hazard check, oldest command first, and a read that fails
-the check holds the reads behind it. A read passes when no older command has a
-queued write to its word and no read-modify-write is in flight on it. Its word
-then enters the command's read record. The hazard check sees the write queues
-as they stood at the start of the cycle.
+the check holds the reads behind it. A read clears the check when no older
+command has a queued write to its word, a write queued in the same cycle
+included, and no read-modify-write is in flight on it. The result is
+registered, so the read is offered to the bank from the next cycle. It passes
+in that cycle, and its word then enters the command's read record. A read of
+a command that the back walks alone is offered in the cycle of its check,
+because with every older write queued no push can fall in the added cycle.
+A queued write is performed no earlier than the cycle after it is queued,
+because a write queue registers its head's eligibility.
 
 A walk needs one of the front's walk slots for its reads. Slots are handed
 out oldest command first at the end of a cycle, and a walk gives its slot up
@@ -179,6 +184,8 @@ Commands in flight             3, the back and up to two walks ahead (8 in
                                the design)
 Walk slots                     2 (6 in the design)
 Read record                    2 words
+Hazard check                   registered, read offered from the next
+                               cycle
 Read latency                   2 cycles, and 3 in the latency run
 Push write delay               any number of cycles
 Read-modify-writes in flight   1 per bank
@@ -216,6 +223,8 @@ Switch                  Rule
                         record marks that command stale
 ``SAME_CYCLE_COMPARE``  a queued write is also compared with the read that
                         passes the hazard check in the same cycle
+``PUSH_IN_CHECK``       the hazard check also covers the write queued in the
+                        cycle of the check
 ``BACK_WAITS_OLDER``    the back decides from the front's words only after
                         every older command has queued its last write, push
                         included
@@ -236,35 +245,45 @@ can be granted.
 4 Results
 =========
 
-The results below were measured by one run of ``make model`` with two
-verifier threads. The time is the verifier run, which includes the liveness
-pass where the model has one, and does not include the C compile, which takes
-about 40 s for the message model.
+The message model rows below were measured by one run of ``make model`` with
+two verifier threads. The time is the verifier run, which includes the
+liveness pass where the model has one, and does not include the C compile,
+which takes about 40 s for the message model. The machine was shared, with a
+load average of about 35 on eight cores. That run of ``make model`` took
+1,036 s (17.3 minutes) with the compiles, and every run in it stayed within
+its five-minute limit.
+
+The pipeline model was changed afterwards for the registered hazard check
+and head eligibility, and its rows are from runs of its own make targets
+with two verifier threads, at a load average of 50 to 70 on eight cores. At
+that load the full pipeline run reached 442 s, of which 100 s were processor
+time, and passed only with the limit raised, because ``make model-pipe``
+stopped it at 300 s in its liveness pass. Its state count is 2% above the
+310,866 states of the model before the change, which took 99 s at a load
+average of 35.
 
 The runs are given in the following table. A variant is named by the switch
 that it sets to false, and its steps are the rules fired in its
-counterexample. The machine was shared, with a load average of about 35 on
-eight cores, so the times are those of a loaded machine. The whole of ``make
-model`` took 1,036 s (17.3 minutes) with the compiles, and every run in it
-stayed within its five-minute limit.
+counterexample.
 
 ========================================  ==========  ============  =====  ========
 Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
 message model                             2,511,964   10,644,518    249 s  no error
-pipeline model                            310,866     2,201,072     99 s   no error
-pipeline, read latency 3, safety only     636,970     4,224,304     72 s   no error
+pipeline model                            315,893     2,250,900     442 s  no error
+pipeline, read latency 3, safety only     643,369     4,257,252     182 s  no error
 message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
 message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10
 message, ``FRESH_FIRST``                  127         249           0 s    3
 message, ``LIVE_IN_ORDER``                1,791       4,348         0 s    11
-pipeline, ``READ_WAITS``                  11,525      59,772        1 s    8
-pipeline, ``RESTART_ON_WRITE``            12,056      62,268        2 s    10
-pipeline, ``SAME_CYCLE_COMPARE``          9,045       51,440        1 s    7
-pipeline, ``BACK_WAITS_OLDER``            181,055     1,237,880     26 s   22
-pipeline, ``ALONE_WAITS_OLDER``           30,934      182,892       3 s    12
-pipeline, ``SAME_WORD_HOLD``              99,128      603,673       12 s   14
-pipeline, ``RESPONSE_GUARD``              240,398     1,442,508     26 s   25
+pipeline, ``READ_WAITS``                  21,315      110,332       6 s    11
+pipeline, ``RESTART_ON_WRITE``            7,622       40,668        2 s    7
+pipeline, ``SAME_CYCLE_COMPARE``          11,935      64,392        3 s    10
+pipeline, ``PUSH_IN_CHECK``               11,614      69,104        7 s    8
+pipeline, ``BACK_WAITS_OLDER``            166,775     1,133,916     45 s   24
+pipeline, ``ALONE_WAITS_OLDER``           38,665      242,132       19 s   13
+pipeline, ``SAME_WORD_HOLD``              88,941      532,181       17 s   15
+pipeline, ``RESPONSE_GUARD``              360,763     2,326,312     85 s   26
 ========================================  ==========  ============  =====  ========
 
 Both full models also prove their liveness property. The run at a read
@@ -356,12 +375,11 @@ the read passed, and the record hit does.
 ----------------------------------
 
 Found without ``SAME_CYCLE_COMPARE``. The commands are those of section 5.6,
-but the younger read passes its hazard check in exactly the cycle in which the
-older set queues its write. The hazard check sees the queues as they stood at
-the start of that cycle, and the record holds the word only from the next
-cycle, so only the compare with the passing read catches it. Planner reads
-rank ahead of queued writes, so the read is granted in the same cycle and
-returns the old word.
+but the younger read passes in exactly the cycle in which the older set
+queues its write. Its hazard check was made a cycle earlier, and the record
+holds the word only from the next cycle, so only the compare with the passing
+read catches it. Planner reads rank ahead of queued writes, so the read is
+granted in the same cycle and returns the old word.
 
 5.8 Walk Decided Below a Pending Push
 -------------------------------------
@@ -406,6 +424,18 @@ word 1, with the same outcome. This is the case that the top-level test
 ``restart_slot_reuse`` drives, with a level-16 word taken from the previous
 walk.
 
+5.12 Write Queued in the Cycle of the Check
+-------------------------------------------
+
+Found without ``PUSH_IN_CHECK``. A set of lane 0 of word 0 to 1 is decided
+and queues its write in the cycle in which a younger set of the same lane
+back to 0 has the hazard check of its read of word 0. The check misses the
+write, the read passes in the next cycle and is granted ahead of the write,
+and the younger set finds lane 0 at 0 and plans nothing. The write was
+compared with the records in its own cycle, before the younger read's word
+entered its record, so only a check that covers the write queued in its own
+cycle catches this.
+
 6 Decisions
 ===========
 
@@ -421,10 +451,11 @@ the RTL and belongs in the specification.
    queued its last write, push included, and reads the stale mark as it
    stands after the compares of those writes (section 5.8).
 4. Every queued write is compared with the read that passes the hazard check
-   in the same cycle, because the hazard check sees the queues as they stood
-   at the start of the cycle (section 5.7). A hazard check that takes more
-   than one cycle needs the compare to cover every read that passed during
-   its latency.
+   in the same cycle, because the read's word enters its record only from
+   the next cycle (section 5.7). The check is registered, and a read passes
+   in the cycle it is first offered. The check therefore covers the write
+   queued in its own cycle, which neither the queues nor the record hold
+   yet (section 5.12).
 5. Commands are planned, committed and queued in sequence order by the back,
    which alone queues writes, so a restart discards only words, a record and
    a read in the port.

@@ -18,8 +18,8 @@ MODEL_TIMEOUT ?= 300
 # -----------------------------------------------------------------------------
 
 MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST LIVE_IN_ORDER
-PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE BACK_WAITS_OLDER \
-                 ALONE_WAITS_OLDER SAME_WORD_HOLD RESPONSE_GUARD
+PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE PUSH_IN_CHECK \
+                 BACK_WAITS_OLDER ALONE_WAITS_OLDER SAME_WORD_HOLD RESPONSE_GUARD
 
 EXPECT_NEXTHOP_WAIT       := lookup result matches no version in its flight window
 EXPECT_DRAIN_WAIT         := no chunk is reclaimed while a lookup can reach it
@@ -28,6 +28,7 @@ EXPECT_LIVE_IN_ORDER      := prefix reached the arrays
 EXPECT_READ_WAITS         := command planned from stale data
 EXPECT_RESTART_ON_WRITE   := command planned from stale data
 EXPECT_SAME_CYCLE_COMPARE := command planned from stale data
+EXPECT_PUSH_IN_CHECK      := command planned from stale data
 EXPECT_BACK_WAITS_OLDER   := command planned from stale data
 EXPECT_ALONE_WAITS_OLDER  := command planned from stale data
 EXPECT_SAME_WORD_HOLD     := arrays match the reference once writes are performed

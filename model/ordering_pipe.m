@@ -17,6 +17,7 @@ const
   READ_WAITS         : true;
   RESTART_ON_WRITE   : true;
   SAME_CYCLE_COMPARE : true;
+  PUSH_IN_CHECK      : true;
   BACK_WAITS_OLDER   : true;
   ALONE_WAITS_OLDER  : true;
   SAME_WORD_HOLD     : true;
@@ -61,6 +62,8 @@ type
     lane    : Lane;
     data    : Data;
     busy    : boolean;
+    fresh   : boolean;
+    late    : boolean;
   end;
 
   -- planner table entry
@@ -276,8 +279,14 @@ end;
 -- Read port, one hazard check per cycle, oldest read first
 -- ===========================================================================
 
--- The hazard check sees the queues as they stand at the start of the cycle,
--- so a write queued in the same cycle is not seen.
+-- The design registers the hazard check, which covers the queues and the
+-- write queued in the cycle of the check, and offers the read from the next
+-- cycle, in which it passes. Check and pass are modelled together at the
+-- start of that next cycle, against the queues as they then stand. A write
+-- performed in the cycle of the check still counts as a hazard in the design
+-- and not here, so the model lets through a read that the design holds back
+-- for a cycle. Without PUSH_IN_CHECK the check misses the write queued in its
+-- own cycle, which is marked late at the start of the next.
 function ReadPort(): SlotOrNone;
 var w: Word; head: SlotOrNone;
 begin
@@ -293,7 +302,9 @@ begin
     for t: Slot do
       for i: OpIndex do
         if t < head & Queued(t, i) then
-          if cmd[t].op[i].word = w then return IN_FLIGHT; end;
+          if cmd[t].op[i].word = w & !cmd[t].op[i].late then
+            return IN_FLIGHT;
+          end;
         end;
       end;
     end;
@@ -325,6 +336,14 @@ begin
   for w: Word do cmd[s].seen[w] := false; end;
   cmd[s].op[0] := main;
   cmd[s].op[1] := push;
+  if !isundefined(main.word) then
+    cmd[s].op[0].fresh := true;
+    cmd[s].op[0].late := false;
+  end;
+  if !isundefined(push.word) then
+    cmd[s].op[1].fresh := true;
+    cmd[s].op[1].late := false;
+  end;
   if !isundefined(main.word) then Compare(s, main.word, passed); end;
   if isundefined(push.word) then
     cmd[s].phase := DONE;
@@ -371,6 +390,8 @@ begin
     for s: Slot do
       if s < count & cmd[s].phase = PUSH then
         cmd[s].phase := DONE;
+        cmd[s].op[1].fresh := true;
+        cmd[s].op[1].late := false;
         Compare(s, cmd[s].op[1].word, passed);
       end;
     end;
@@ -385,7 +406,7 @@ function OpEligible(s: Slot; i: OpIndex): boolean;
 var w: Word;
 begin
   if !Queued(s, i) then return false; end;
-  if cmd[s].op[i].busy then return false; end;
+  if cmd[s].op[i].busy | cmd[s].op[i].fresh then return false; end;
   w := cmd[s].op[i].word;
 
   for t: Slot do
@@ -543,6 +564,22 @@ begin
   end;
 end;
 
+-- A write queue registers the eligibility of its head, so a write is
+-- performed no earlier than the cycle after it is queued. A write is fresh in
+-- the cycle it is queued. Without PUSH_IN_CHECK it is late in the next cycle,
+-- whose hazard check stands for the check of the cycle it was queued in.
+procedure Age();
+begin
+  for s: Slot do
+    for i: OpIndex do
+      if Queued(s, i) then
+        cmd[s].op[i].late := cmd[s].op[i].fresh & !PUSH_IN_CHECK;
+        cmd[s].op[i].fresh := false;
+      end;
+    end;
+  end;
+end;
+
 procedure Retire();
 begin
   if count > 0 then
@@ -623,6 +660,7 @@ ruleset steal: Steal; push_now: boolean; arrival: Arrival; value: Bit do
     passed := ReadPort();
     Back(passed, push_now);
     Bank(steal);
+    Age();
     Settle();
     Walks();
     Retire();
