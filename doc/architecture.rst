@@ -391,11 +391,16 @@ back reaches its command is walked by the back.
 
 A walk of a younger command can read a word that an older command has not
 yet written. Each walking command therefore keeps a read record of every word
-it has read (array, bank and row), written in the cycle its read passes the
-hazard check. Every operation pushed into a write queue is compared in that
-cycle with the records of all younger commands and with the read passing the
-hazard check in the same cycle. A hit marks the younger command stale, and a
-stale walk issues no further read. A modify decides only from the pivot lane
+it has read (array, bank and row), written in the cycle its read passes. A
+read passes in the cycle after its hazard check, when it is first offered to
+its scheduler. Every operation pushed into a write queue is compared in that
+cycle with the records of all younger commands and with the read passing in
+the same cycle. A hit marks the younger command stale, and a stale walk
+issues no further read, except that a walk whose word arrives in the cycle of
+the hit still offers the read that follows it. The front offers that read
+from the word alone, so that no push reaches the read port's request in the
+same cycle, and the back discards the word it returns with the rest of the
+walk. A modify decides only from the pivot lane
 of each walk word and from the lanes of its range, and its write is merged
 into the word by lane, so its records keep those lanes and a write to other
 lanes of the word does not hit them. Adds and deletes update chunk records
@@ -429,8 +434,14 @@ once, a failed command still queues nothing, and a barrier waits in the back
 for every older command to complete.
 
 The read port keeps a three-slot queue that holds each read until its hazard
-check clears. The head read is offered to its array and the read behind it is
-offered as the next read, so one array can grant reads on consecutive cycles.
+check clears. The check is made on the oldest read not yet cleared, compares
+it with every queued operation and with the operation pushed in the same
+cycle, and is registered in the read's slot. The head read is offered to its
+array from the cycle after its check, and the read behind it is offered as
+the next read, so one array can grant reads on consecutive cycles. Both
+offers leave the read port from flops. The check adds one cycle to every
+planner read, and no push can fall between the check and the offer, because
+the push of the check's own cycle is part of the check.
 Responses return in order with a tag naming the push engine, the back or one
 of the front's walk slots. A walk tag also carries a generation bit that
 changes each time the slot takes a command, and a response whose slot has
@@ -555,7 +566,13 @@ Write queues and ordering
 -------------------------
 
 Each level has a 32-operation write queue feeding its entry and header
-arrays, and one more queue serves the next-hop, group and bucket arrays. An
+arrays, and one more queue serves the next-hop, group and bucket arrays. The
+head, its valid and full flags and the head's eligibility leave a queue from
+flops. The queue registers the sequencer's eligibility of its head, so a head
+is performed no earlier than the cycle after the sequencer finds it eligible.
+Across a pop, a new head of the same command, class and array keeps the
+registered eligibility, because the sequencer decides from those three
+alone, and any other new head waits a cycle for its own. An
 operation carries its array, bank, row, lanes, data, sequence number and
 class. FRESH operations write chunks no lookup can reach yet, and LIVE
 operations write reachable state. The ordering rules are the following.
@@ -600,10 +617,11 @@ A register added at a boundary costs a cycle of update latency. The rule
 accepts that cost wherever no ordering rule depends on the signal being
 current. Where a signal must be current, the receiver repeats the part of
 the decision that the added cycle could make stale, from registers of its
-own, with a small check instead of the full one. A planner read that has
-passed the hazard check is offered to its scheduler one cycle later from a
-register, and in that cycle it is compared with the one operation pushed
-since its check, so a push in the added cycle cannot be missed. The
+own, with a small check instead of the full one. The hazard check of a
+planner read compares the read with the one operation pushed in the cycle of
+the check as well as with the queues, and its result is registered, so the
+read is offered to its scheduler one cycle later from a register and a push
+in the added cycle cannot be missed. The
 sequencer takes write-queue pops a cycle late and starts each age one
 higher, so a drain is never counted short.
 
@@ -619,6 +637,22 @@ lookup access bank and valid    level stage, lookup   700 ps     900 ps     a lo
                                 front end, resolver                         cycle it arrives, so the scheduler can
                                 and ECMP to bank                            only choose between candidates it
                                 scheduler                                   registered in the cycle before
+grants of the update access     bank scheduler to     1,000 ps   600 ps     a grant depends on the lookup bank of
+(``op_done_o``, ``rd_gnt_o``)   write queues and                            its own cycle, and the granted head
+                                planner read port                           must leave its queue or the read port
+                                                                            in that cycle, or it is offered again
+hazard request and hit          planner read port to  500 ps     1,100 ps   the check must see each queue and the
+(``hz_req``, ``hz_hit``)        write queues and                            push of its own cycle, and a registered
+                                back                                        request or hit would leave a cycle in
+                                                                            which a push passes unchecked
+planner read response and the   planner read port to  1,100 ps   500 ps     a walk offers its next read in the
+walk read that it starts        planner front, and                          cycle its word returns, and a register
+                                back to the read                            would add a cycle to each of the seven
+                                port                                        reads of a /64 walk
+stale mark of the command that  planner emitter's     1,000 ps   600 ps     a push in the cycle the back takes a
+the back takes                  push through the                            command must mark it stale, because
+(``next_stale_o``)              planner front to the                        the back decides from the front's
+                                plan back                                   words only after every older write
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -628,7 +662,11 @@ Each array has one scheduler and one update access per cycle, which never
 uses the bank of the lookup in that cycle. The scheduler registers two
 candidates each cycle, the best request and the best request in another
 bank, and grants the first unless the lookup takes its bank, so the lookup
-access only drives two 3-bit compares. When it grants a planner read, it
+access only drives two 3-bit compares. The planner's read offers and the
+queue head's eligibility arrive from registers of their units, so the lookup
+is the only late input. Next cycle's candidates are worked out for each grant
+outcome of this cycle as one-hot picks of the requests, and the outcome
+selects one set at the end. When it grants a planner read, it
 takes the planner's next read as the following candidate, so reads to one
 array are not limited to one every two cycles. The level-16 entry array also
 carries the sweep described under the planner. The update access goes, in order
@@ -696,14 +734,18 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 other cycle, and each level has its   level
                                 own header array
 Single-entry modify, 16 cycles  walks of up to six younger            IPv4 /24
-                                commands overlap the plan of the      about 6,
-                                oldest, one range read and one        /32 about
-                                read-modify-write each. The slowest   7, IPv6
-                                of the back (5 cycles and one per     /48 about
-                                replayed walk word), the read port    9, /64
-                                (0.56 reads per cycle, one read per   about 12.5
-                                level) and the eight slots gives the
-                                estimate
+                                commands overlap the plan of the      and /32
+                                oldest, one range read and one        about 8,
+                                read-modify-write each. The slowest   IPv6 /48
+                                of the back (5 cycles and one per     about 9.5,
+                                replayed walk word), the read port    /64 about
+                                (0.56 reads per cycle, one read per   12.5
+                                level), the eight slots and the
+                                chain of LIVE read-modify-writes (one
+                                per command, each started a cycle
+                                after its queue registers the
+                                eligibility that the previous one's
+                                write gives) gives the estimate
 =============================== ===================================== ==========
 
 Ordering model
@@ -739,6 +781,9 @@ an older command writes a word it has read      every queued operation
 A queued write must also be compared with the   holds, the compare covers the
 read that passes the hazard check in the same   passing read as well as the
 cycle                                           records
+A registered hazard check must also cover the   holds, each write queue counts
+write queued in its own cycle, which neither    the operation pushed in the
+the queues nor the records hold yet             cycle of the check as queued
 The same-word hold covers full-word command and scheduler holds every write to
 cleaning writes as well as partial ones         a word with a
                                                 read-modify-write in flight
