@@ -641,7 +641,7 @@ grants of the update access     bank scheduler to     1,000 ps   600 ps     a gr
 (``op_done_o``, ``rd_gnt_o``)   write queues and                            its own cycle, and the granted head
                                 planner read port                           must leave its queue or the read port
                                                                             in that cycle, or it is offered again
-hazard request and hit          planner read port to  500 ps     1,100 ps   the check must see each queue and the
+hazard request and hit          planner read port to  700 ps     880 ps     the check must see each queue and the
 (``hz_req``, ``hz_hit``)        write queues and                            push of its own cycle, and a registered
                                 back                                        request or hit would leave a cycle in
                                                                             which a push passes unchecked
