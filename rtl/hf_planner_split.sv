@@ -68,22 +68,23 @@ module hf_planner_split
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
   localparam int unsigned WORD_IDX_W = WORD_INDEX_W;
-  // Level indices are 3 bits wide, so the new chunk IDs have eight entries
-  localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_W;
 
-  logic       [    LEVEL_W-1:0]              leaf_level_q;
-  logic                                      leaf_inherited_q;
-  logic       [     ELEN_W-1:0]              leaf_length_q;
-  hf_rd_req_t                                leaf_addr_q;
-  logic       [     LANE_W-1:0]              leaf_lane_q;
-  hf_header_t                                split_header_q;
-  logic       [ NUM_LEVELS-1:0]              split_need;
-  logic       [ NUM_LEVELS-1:0]              pop_pend_q;
-  logic       [ NUM_LEVELS-1:0]              pop_err_q;
-  logic       [LEVEL_SLOTS-1:0][CHUNK_W-1:0] new_id_q;
-  logic       [    LEVEL_W-1:0]              emit_level_q;
-  logic       [    WORDS_W-1:0]              emit_step_q;
-  logic                                      split_last;
+  logic       [   LEVEL_W-1:0]              leaf_level_q;
+  logic                                     leaf_inherited_q;
+  logic       [    ELEN_W-1:0]              leaf_length_q;
+  hf_rd_req_t                               leaf_addr_q;
+  logic       [    LANE_W-1:0]              leaf_lane_q;
+  hf_header_t                               split_header_q;
+  logic       [NUM_LEVELS-1:0]              split_need;
+  logic       [NUM_LEVELS-1:0]              pop_pend_q;
+  logic       [NUM_LEVELS-1:0]              pop_err_q;
+  logic       [NUM_LEVELS-1:0][CHUNK_W-1:0] new_id_q;
+  logic       [   CHUNK_W-1:0]              emit_id;
+  logic       [   CHUNK_W-1:0]              next_id;
+  logic       [   CHUNK_W-1:0]              link_id;
+  logic       [   LEVEL_W-1:0]              emit_level_q;
+  logic       [   WORDS_W-1:0]              emit_step_q;
+  logic                                     split_last;
 
   // ===========================================================================
   // Pool checks
@@ -111,52 +112,47 @@ module hf_planner_split
   assign pop_failed_o = (pop_err_q != '0);
   assign emit_done_o  = (emit_level_q > target_i);
 
+  // A level index is 3 bits wide and passes the last level, where the new
+  // ID reads as zero rather than past the end of the array
+  function automatic logic [CHUNK_W-1:0] level_id(logic [NUM_LEVELS-1:0][CHUNK_W-1:0] ids,
+                                                  logic [LEVEL_W-1:0] level);
+    level_id = '0;
+    for (int slot = 0; slot < NUM_LEVELS; slot++) begin
+      if (level == LEVEL_W'(slot)) begin
+        level_id = ids[slot];
+      end
+    end
+  endfunction
+
+  assign emit_id = level_id(new_id_q, emit_level_q);
+  assign next_id = level_id(new_id_q, emit_level_q + 1'b1);
+  assign link_id = level_id(new_id_q, leaf_level_q + 1'b1);
+
   // ===========================================================================
   // New chunk words
   // ===========================================================================
 
   // Header first, then one pivot above the target or the prefix's entries at it
   always_comb begin
-    hf_word_t                word;
-    hf_entry_t               own;
-    logic      [  IDX_W-1:0] index;
-    logic      [LEVEL_W-1:0] next_level;
+    hf_word_t              word;
+    hf_entry_t             own;
+    logic      [IDX_W-1:0] index;
     own.child     = 1'b0;
     own.inherited = 1'b0;
     own.length    = level_length_i;
     own.payload   = nh_i;
     word          = CLEAN_WORD;
     index         = '0;
-    next_level    = emit_level_q + 1'b1;
     split_queue_o = WQ_IDX_W'(emit_level_q);
     split_last    = 1'b0;
     if (emit_step_q == '0) begin
-      split_op_o = make_op(
-        seq_i,
-        WQ_FRESH,
-        header_addr(
-          emit_level_q, new_id_q[emit_level_q]
-        ),
-        '1,
-        WORD_DATA_W'(split_header_q)
-      );
+      split_op_o = make_op(seq_i, WQ_FRESH, header_addr(emit_level_q, emit_id), '1,
+                           WORD_DATA_W'(split_header_q));
     end else if (emit_level_q != target_i) begin
       index = key_index(prefix_i, emit_level_q);
-      word[index[LANE_W-1:0]] = '{
-          child: 1'b1,
-          inherited: 1'b1,
-          length: '0,
-          payload: new_id_q[next_level]
-      };
-      split_op_o = make_op(
-        seq_i,
-        WQ_FRESH,
-        entry_addr(
-          emit_level_q, tbl_i, new_id_q[emit_level_q], index
-        ),
-        '1,
-        WORD_DATA_W'(word)
-      );
+      word[index[LANE_W-1:0]] = '{child: 1'b1, inherited: 1'b1, length: '0, payload: next_id};
+      split_op_o = make_op(seq_i, WQ_FRESH, entry_addr(emit_level_q, tbl_i, emit_id, index), '1,
+                           WORD_DATA_W'(word));
     end else begin
       index = range_base_i + IDX_W'(32'(emit_step_q - 1'b1) << LANE_W);
       for (int lane = 0; lane < LANES; lane++) begin
@@ -164,15 +160,8 @@ module hf_planner_split
           word[lane] = own;
         end
       end
-      split_op_o = make_op(
-        seq_i,
-        WQ_FRESH,
-        entry_addr(
-          emit_level_q, tbl_i, new_id_q[emit_level_q], index
-        ),
-        '1,
-        WORD_DATA_W'(word)
-      );
+      split_op_o = make_op(seq_i, WQ_FRESH, entry_addr(emit_level_q, tbl_i, emit_id, index), '1,
+                           WORD_DATA_W'(word));
       split_last = (emit_step_q == range_words_i);
     end
   end
@@ -184,7 +173,7 @@ module hf_planner_split
     pivot.child = 1'b1;
     pivot.inherited = leaf_inherited_q;
     pivot.length = leaf_length_q;
-    pivot.payload = new_id_q[leaf_level_q+1'b1];
+    pivot.payload = link_id;
     word = '0;
     word[leaf_lane_q] = pivot;
     link_op_o = make_op(seq_i, WQ_LIVE, leaf_addr_q, LANES'(1) << leaf_lane_q, WORD_DATA_W'(word));
@@ -193,7 +182,7 @@ module hf_planner_split
   assign leaf_level_o     = leaf_level_q;
   assign leaf_inherited_o = leaf_inherited_q;
   assign leaf_lane_o      = leaf_lane_q;
-  assign new_id_o         = new_id_q[NUM_LEVELS-1:0];
+  assign new_id_o         = new_id_q;
 
   // ===========================================================================
   // Records of the new chunks
@@ -314,5 +303,9 @@ module hf_planner_split
   `HF_ASSERT(a_emit_after_pops, (emit_start_i || emit_advance_i) |-> !pop_busy_o)
   `HF_ASSERT(a_emit_in_range, emit_advance_i |-> !emit_done_o)
   `HF_ASSERT(a_leaf_not_pivot, leaf_capture_i |-> !walk_entry_i.child)
+  `HF_ASSERT(
+      a_next_level_range,
+      (emit_advance_i && (emit_step_q != '0) && (emit_level_q != target_i)) |-> (32'(emit_level_q) + 1 < NUM_LEVELS))
+  `HF_ASSERT(a_link_level_range, chunk_write_i |-> (32'(leaf_level_q) + 1 < NUM_LEVELS))
 
 endmodule
