@@ -131,6 +131,16 @@ module hf_push
   logic        [       OP_W-1:0] op_data;
   logic        [   OP_CNT_W-1:0] op_free;
 
+  // Response stage and registered rebuild request
+  logic                          stage_valid_q;
+  hf_rd_rsp_t                    stage_rsp_q;
+  logic        [ TAG_USED_W-1:0] stage_tag_q;
+  logic                          stage_go;
+  logic                          rebuild_q;
+  logic        [    LEVEL_W-1:0] rebuild_level_q;
+  logic        [    CHUNK_W-1:0] rebuild_chunk_q;
+  logic        [           63:0] rebuild_path_q;
+
   // Reads and responses
   logic        [ NUM_LEVELS-1:0] rd_sel;
   logic        [    LEVEL_W-1:0] rsp_level;
@@ -243,8 +253,8 @@ module hf_push
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      rebuild_sel[level] = rebuild_valid_i && (rebuild_level_i == LEVEL_W'(level));
-      unit_rsp[level]    = rsp_pop_o && (rsp_level == LEVEL_W'(level));
+      rebuild_sel[level] = rebuild_q && (rebuild_level_q == LEVEL_W'(level));
+      unit_rsp[level]    = stage_go && (rsp_level == LEVEL_W'(level));
     end
   end
 
@@ -262,8 +272,8 @@ module hf_push
         .take_chunk_i    (src_chunk[level]),
         .take_path_i     (src_path[level]),
         .rebuild_i       (rebuild_sel[level]),
-        .rebuild_chunk_i (rebuild_chunk_i),
-        .rebuild_path_i  (rebuild_path_i),
+        .rebuild_chunk_i (rebuild_chunk_q),
+        .rebuild_path_i  (rebuild_path_q),
         .meta_rd_o       (meta_rd_o[level]),
         .meta_rd_id_o    (meta_rd_id_o[level]),
         .meta_rd_valid_i (meta_rd_valid_i[level]),
@@ -278,7 +288,7 @@ module hf_push
         .rd_gnt_i        (unit_rd_gnt[level]),
         .rsp_i           (unit_rsp[level]),
         .rsp_word_i      (rsp_word),
-        .rsp_data_i      (rsp_i),
+        .rsp_data_i      (stage_rsp_q),
         .rsp_chunk_o     (unit_rsp_chunk[level]),
         .child_valid_o   (unit_child_valid[level]),
         .child_chunk_o   (unit_child_chunk[level]),
@@ -357,11 +367,41 @@ module hf_push
   // Responses
   // ===========================================================================
 
-  // Every response has its place reserved, so only a pending error report
-  // can hold the stream
-  assign {rsp_level, rsp_word} = rsp_tag_i[TAG_USED_W-1:0];
-  assign rsp_pop_o = rsp_valid_i && !(err_q.valid && rsp_i.double);
-  assign word_err = rsp_pop_o && rsp_i.double;
+  // Responses and rebuild requests are registered on entry, so that no
+  // path from the read port or the planner reaches the level units in the
+  // cycle it leaves them. Every response has its place reserved, so only a
+  // pending error report holds the stage.
+  assign stage_go  = stage_valid_q && !(err_q.valid && stage_rsp_q.double);
+  assign rsp_pop_o = rsp_valid_i && (!stage_valid_q || stage_go);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q   <= 1'b0;
+      stage_rsp_q     <= '0;
+      stage_tag_q     <= '0;
+      rebuild_q       <= 1'b0;
+      rebuild_level_q <= '0;
+      rebuild_chunk_q <= '0;
+      rebuild_path_q  <= '0;
+    end else begin
+      if (rsp_pop_o) begin
+        stage_valid_q <= 1'b1;
+        stage_rsp_q   <= rsp_i;
+        stage_tag_q   <= rsp_tag_i[TAG_USED_W-1:0];
+      end else if (stage_go) begin
+        stage_valid_q <= 1'b0;
+      end
+      rebuild_q <= rebuild_valid_i;
+      if (rebuild_valid_i) begin
+        rebuild_level_q <= rebuild_level_i;
+        rebuild_chunk_q <= rebuild_chunk_i;
+        rebuild_path_q  <= rebuild_path_i;
+      end
+    end
+  end
+
+  assign {rsp_level, rsp_word} = stage_tag_q;
+  assign word_err = stage_go && stage_rsp_q.double;
 
   assign rsp_addr = chunk_word(rsp_chunk, WORD_ADDR_W'(rsp_word));
 
@@ -417,9 +457,10 @@ module hf_push
     end
   end
 
-  assign err_o  = err_q;
+  assign err_o = err_q;
 
-  assign idle_o = !seed_valid && !op_valid_o && (unit_idle == '1) && !err_q.valid;
+  assign idle_o = !seed_valid && !op_valid_o && (unit_idle == '1) && !err_q.valid &&
+      !stage_valid_q && !rebuild_q;
 
   // ===========================================================================
   // Assertions
@@ -432,9 +473,10 @@ module hf_push
   `HF_ASSERT(a_rsp_tag_spare, rsp_valid_i |-> ((rsp_tag_i >> TAG_USED_W) == '0))
   `HF_ASSERT(a_seed_room, seed_valid_i |-> (seed_free_o != '0))
   `HF_ASSERT(a_seed_level, seed_valid |-> (seed_level_i != '0) && (32'(seed_level_i) < NUM_LEVELS))
-  `HF_ASSERT(a_rsp_level, rsp_valid_i |-> (rsp_level != '0) && (32'(rsp_level) < NUM_LEVELS))
+  `HF_ASSERT(a_rsp_level, stage_valid_q |-> (rsp_level != '0) && (32'(rsp_level) < NUM_LEVELS))
   `HF_ASSERT(a_rebuild_level,
              rebuild_valid_i |-> (rebuild_level_i != '0) && (32'(rebuild_level_i) < NUM_LEVELS))
+  `HF_ASSERT(a_stage_held, (stage_valid_q && !stage_go) |=> (stage_valid_q && $stable(stage_rsp_q)))
   `HF_ASSERT(a_take_onehot_op, $onehot0(op_gnt))
   `HF_ASSERT(a_op_room, op_push |-> (op_free != '0))
   `HF_ASSERT(a_op_held, (op_valid_o && !op_ready_i) |=> (op_valid_o && $stable(op_o)))
@@ -452,7 +494,7 @@ module hf_push
   // Level 16 has no unit, and single-bit flags need no action here
   logic unused;
   assign unused = ^{
-      rsp_i.single,
+      stage_rsp_q.single,
       rsp_tag_i >> TAG_USED_W,
       meta_rd_valid_i[0],
       meta_rd_double_i[0],

@@ -42,10 +42,10 @@ module hf_push_frontier
   // Storage
   // ===========================================================================
 
-  logic     [  CHUNK_W-1:0]              parent_q    [DEPTH];
-  logic     [WORD_BITS-1:0]              path_q      [DEPTH];
-  logic     [    LANES-1:0]              lanes_q     [DEPTH];
-  logic     [    LANES-1:0][CHUNK_W-1:0] payload_q   [DEPTH];
+  logic     [  CHUNK_W-1:0]              parent_q     [DEPTH];
+  logic     [WORD_BITS-1:0]              path_q       [DEPTH];
+  logic     [    LANES-1:0]              lanes_q      [DEPTH];
+  logic     [    LANES-1:0][CHUNK_W-1:0] payload_q    [DEPTH];
   logic     [    PTR_W-1:0]              alloc_ptr_q;
   logic     [    PTR_W-1:0]              fill_ptr_q;
   logic     [    PTR_W-1:0]              head_ptr_q;
@@ -54,6 +54,7 @@ module hf_push_frontier
 
   hf_word_t                              fill_word;
   logic     [    LANES-1:0]              fill_lanes;
+  logic     [    LANES-1:0][CHUNK_W-1:0] fill_payload;
   logic                                  head_filled;
   logic     [    LANES-1:0]              head_lanes;
   logic     [    LANES-1:0]              head_first;
@@ -66,7 +67,8 @@ module hf_push_frontier
   // Uncorrectable words give no children
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      fill_lanes[lane] = !fill_rsp_i.double && fill_word[lane].child && fill_word[lane].inherited;
+      fill_lanes[lane]   = !fill_rsp_i.double && fill_word[lane].child && fill_word[lane].inherited;
+      fill_payload[lane] = fill_word[lane].payload;
     end
   end
 
@@ -76,9 +78,7 @@ module hf_push_frontier
       path_q[alloc_ptr_q]   <= alloc_path_i[63-:WORD_BITS];
     end
     if (fill_i) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        payload_q[fill_ptr_q][lane] <= fill_word[lane].payload;
-      end
+      payload_q[fill_ptr_q] <= fill_payload;
     end
   end
 
@@ -104,7 +104,15 @@ module hf_push_frontier
   assign head_pop = head_skip || (child_take_i && (head_first == head_lanes));
 
   assign child_valid_o = head_filled && (head_lanes != '0);
-  assign child_chunk_o = payload_q[head_ptr_q][head_lane];
+  // One-hot lane select, which leaves no out-of-range read
+  always_comb begin
+    child_chunk_o = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (head_first[lane]) begin
+        child_chunk_o = payload_q[head_ptr_q][lane];
+      end
+    end
+  end
   assign child_path_o = 64'({path_q[head_ptr_q], head_lane}) << (64 - WORD_BITS - LANE_W);
 
   assign room_o = (used_q < USED_W'(DEPTH));

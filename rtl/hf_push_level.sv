@@ -76,6 +76,15 @@ module hf_push_level
     return count;
   endfunction
 
+  // One bit per word of a chunk; a word index can pass the last word when a
+  // chunk has a single word, and then selects none
+  function automatic logic [CHUNK_WORDS-1:0] word_bit(logic [WORD_INDEX_W-1:0] word);
+    word_bit = '0;
+    for (int index = 0; index < CHUNK_WORDS; index++) begin
+      word_bit[index] = (word == WORD_INDEX_W'(index));
+    end
+  endfunction
+
   // ===========================================================================
   // Declarations
   // ===========================================================================
@@ -87,6 +96,10 @@ module hf_push_level
   logic     [    CHUNK_W-1:0] stage2_chunk_q;
   logic     [  PATH_BITS-1:0] stage1_path_q;
   logic     [  PATH_BITS-1:0] stage2_path_q;
+  logic                       stage3_valid_q;
+  logic     [    QUEUE_W-1:0] stage3_data_q;
+  logic                       record_push;
+  logic     [    QUEUE_W-1:0] record_push_data;
   logic     [            1:0] in_flight;
   logic                       record_hold;
   logic                       record_write;
@@ -135,7 +148,7 @@ module hf_push_level
   // Record reads
   // ===========================================================================
 
-  assign in_flight = 2'(stage1_valid_q) + 2'(stage2_valid_q);
+  assign in_flight = 2'(stage1_valid_q) + 2'(stage2_valid_q) + 2'(stage3_valid_q);
 
   // Each read in flight keeps a place in the chunk queue
   assign take_ready_o = !record_hold && (32'(queue_free) >= 32'(in_flight) + 1);
@@ -161,16 +174,32 @@ module hf_push_level
     end
   end
 
-  // Chunks with words to read
+  // Chunks with words to read. The record is registered as it arrives, so
+  // that the allocator's read data reaches no further than this stage.
   always_comb begin
     logic [CHUNK_WORDS-1:0] mask;
     mask = HAS_CHILDREN ? meta_rd_data_i.inherit_mask : '0;
-    queue_push = stage2_valid_q && (meta_rd_double_i || (mask != '0));
+    record_push = stage2_valid_q && (meta_rd_double_i || (mask != '0));
     if (meta_rd_double_i) begin
       mask = '1;
     end
-    queue_push_data = {stage2_chunk_q, stage2_path_q, mask, meta_rd_double_i};
+    record_push_data = {stage2_chunk_q, stage2_path_q, mask, meta_rd_double_i};
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage3_valid_q <= 1'b0;
+      stage3_data_q  <= '0;
+    end else begin
+      stage3_valid_q <= record_push;
+      if (record_push) begin
+        stage3_data_q <= record_push_data;
+      end
+    end
+  end
+
+  assign queue_push      = stage3_valid_q;
+  assign queue_push_data = stage3_data_q;
 
   hf_push_fifo #(
       .WIDTH(QUEUE_W),
@@ -235,7 +264,7 @@ module hf_push_level
       solo_go_q <= solo_go;
 
       if (rd_gnt_i) begin
-        frame_mask_q[frame_word] <= 1'b0;
+        frame_mask_q <= frame_mask_q & ~word_bit(frame_word);
       end
 
       if (last_issue && !frame_solo_q) begin
@@ -283,9 +312,15 @@ module hf_push_level
       rebuilt_pivots_q  <= '0;
       rebuilt_inherit_q <= '0;
     end else if (rsp_i && solo_go_q && !rsp_data_i.double) begin
-      rebuilt_owns_q                <= rebuilt_owns_q + count_owns(rsp_word);
-      rebuilt_pivots_q              <= rebuilt_pivots_q + count_pivots(rsp_word);
-      rebuilt_inherit_q[rsp_word_i] <= inherit_word(rsp_word);
+      rebuilt_owns_q <= rebuilt_owns_q + count_owns(rsp_word);
+      rebuilt_pivots_q <= rebuilt_pivots_q + count_pivots(rsp_word);
+      rebuilt_inherit_q <= (rebuilt_inherit_q & ~word_bit(
+          rsp_word_i
+      )) | (inherit_word(
+          rsp_word
+      ) ? word_bit(
+          rsp_word_i
+      ) : '0);
     end
   end
 
@@ -354,7 +389,7 @@ module hf_push_level
 
   assign rsp_chunk_o = solo_go_q ? frame_chunk_q : fill_chunk;
 
-  assign idle_o = !stage1_valid_q && !stage2_valid_q && !queue_valid && !frame_valid_q && (out_q == '0) &&
+  assign idle_o = !stage1_valid_q && !stage2_valid_q && !stage3_valid_q && !queue_valid && !frame_valid_q && (out_q == '0) &&
       frontier_idle;
 
   // ===========================================================================
@@ -372,6 +407,8 @@ module hf_push_level
   `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage2_valid_q)
   `HF_ASSERT(a_rebuild_idle, rebuild_i |-> (idle_o && !take_i))
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
+  `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word) < CHUNK_WORDS))
+  `HF_ASSERT(a_rsp_word_range, rsp_i |-> (32'(rsp_word_i) < CHUNK_WORDS))
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
   `HF_ASSERT(a_out_bound, out_q <= CHILD_CNT_W'(CHILD_DEPTH))
   `HF_ASSERT(a_child_take_valid, child_take_i |-> child_valid_o)
