@@ -153,7 +153,6 @@ module hf_planner
   hf_rd_req_t                                 push_rd_req;
   logic        [ PUSH_TAG_W-1:0]              push_rd_tag;
   logic                                       push_rsp_pop;
-  hf_word_t                                   rsp_word;
   hf_header_t                                 rsp_header;
 
   // Walk words
@@ -164,6 +163,7 @@ module hf_planner
   hf_word_t    [ NUM_LEVELS-1:0]              walk_word;
   logic        [ NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk;
   hf_word_t                                   eval_word;
+  hf_word_t                                   eval_old_word;
   // verilator lint_off UNUSEDSIGNAL
   logic        [      IDX_W-1:0]              eval_index;
   // verilator lint_on UNUSEDSIGNAL
@@ -341,7 +341,6 @@ module hf_planner
       .hz_hit_i         (hz_hit_i)
   );
 
-  assign rsp_word   = hf_word_t'(back_rsp.data);
   assign rsp_header = hf_header_t'(back_rsp.data[HDR_DATA_W-1:0]);
 
   // ===========================================================================
@@ -391,6 +390,7 @@ module hf_planner
       .walk_word_o       (walk_word),
       .walk_chunk_o      (walk_chunk),
       .eval_word_o       (eval_word),
+      .eval_old_word_o   (eval_old_word),
       .eval_index_o      (eval_index),
       .wq_push_o         (wq_push_o),
       .wq_op_o           (wq_op_o),
@@ -537,7 +537,7 @@ module hf_planner
       .walk_word_i       (walk_word),
       .walk_chunk_i      (walk_chunk),
       .chunk_i           (chunk),
-      .rsp_word_i        (rsp_word),
+      .rsp_word_i        (eval_old_word),
       .eval_word_i       (eval_word),
       .eval_word_index_i (index_word(eval_index)),
       .leaf_level_i      (leaf_level),

@@ -81,6 +81,8 @@ module hf_planner_back
     output hf_wq_op_t                emit_load_op_data_o,
     output logic      [WQ_IDX_W-1:0] emit_load_queue_o,
     output logic                     emit_load_range_o,
+    output logic                     emit_pend_o,
+    output logic                     eval_capture_o,
     input  logic                     emit_free_i,
     input  logic                     emit_idle_i,
 
@@ -203,28 +205,40 @@ module hf_planner_back
   logic                                      range_single;
   logic                                      range_emit;
   hf_header_t                                rsp_header;
+  logic                                      emit_load;
+  logic                                      emit_op;
+  hf_wq_op_t                                 emit_op_data;
+  logic       [   WQ_IDX_W-1:0]              emit_queue;
+  logic                                      emit_ready;
+  logic                                      emit_idle;
+  logic                                      range_update;
+  logic                                      emit_load_q;
+  logic                                      emit_op_q;
+  hf_wq_op_t                                 emit_op_data_q;
+  logic       [   WQ_IDX_W-1:0]              emit_queue_q;
+  logic                                      emit_range_q;
+  logic                                      range_update_q;
 
   // The level index is 3 bits wide, so the chunks are widened to eight levels
   logic       [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
-  assign walk_chunk        = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
+  assign walk_chunk     = (LEVEL_SLOTS * CHUNK_W)'(walk_chunk_i);
 
-  assign is_add            = (cmd_i.opcode == 8'(OP_ADD));
-  assign is_delete         = (cmd_i.opcode == 8'(OP_DELETE));
-  assign rsp_header        = hf_header_t'(rsp_i.data[HDR_DATA_W-1:0]);
-  assign range_active_o    = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
-  assign sweeping_o        = (state_q == S_SWEEP);
-  assign range_emit        = range_active_o || sweeping_o;
-  assign emit_load_range_o = emit_load_o && range_emit;
-  assign throttle_o        = (state_q inside {S_RANGE_ONE, S_WRITE});
-  assign walk_capture_o    = (state_q == S_WALK) && rsp_valid_i;
+  assign is_add         = (cmd_i.opcode == 8'(OP_ADD));
+  assign is_delete      = (cmd_i.opcode == 8'(OP_DELETE));
+  assign rsp_header     = hf_header_t'(rsp_i.data[HDR_DATA_W-1:0]);
+  assign range_active_o = (state_q inside {S_RANGE_ONE, S_CHECK, S_WRITE});
+  assign sweeping_o     = (state_q == S_SWEEP);
+  assign range_emit     = range_active_o || sweeping_o;
+  assign throttle_o     = (state_q inside {S_RANGE_ONE, S_WRITE});
+  assign walk_capture_o = (state_q == S_WALK) && rsp_valid_i;
 
   // The next command is taken in the cycle the current one ends
-  assign end_ready         = (state_q == S_END) && quiet_i;
-  assign ready_o           = (state_q == S_IDLE) || end_ready;
-  assign idle_o            = (state_q == S_IDLE);
-  assign decode_o          = (state_q == S_DECODE);
-  assign ending_o          = (state_q == S_END);
-  assign linking_o         = (state_q == S_SPLIT_EMIT);
+  assign end_ready      = (state_q == S_END) && quiet_i;
+  assign ready_o        = (state_q == S_IDLE) || end_ready;
+  assign idle_o         = (state_q == S_IDLE);
+  assign decode_o       = (state_q == S_DECODE);
+  assign ending_o       = (state_q == S_END);
+  assign linking_o      = (state_q == S_SPLIT_EMIT);
 
   // ===========================================================================
   // Phase sequencing
@@ -234,46 +248,46 @@ module hf_planner_back
   assign meta_after = rec_want_i ? S_META_WB : S_END;
 
   always_comb begin
-    state_d             = state_q;
-    commit_d            = 1'b0;
-    abort_d             = 1'b0;
-    err_d               = 1'b0;
-    rsp_pop_o           = 1'b0;
-    end_fire            = 1'b0;
-    readback_d          = 1'b0;
-    fail_req            = 1'b0;
-    fail_status         = ST_OK;
-    one_now_o           = 1'b0;
-    one_req_o           = '0;
-    walk_step_o         = 1'b0;
-    range_start_o       = 1'b0;
-    range_chunk_o       = '0;
-    range_single        = 1'b0;
-    scan_start_o        = 1'b0;
-    write_start_o       = 1'b0;
-    eval_pop_o          = 1'b0;
-    check_o             = 1'b0;
-    emit_load_o         = 1'b0;
-    emit_load_op_o      = 1'b0;
-    emit_load_op_data_o = '0;
-    emit_load_queue_o   = '0;
-    leaf_capture_o      = 1'b0;
-    header_load_o       = 1'b0;
-    pop_start_o         = 1'b0;
-    pop_return_o        = 1'b0;
-    chunk_write_o       = 1'b0;
-    emit_start_o        = 1'b0;
-    emit_advance_o      = 1'b0;
-    rec_read_o          = 1'b0;
-    rec_read_level_o    = '0;
-    rec_read_id_o       = '0;
-    rec_want_set_o      = 1'b0;
-    range_update_o      = 1'b0;
-    range_close_o       = 1'b0;
-    leaf_close_o        = 1'b0;
-    parent_close_o      = 1'b0;
-    rebuilt_close_o     = 1'b0;
-    reclaim_fire_o      = 1'b0;
+    state_d          = state_q;
+    commit_d         = 1'b0;
+    abort_d          = 1'b0;
+    err_d            = 1'b0;
+    rsp_pop_o        = 1'b0;
+    end_fire         = 1'b0;
+    readback_d       = 1'b0;
+    fail_req         = 1'b0;
+    fail_status      = ST_OK;
+    one_now_o        = 1'b0;
+    one_req_o        = '0;
+    walk_step_o      = 1'b0;
+    range_start_o    = 1'b0;
+    range_chunk_o    = '0;
+    range_single     = 1'b0;
+    scan_start_o     = 1'b0;
+    write_start_o    = 1'b0;
+    eval_pop_o       = 1'b0;
+    check_o          = 1'b0;
+    emit_load        = 1'b0;
+    emit_op          = 1'b0;
+    emit_op_data     = '0;
+    emit_queue       = '0;
+    leaf_capture_o   = 1'b0;
+    header_load_o    = 1'b0;
+    pop_start_o      = 1'b0;
+    pop_return_o     = 1'b0;
+    chunk_write_o    = 1'b0;
+    emit_start_o     = 1'b0;
+    emit_advance_o   = 1'b0;
+    rec_read_o       = 1'b0;
+    rec_read_level_o = '0;
+    rec_read_id_o    = '0;
+    rec_want_set_o   = 1'b0;
+    range_update     = 1'b0;
+    range_close_o    = 1'b0;
+    leaf_close_o     = 1'b0;
+    parent_close_o   = 1'b0;
+    rebuilt_close_o  = 1'b0;
+    reclaim_fire_o   = 1'b0;
 
     unique case (state_q)
       S_IDLE: begin
@@ -291,12 +305,12 @@ module hf_planner_back
           fail_status = ST_BAD_ARG;
         end else if (cmd_i.opcode inside {8'(OP_NH_WRITE), 8'(OP_GROUP_WRITE),
                                           8'(OP_BUCKET_WRITE)}) begin
-          commit_d            = 1'b1;
-          emit_load_o         = 1'b1;
-          emit_load_op_o      = 1'b1;
-          emit_load_op_data_o = shared_op_i;
-          emit_load_queue_o   = WQ_IDX_W'(WQ_SHARED);
-          state_d             = S_END;
+          commit_d     = 1'b1;
+          emit_load    = 1'b1;
+          emit_op      = 1'b1;
+          emit_op_data = shared_op_i;
+          emit_queue   = WQ_IDX_W'(WQ_SHARED);
+          state_d      = S_END;
         end else if (cmd_i.opcode == 8'(OP_READBACK)) begin
           one_now_o = 1'b1;
           one_req_o = rb_req_i;
@@ -373,7 +387,7 @@ module hf_planner_back
       // Single-word range: decide and emit from the same read. A word read
       // ahead can come before the chunk record it updates
       S_RANGE_ONE: begin
-        if (rsp_valid_i && (!rec_want_i || rec_ready_i)) begin
+        if (rsp_valid_i && emit_ready && (!rec_want_i || rec_ready_i)) begin
           rsp_pop_o  = 1'b1;
           eval_pop_o = 1'b1;
           if (rsp_i.double) begin
@@ -386,10 +400,10 @@ module hf_planner_back
             fail_req    = 1'b1;
             fail_status = ST_NOT_FOUND;
           end else begin
-            commit_d       = 1'b1;
-            emit_load_o    = 1'b1;
-            range_update_o = (eval_write_lanes_i != '0);
-            state_d        = meta_after;
+            commit_d     = 1'b1;
+            emit_load    = 1'b1;
+            range_update = (eval_write_lanes_i != '0);
+            state_d      = meta_after;
           end
         end
       end
@@ -424,14 +438,14 @@ module hf_planner_back
 
       // Write pass, also the default-route scan; runs after commit
       S_WRITE: begin
-        if (rsp_valid_i && emit_free_i) begin
+        if (rsp_valid_i && emit_ready) begin
           rsp_pop_o  = 1'b1;
           eval_pop_o = 1'b1;
           if (rsp_i.double) begin
             err_d = 1'b1;
           end else begin
-            emit_load_o    = 1'b1;
-            range_update_o = (eval_write_lanes_i != '0);
+            emit_load    = 1'b1;
+            range_update = (eval_write_lanes_i != '0);
           end
           if (eval_last_i) begin
             state_d = meta_after;
@@ -441,7 +455,7 @@ module hf_planner_back
 
       // Default route: the root header alone decides the status
       S_ROOT: begin
-        if (rsp_valid_i && emit_free_i) begin
+        if (rsp_valid_i && emit_ready) begin
           rsp_pop_o = 1'b1;
           if (is_add && rsp_header.valid) begin
             fail_req    = 1'b1;
@@ -451,16 +465,16 @@ module hf_planner_back
             fail_status = ST_NOT_FOUND;
           end else begin
             commit_d = 1'b1;
-            emit_load_o = 1'b1;
-            emit_load_op_o = 1'b1;
-            emit_load_op_data_o = make_op(
+            emit_load = 1'b1;
+            emit_op = 1'b1;
+            emit_op_data = make_op(
               seq_i,
               WQ_LIVE,
               '{array: ARR_HDR_ROOT, bank: '0, row: ROW_W'(cmd_i.tbl)},
               '1,
               WORD_DATA_W'(new_header_i)
             );
-            emit_load_queue_o = '0;
+            emit_queue = '0;
             scan_start_o = 1'b1;
             state_d = S_DRAIN;
           end
@@ -481,7 +495,7 @@ module hf_planner_back
           if (sw_double_i) begin
             err_d = 1'b1;
           end else begin
-            emit_load_o = 1'b1;
+            emit_load = 1'b1;
           end
         end else if (!sw_busy_i && !sw_valid_i) begin
           state_d = meta_after;
@@ -531,17 +545,17 @@ module hf_planner_back
 
       // Fresh chunks top down, then the link
       S_SPLIT_EMIT: begin
-        if (emit_free_i) begin
-          emit_load_o    = 1'b1;
-          emit_load_op_o = 1'b1;
+        if (emit_ready) begin
+          emit_load = 1'b1;
+          emit_op   = 1'b1;
           if (emit_done_i) begin
-            emit_load_op_data_o = link_op_i;
-            emit_load_queue_o   = WQ_IDX_W'(leaf_level_i);
-            state_d             = S_END;
+            emit_op_data = link_op_i;
+            emit_queue   = WQ_IDX_W'(leaf_level_i);
+            state_d      = S_END;
           end else begin
-            emit_load_op_data_o = split_op_i;
-            emit_load_queue_o   = split_queue_i;
-            emit_advance_o      = 1'b1;
+            emit_op_data   = split_op_i;
+            emit_queue     = split_queue_i;
+            emit_advance_o = 1'b1;
           end
         end
       end
@@ -570,7 +584,7 @@ module hf_planner_back
 
       // Range chunk record; a delete that empties the chunk collapses it
       S_META_WB: begin
-        if (rec_ready_i) begin
+        if (rec_ready_i && !range_update_q) begin
           range_close_o = 1'b1;
           if (rec_bad_i && is_delete) begin
             state_d = S_REBUILD;
@@ -597,18 +611,18 @@ module hf_planner_back
 
       // Unlink once the allocator has a wait slot for the chunk
       S_COLLAPSE: begin
-        if (emit_free_i && reclaim_room_i) begin
-          emit_load_o         = 1'b1;
-          emit_load_op_o      = 1'b1;
-          emit_load_op_data_o = unlink_op_i;
-          emit_load_queue_o   = WQ_IDX_W'(parent_level_i);
-          state_d             = S_RECLAIM;
+        if (emit_ready && reclaim_room_i) begin
+          emit_load    = 1'b1;
+          emit_op      = 1'b1;
+          emit_op_data = unlink_op_i;
+          emit_queue   = WQ_IDX_W'(parent_level_i);
+          state_d      = S_RECLAIM;
         end
       end
 
       // The chunk goes to the allocator only after its unlink is queued
       S_RECLAIM: begin
-        if (emit_idle_i) begin
+        if (emit_idle) begin
           reclaim_fire_o = 1'b1;
           state_d        = S_END;
           if (parent_level_i != '0) begin
@@ -683,25 +697,62 @@ module hf_planner_back
     end
   end
 
-  assign commit_o          = commit_d;
-  assign abort_o           = abort_d;
-  assign fail_o            = fail_req;
-  assign fail_status_o     = fail_status;
-  assign readback_o        = readback_d;
-  assign end_o             = end_fire;
-  assign barrier_o         = (state_q == S_BARRIER);
-  assign word_err_o        = err_d;
+  // Emitter loads and range record updates leave from registers. A load
+  // waits here while the emitter is still busy. The walk registers its
+  // evaluated word in every cycle that this slot can take a load, so the
+  // word stays in place for a load that waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_load_q    <= 1'b0;
+      emit_op_q      <= 1'b0;
+      emit_op_data_q <= '0;
+      emit_queue_q   <= '0;
+      emit_range_q   <= 1'b0;
+      range_update_q <= 1'b0;
+    end else begin
+      range_update_q <= range_update;
+      if (emit_ready) begin
+        emit_load_q <= emit_load;
+      end
+      if (emit_load) begin
+        emit_op_q      <= emit_op;
+        emit_op_data_q <= emit_op_data;
+        emit_queue_q   <= emit_queue;
+        emit_range_q   <= range_emit;
+      end
+    end
+  end
+
+  assign emit_ready          = !emit_load_q || emit_free_i;
+  assign eval_capture_o      = emit_ready;
+  assign emit_idle           = !emit_load_q && emit_idle_i;
+  assign emit_load_o         = emit_load_q && emit_free_i;
+  assign emit_load_op_o      = emit_op_q;
+  assign emit_load_op_data_o = emit_op_data_q;
+  assign emit_load_queue_o   = emit_queue_q;
+  assign emit_load_range_o   = emit_range_q;
+  assign emit_pend_o         = emit_load_q;
+  assign range_update_o      = range_update_q;
+
+  assign commit_o            = commit_d;
+  assign abort_o             = abort_d;
+  assign fail_o              = fail_req;
+  assign fail_status_o       = fail_status;
+  assign readback_o          = readback_d;
+  assign end_o               = end_fire;
+  assign barrier_o           = (state_q == S_BARRIER);
+  assign word_err_o          = err_d;
 
   // Sweep words and the header of a collapsing chunk
-  assign sw_start_o        = (state_q == S_DRAIN) && drained_i;
-  assign sw_pop_o          = (state_q == S_SWEEP) && sw_valid_i && emit_free_i;
-  assign col_header_load_o = (state_q == S_COL_WAIT) && rsp_valid_i;
-  assign col_header_o      = (col_header_load_o && !rsp_i.double) ? rsp_header : '0;
-  assign col_err_o         = col_header_load_o && rsp_i.double;
+  assign sw_start_o          = (state_q == S_DRAIN) && drained_i;
+  assign sw_pop_o            = (state_q == S_SWEEP) && sw_valid_i && emit_ready;
+  assign col_header_load_o   = (state_q == S_COL_WAIT) && rsp_valid_i;
+  assign col_header_o        = (col_header_load_o && !rsp_i.double) ? rsp_header : '0;
+  assign col_err_o           = col_header_load_o && rsp_i.double;
 
   // Rebuilds and the walk reset
-  assign rebuild_fire_o    = (state_q inside {S_REBUILD, S_END}) && rebuild_pend_i && emit_idle_i;
-  assign walk_reset_o      = (state_q == S_DECODE);
+  assign rebuild_fire_o      = (state_q inside {S_REBUILD, S_END}) && rebuild_pend_i && emit_idle;
+  assign walk_reset_o        = (state_q == S_DECODE);
 
   // ===========================================================================
   // Assertions
@@ -714,6 +765,8 @@ module hf_planner_back
              (state_q == S_RECLAIM) |-> (parent_level_i < LEVEL_W'(NUM_LEVELS)))
   `HF_ASSERT(a_commit_once, commit_d |=> (state_q != S_IDLE))
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
+  `HF_ASSERT(a_emit_load_ready, emit_load |-> emit_ready)
+  `HF_ASSERT(a_update_with_load, range_update |-> emit_load)
 
   // Only the uncorrectable flag of a response decides
   logic unused;

@@ -168,6 +168,8 @@ module hf_planner_emit
   `HF_ASSERT(a_load_when_free, load_i |-> free_o)
   `HF_ASSERT(a_push_not_full, (wq_push_o & wq_full_i) == '0)
   `HF_ASSERT(a_push_onehot, $onehot0(wq_push_o))
+  `HF_ASSERT(a_push_queue_range, push_fire |-> (32'(push_queue) < NUM_WQ))
+  `HF_ASSERT(a_engine_queue_range, engine_op_valid_i |-> (32'(engine_op_queue_i) < NUM_WQ))
   `HF_ASSERT(a_seed_room, seed_push_o |-> (seed_free_i != '0))
   `HF_ASSERT(a_engine_held, (engine_op_valid_i && !engine_op_ready_o) |=> engine_op_valid_i)
   `HF_ASSERT(a_op_held, (push_valid && !push_fire) |=> (push_valid && $stable(push_op)))

@@ -59,6 +59,7 @@ module hf_planner_plan
     output hf_word_t  [NUM_LEVELS-1:0]              walk_word_o,
     output logic      [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_o,
     output hf_word_t                                eval_word_o,
+    output hf_word_t                                eval_old_word_o,
     output logic      [ ROOT_BITS-1:0]              eval_index_o,
 
     // Write queues and push engine
@@ -198,7 +199,6 @@ module hf_planner_plan
   hf_rd_req_t                walk_next;
   logic                      scan;
   logic       [   LANES-1:0] eval_write_lanes;
-  logic       [   LANES-1:0] eval_header_lanes;
   logic                      eval_held;
   logic                      eval_shorter;
   hf_rd_req_t                eval_addr;
@@ -217,6 +217,11 @@ module hf_planner_plan
   logic                      emit_load_range;
   logic                      emit_free;
   logic                      emit_idle;
+  logic                      emit_pend;
+  logic                      eval_capture;
+  logic       [   LANES-1:0] emit_write_lanes;
+  logic       [   LANES-1:0] emit_header_lanes;
+  hf_rd_req_t                emit_addr;
 
   // ===========================================================================
   // Command in the back
@@ -224,7 +229,7 @@ module hf_planner_plan
 
   // The back takes the oldest command once every older one has queued all
   // of its writes
-  assign quiet = emit_free && !seed_push_o && reads_idle_i && !one_valid && engine_idle_i &&
+  assign quiet = emit_free && !emit_pend && !seed_push_o && reads_idle_i && !one_valid && engine_idle_i &&
       !rebuild_pend_i && !meta_write_busy_i;
   assign take = back_ready && next_valid_i;
 
@@ -284,64 +289,68 @@ module hf_planner_plan
   // ===========================================================================
 
   hf_planner_walk u_walk (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .tbl_i              (cmd_q.tbl),
-      .prefix_i           (prefix_o),
-      .target_i           (target_o),
-      .range_base_i       (range_base_o),
-      .range_words_i      (range_words_o),
-      .range_lanes_i      (range_lanes_o),
-      .level_length_i     (level_length_o),
-      .nh_i               (cmd_q.nh),
-      .repl_own_i         (repl_own),
-      .repl_length_i      (repl_length),
-      .add_i              (is_add),
-      .delete_i           (is_delete),
-      .modify_i           (is_modify),
-      .clear_i            (take),
-      .walk_reset_i       (walk_reset),
-      .walk_step_i        (walk_step),
-      .walk_capture_i     (walk_capture),
-      .range_start_i      (range_start),
-      .range_chunk_i      (range_chunk),
-      .scan_start_i       (scan_start),
-      .write_start_i      (write_start),
-      .range_active_i     (range_active),
-      .throttle_i         (throttle),
-      .eval_pop_i         (eval_pop),
-      .check_i            (check),
-      .seed_free_i        (seed_free_i),
-      .one_now_i          (one_now),
-      .one_req_i          (one_req),
-      .read_valid_o       (read_valid_o),
-      .read_req_o         (read_req_o),
-      .read_ready_i       (read_ready_i),
-      .rsp_i              (sweeping ? sw_rsp_i : rsp_i),
-      .sweep_i            (sweeping),
-      .sweep_index_i      (sw_index_i),
-      .one_valid_o        (one_valid),
-      .walk_level_o       (walk_level_o),
-      .chunk_o            (chunk_o),
-      .walk_entry_o       (walk_entry_o),
-      .walk_next_o        (walk_next),
-      .walk_index_o       (walk_index_o),
-      .walk_word_o        (walk_word_o),
-      .walk_chunk_o       (walk_chunk_o),
-      .scan_o             (scan),
-      .eval_word_o        (eval_word_o),
-      .eval_write_lanes_o (eval_write_lanes),
-      .eval_header_lanes_o(eval_header_lanes),
-      .eval_held_o        (eval_held),
-      .eval_shorter_o     (eval_shorter),
-      .eval_addr_o        (eval_addr),
-      .eval_index_o       (eval_index_o),
-      .eval_last_o        (eval_last),
-      .check_done_o       (check_done),
-      .held_o             (held),
-      .shorter_o          (shorter),
-      .change_o           (change),
-      .ecc_o              (ecc)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tbl_i             (cmd_q.tbl),
+      .prefix_i          (prefix_o),
+      .target_i          (target_o),
+      .range_base_i      (range_base_o),
+      .range_words_i     (range_words_o),
+      .range_lanes_i     (range_lanes_o),
+      .level_length_i    (level_length_o),
+      .nh_i              (cmd_q.nh),
+      .repl_own_i        (repl_own),
+      .repl_length_i     (repl_length),
+      .add_i             (is_add),
+      .delete_i          (is_delete),
+      .modify_i          (is_modify),
+      .clear_i           (take),
+      .walk_reset_i      (walk_reset),
+      .walk_step_i       (walk_step),
+      .walk_capture_i    (walk_capture),
+      .range_start_i     (range_start),
+      .range_chunk_i     (range_chunk),
+      .scan_start_i      (scan_start),
+      .write_start_i     (write_start),
+      .range_active_i    (range_active),
+      .throttle_i        (throttle),
+      .eval_pop_i        (eval_pop),
+      .eval_capture_i    (eval_capture),
+      .check_i           (check),
+      .seed_free_i       (seed_free_i),
+      .one_now_i         (one_now),
+      .one_req_i         (one_req),
+      .read_valid_o      (read_valid_o),
+      .read_req_o        (read_req_o),
+      .read_ready_i      (read_ready_i),
+      .rsp_i             (sweeping ? sw_rsp_i : rsp_i),
+      .sweep_i           (sweeping),
+      .sweep_index_i     (sw_index_i),
+      .one_valid_o       (one_valid),
+      .walk_level_o      (walk_level_o),
+      .chunk_o           (chunk_o),
+      .walk_entry_o      (walk_entry_o),
+      .walk_next_o       (walk_next),
+      .walk_index_o      (walk_index_o),
+      .walk_word_o       (walk_word_o),
+      .walk_chunk_o      (walk_chunk_o),
+      .scan_o            (scan),
+      .eval_write_lanes_o(eval_write_lanes),
+      .eval_held_o       (eval_held),
+      .eval_shorter_o    (eval_shorter),
+      .eval_addr_o       (eval_addr),
+      .eval_last_o       (eval_last),
+      .word_o            (eval_word_o),
+      .old_word_o        (eval_old_word_o),
+      .write_lanes_o     (emit_write_lanes),
+      .header_lanes_o    (emit_header_lanes),
+      .addr_o            (emit_addr),
+      .index_o           (eval_index_o),
+      .check_done_o      (check_done),
+      .held_o            (held),
+      .shorter_o         (shorter),
+      .change_o          (change),
+      .ecc_o             (ecc)
   );
 
   // ===========================================================================
@@ -364,9 +373,9 @@ module hf_planner_plan
       .idle_o           (emit_idle),
       .target_i         (target_o),
       .word_i           (eval_word_o),
-      .write_lanes_i    (eval_write_lanes),
-      .header_lanes_i   (eval_header_lanes),
-      .addr_i           (eval_addr),
+      .write_lanes_i    (emit_write_lanes),
+      .header_lanes_i   (emit_header_lanes),
+      .addr_i           (emit_addr),
       .index_i          (eval_index_o),
       .seed_push_o      (seed_push_o),
       .seed_chunk_o     (seed_chunk_o),
@@ -446,6 +455,8 @@ module hf_planner_plan
       .emit_load_op_data_o(emit_load_op_data),
       .emit_load_queue_o  (emit_load_queue),
       .emit_load_range_o  (emit_load_range),
+      .emit_pend_o        (emit_pend),
+      .eval_capture_o     (eval_capture),
       .emit_free_i        (emit_free),
       .emit_idle_i        (emit_idle),
       .sw_start_o         (sw_start_o),

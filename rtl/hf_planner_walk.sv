@@ -37,6 +37,7 @@ module hf_planner_walk
     input logic               range_active_i,
     input logic               throttle_i,
     input logic               eval_pop_i,
+    input logic               eval_capture_i,
     input logic               check_i,
     input logic [        5:0] seed_free_i,
 
@@ -63,15 +64,20 @@ module hf_planner_walk
     output logic       [NUM_LEVELS-1:0][CHUNK_W-1:0] walk_chunk_o,
 
     // Range
-    output logic                       scan_o,
-    output hf_word_t                   eval_word_o,
-    output logic       [    LANES-1:0] eval_write_lanes_o,
-    output logic       [    LANES-1:0] eval_header_lanes_o,
-    output logic                       eval_held_o,
-    output logic                       eval_shorter_o,
-    output hf_rd_req_t                 eval_addr_o,
-    output logic       [ROOT_BITS-1:0] eval_index_o,
-    output logic                       eval_last_o,
+    output logic                   scan_o,
+    output logic       [LANES-1:0] eval_write_lanes_o,
+    output logic                   eval_held_o,
+    output logic                   eval_shorter_o,
+    output hf_rd_req_t             eval_addr_o,
+    output logic                   eval_last_o,
+
+    // Evaluated word as the emitter and the chunk record take it
+    output hf_word_t                   word_o,
+    output hf_word_t                   old_word_o,
+    output logic       [    LANES-1:0] write_lanes_o,
+    output logic       [    LANES-1:0] header_lanes_o,
+    output hf_rd_req_t                 addr_o,
+    output logic       [ROOT_BITS-1:0] index_o,
     output logic                       check_done_o,
     output logic                       held_o,
     output logic                       shorter_o,
@@ -81,6 +87,8 @@ module hf_planner_walk
 
   localparam int unsigned IDX_W = ROOT_BITS;
   localparam int unsigned WORDS_W = ROOT_BITS - LANE_W + 1;
+  localparam int unsigned NEED_W = 7;
+  localparam int unsigned NEED_MAX = (1 << NEED_W) - 1;
 
   logic                     one_valid_q;
   hf_rd_req_t               one_req_q;
@@ -89,6 +97,10 @@ module hf_planner_walk
   logic       [CHUNK_W-1:0] chunk_q;
   logic       [WORDS_W-1:0] issue_count_q;
   logic       [WORDS_W-1:0] eval_count_q;
+  logic       [WORDS_W-1:0] words_out_q;
+  logic       [WORDS_W-1:0] words_out_d;
+  logic       [ NEED_W-1:0] room_need_q;
+  logic       [ NEED_W-1:0] room_need_d;
   logic                     issue_stop_q;
   logic                     held_q;
   logic                     shorter_q;
@@ -102,6 +114,14 @@ module hf_planner_walk
   logic       [  IDX_W-1:0] issue_index;
   logic       [  IDX_W-1:0] eval_index;
   hf_word_t                 rsp_word;
+  hf_word_t                 eval_word;
+  logic       [  LANES-1:0] eval_header_lanes;
+  hf_word_t                 word_q;
+  hf_word_t                 old_word_q;
+  logic       [  LANES-1:0] write_lanes_q;
+  logic       [  LANES-1:0] header_lanes_q;
+  hf_rd_req_t               addr_q;
+  logic       [  IDX_W-1:0] index_q;
 
   // ===========================================================================
   // Read requests
@@ -109,8 +129,19 @@ module hf_planner_walk
 
   // Range reads stop while the push engine could not take the child headers
   // that the words in flight may rewrite.
-  assign seed_room = !throttle_i ||
-      (32'(seed_free_i) >= LANES * (32'(issue_count_q - eval_count_q) + 2));
+  assign seed_room = !throttle_i || (NEED_W'(seed_free_i) >= room_need_q);
+
+  // Words in flight and the seed room they need, kept in registers so that
+  // the throttle is a single compare
+  always_comb begin
+    logic [31:0] need;
+    words_out_d = words_out_q + WORDS_W'(issue_taken) - WORDS_W'(eval_pop_i);
+    if (range_start_i || scan_start_i || write_start_i) begin
+      words_out_d = '0;
+    end
+    need = LANES * (32'(words_out_d) + 2);
+    room_need_d = (need > NEED_MAX) ? NEED_W'(NEED_MAX) : NEED_W'(need);
+  end
 
   assign issue_index = range_base_i + IDX_W'(32'(issue_count_q) << LANE_W);
   assign eval_index = sweep_i ? sweep_index_i : range_base_i + IDX_W'(32'(eval_count_q) << LANE_W);
@@ -123,7 +154,8 @@ module hf_planner_walk
   assign read_req_o = one_valid_q ? one_req_q : one_now_i ? one_req_i : range_req;
   assign one_valid_o = one_valid_q;
 
-  assign range_drained = (eval_count_q == issue_count_q) && !range_issue && !one_valid_q;
+  // A stopped or finished pass issues nothing more
+  assign range_drained = (eval_count_q == issue_count_q) && !one_valid_q;
   assign check_done_o = range_drained && (issue_stop_q || (issue_count_q == range_words_i));
   assign eval_last_o = (eval_count_q + 1'b1 == range_words_i);
 
@@ -137,7 +169,6 @@ module hf_planner_walk
   assign walk_next_o = entry_addr(
       walk_level_q + 1'b1, tbl_i, walk_entry_o.payload, key_index(prefix_i, walk_level_q + 1'b1)
   );
-  assign eval_index_o = eval_index;
   assign eval_addr_o = entry_addr(target_i, tbl_i, chunk_q, eval_index);
 
   hf_planner_eval u_eval (
@@ -151,9 +182,9 @@ module hf_planner_walk
       .nh_i          (nh_i),
       .repl_own_i    (repl_own_i),
       .repl_length_i (repl_length_i),
-      .word_o        (eval_word_o),
+      .word_o        (eval_word),
       .write_lanes_o (eval_write_lanes_o),
-      .header_lanes_o(eval_header_lanes_o),
+      .header_lanes_o(eval_header_lanes),
       .held_o        (eval_held_o),
       .shorter_o     (eval_shorter_o)
   );
@@ -171,6 +202,8 @@ module hf_planner_walk
       chunk_q       <= '0;
       issue_count_q <= '0;
       eval_count_q  <= '0;
+      words_out_q   <= '0;
+      room_need_q   <= NEED_W'(2 * LANES);
       issue_stop_q  <= 1'b0;
       held_q        <= 1'b0;
       shorter_q     <= 1'b0;
@@ -178,11 +211,9 @@ module hf_planner_walk
       ecc_q         <= 1'b0;
     end else begin
       // A single read not taken at once is held until the port accepts it
+      one_valid_q <= (one_valid_q || one_now_i) && !read_ready_i;
       if (one_now_i && !read_ready_i) begin
-        one_valid_q <= 1'b1;
-        one_req_q   <= one_req_i;
-      end else if (read_ready_i) begin
-        one_valid_q <= 1'b0;
+        one_req_q <= one_req_i;
       end
 
       if (clear_i) begin
@@ -204,6 +235,9 @@ module hf_planner_walk
       end else if (walk_step_i) begin
         chunk_q <= walk_entry_o.payload;
       end
+
+      words_out_q <= words_out_d;
+      room_need_q <= room_need_d;
 
       // Counters restart at each pass
       if (range_start_i || scan_start_i || write_start_i) begin
@@ -229,7 +263,7 @@ module hf_planner_walk
       end else if (check_i) begin
         held_q    <= held_q | eval_held_o;
         shorter_q <= shorter_q | eval_shorter_o;
-        change_q  <= change_q | (eval_write_lanes_o != '0) | (eval_header_lanes_o != '0);
+        change_q  <= change_q | (eval_write_lanes_o != '0) | (eval_header_lanes != '0);
         ecc_q     <= ecc_q | rsp_i.double;
       end
     end
@@ -243,14 +277,44 @@ module hf_planner_walk
   assign change_o     = change_q;
   assign ecc_o        = ecc_q;
 
+  // The emitter and the chunk record take the word a cycle after its answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q         <= '0;
+      old_word_q     <= '0;
+      write_lanes_q  <= '0;
+      header_lanes_q <= '0;
+      addr_q         <= '0;
+      index_q        <= '0;
+    end else if (eval_capture_i) begin
+      word_q         <= eval_word;
+      old_word_q     <= rsp_word;
+      write_lanes_q  <= eval_write_lanes_o;
+      header_lanes_q <= eval_header_lanes;
+      addr_q         <= eval_addr_o;
+      index_q        <= eval_index;
+    end
+  end
+
+  assign word_o         = word_q;
+  assign old_word_o     = old_word_q;
+  assign write_lanes_o  = write_lanes_q;
+  assign header_lanes_o = header_lanes_q;
+  assign addr_o         = addr_q;
+  assign index_o        = index_q;
+
   // Words and chunks met on the walk, for the split link and collapse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_word_o  <= '0;
       walk_chunk_o <= '0;
     end else if (walk_capture_i) begin
-      walk_word_o[walk_level_q]  <= rsp_word;
-      walk_chunk_o[walk_level_q] <= chunk_q;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        if (walk_level_q == LEVEL_W'(level)) begin
+          walk_word_o[level]  <= rsp_word;
+          walk_chunk_o[level] <= chunk_q;
+        end
+      end
     end
   end
 
@@ -264,8 +328,10 @@ module hf_planner_walk
   `HF_ASSERT(a_one_held, (one_valid_q && !read_ready_i) |=> (one_valid_q && $stable(one_req_q)))
   `HF_ASSERT(a_one_single, one_valid_q |-> !one_now_i)
   `HF_ASSERT(a_eval_behind_issue, eval_count_q <= issue_count_q)
+  `HF_ASSERT(a_words_out, words_out_q == issue_count_q - eval_count_q)
   `HF_ASSERT(a_issue_bound, range_active_i |-> (issue_count_q <= range_words_i))
   `HF_ASSERT(a_walk_above_target, walk_step_i |-> (walk_level_q + 1'b1 < target_i))
+  `HF_ASSERT(a_capture_level_range, walk_capture_i |-> (32'(walk_level_q) < NUM_LEVELS))
   `HF_ASSERT(a_one_start, (range_start_i || scan_start_i) |-> !(check_i || eval_pop_i))
 
   // Single-bit flags need no action here
