@@ -143,8 +143,10 @@ module hf_planner_walk
     room_need_d = (need > NEED_MAX) ? NEED_W'(NEED_MAX) : NEED_W'(need);
   end
 
-  assign issue_index = range_base_i + IDX_W'(32'(issue_count_q) << LANE_W);
-  assign eval_index = sweep_i ? sweep_index_i : range_base_i + IDX_W'(32'(eval_count_q) << LANE_W);
+  // The range base is aligned to the range, so a word's index is the base
+  // with the word's offset filled in, and needs no adder
+  assign issue_index = range_base_i | IDX_W'(32'(issue_count_q) << LANE_W);
+  assign eval_index = sweep_i ? sweep_index_i : range_base_i | IDX_W'(32'(eval_count_q) << LANE_W);
   assign range_req = entry_addr(target_i, tbl_i, chunk_q, issue_index);
   assign range_issue = range_active_i && !issue_stop_q && (issue_count_q < range_words_i) &&
       seed_room;
@@ -330,6 +332,8 @@ module hf_planner_walk
   `HF_ASSERT(a_eval_behind_issue, eval_count_q <= issue_count_q)
   `HF_ASSERT(a_words_out, words_out_q == issue_count_q - eval_count_q)
   `HF_ASSERT(a_issue_bound, range_active_i |-> (issue_count_q <= range_words_i))
+  `HF_ASSERT(a_range_aligned,
+             range_active_i |-> ((32'(range_base_i) & (32'(range_words_i) * LANES - 1)) == 0))
   `HF_ASSERT(a_walk_above_target, walk_step_i |-> (walk_level_q + 1'b1 < target_i))
   `HF_ASSERT(a_capture_level_range, walk_capture_i |-> (32'(walk_level_q) < NUM_LEVELS))
   `HF_ASSERT(a_one_start, (range_start_i || scan_start_i) |-> !(check_i || eval_pop_i))
