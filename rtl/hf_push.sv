@@ -148,6 +148,12 @@ module hf_push
   logic        [    CHUNK_W-1:0] rsp_chunk;
   logic        [WORD_ADDR_W-1:0] rd_word          [NUM_LEVELS];
   logic        [WORD_ADDR_W-1:0] rsp_addr;
+  logic                          rd_load;
+  logic                          rd_valid_q;
+  hf_rd_req_t                    rd_req_q;
+  hf_rd_req_t                    rd_req_d;
+  logic        [   RD_TAG_W-1:0] rd_tag_q;
+  logic        [   RD_TAG_W-1:0] rd_tag_d;
 
   // Error report
   hf_err_rpt_t                   err_q;
@@ -347,21 +353,40 @@ module hf_push
     assign rd_word[level] = chunk_word(unit_rd_chunk[level], WORD_ADDR_W'(unit_rd_word[level]));
   end
 
-  assign rd_valid_o  = (rd_sel != '0);
-  assign unit_rd_gnt = rd_ready_i ? rd_sel : '0;
+  // The read leaves from a register, which takes the next read whenever it
+  // is empty or the port takes its read, so a level still issues one read
+  // per cycle
+  assign rd_load     = !rd_valid_q || rd_ready_i;
+  assign unit_rd_gnt = rd_load ? rd_sel : '0;
 
   always_comb begin
-    rd_req_o = '0;
-    rd_tag_o = '0;
+    rd_req_d = '0;
+    rd_tag_d = '0;
     for (int level = 1; level < NUM_LEVELS; level++) begin
       if (rd_sel[level]) begin
-        rd_tag_o       = RD_TAG_W'({LEVEL_W'(level), unit_rd_word[level]});
-        rd_req_o.array = entry_array(level);
-        rd_req_o.bank  = word_bank(rd_word[level]);
-        rd_req_o.row   = word_row(rd_word[level]);
+        rd_tag_d       = RD_TAG_W'({LEVEL_W'(level), unit_rd_word[level]});
+        rd_req_d.array = entry_array(level);
+        rd_req_d.bank  = word_bank(rd_word[level]);
+        rd_req_d.row   = word_row(rd_word[level]);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_req_q   <= '0;
+      rd_tag_q   <= '0;
+    end else if (rd_load) begin
+      rd_valid_q <= (rd_sel != '0);
+      rd_req_q   <= rd_req_d;
+      rd_tag_q   <= rd_tag_d;
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_req_o   = rd_req_q;
+  assign rd_tag_o   = rd_tag_q;
 
   // ===========================================================================
   // Responses
@@ -371,8 +396,8 @@ module hf_push
   // path from the read port or the planner reaches the level units in the
   // cycle it leaves them. Every response has its place reserved, so only a
   // pending error report holds the stage.
-  assign stage_go  = stage_valid_q && !(err_q.valid && stage_rsp_q.double);
-  assign rsp_pop_o = rsp_valid_i && (!stage_valid_q || stage_go);
+  assign stage_go   = stage_valid_q && !(err_q.valid && stage_rsp_q.double);
+  assign rsp_pop_o  = rsp_valid_i && (!stage_valid_q || stage_go);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,7 +485,7 @@ module hf_push
   assign err_o = err_q;
 
   assign idle_o = !seed_valid && !op_valid_o && (unit_idle == '1) && !err_q.valid &&
-      !stage_valid_q && !rebuild_q;
+      !stage_valid_q && !rebuild_q && !rd_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -482,7 +507,7 @@ module hf_push
   `HF_ASSERT(a_op_held, (op_valid_o && !op_ready_i) |=> (op_valid_o && $stable(op_o)))
   `HF_ASSERT(a_meta_rd_not_wr, (meta_rd_o & meta_wr_o) == '0)
   `HF_ASSERT(a_rd_onehot, $onehot0(rd_sel))
-  `HF_ASSERT(a_rd_held, (rd_valid_o && !rd_ready_i) |=> rd_valid_o)
+  `HF_ASSERT(a_rd_held, (rd_valid_o && !rd_ready_i) |=> (rd_valid_o && $stable(rd_req_o)))
   `HF_ASSERT(a_record_onehot, $onehot0(record_gnt))
   `HF_ASSERT(a_err_held, (err_q.valid && !err_ready_i) |=> (err_q.valid && $stable(err_q)))
   `HF_ASSERT(a_idle_quiet,
