@@ -374,7 +374,9 @@ Command to command                          12.6
 =========================================== =========== =====================
 
 The back, at 11.3 cycles per command, and the slots, at 99.8 / 8 = 12.5
-cycles, now bound the rate together. Each slot keeps the eight words and
+cycles, now bound the rate together. Registering the emitter's loads later
+added one cycle to the back, and the same test then gave 12.89 cycles per
+command. Each slot keeps the eight words and
 eight read records of its walk, so a push is compared with up to 56 records
 of the seven younger commands. What restarts is unchanged. A stale command
 is walked again by the back alone, as are the commands that are not walked
@@ -428,6 +430,17 @@ has to write a record. Completions stay in sequence order and are posted
 once, a failed command still queues nothing, and a barrier waits in the back
 for every older command to complete.
 
+The walk registers each evaluated range or sweep word, together with its
+write lanes, header lanes, address, index and the word as read, and the back
+registers each emitter load and each range record update. The emitter
+therefore loads a range word from registers in the cycle after its answer,
+and the chunk record takes the update in the same cycle. A load that finds
+the emitter still busy waits in the back's register, and the walk keeps the
+word in place because it takes a new word only in a cycle in which that
+register can take a load. The back closes a range record only after its last
+update has been applied, and it takes the next command only once the waiting
+load has left.
+
 The read port keeps a three-slot queue that holds each read until its hazard
 check clears. The head read is offered to its array and the read behind it is
 offered as the next read, so one array can grant reads on consecutive cycles.
@@ -479,8 +492,9 @@ The buffers of the engine are listed below.
 Buffer              Entries                  Contents
 =================== ======================== ==================================
 Seed queue          32                       seed chunk and its entry index
-Record pipeline     2 per level              chunks whose record read is in
-                                             flight
+Record pipeline     3 per level              chunks whose record read is in
+                                             flight or whose record is
+                                             registered
 Chunk queue         4 per level              chunks with words left to read
 Frontier buffer     ``CHILD_DEPTH`` per      one word read each, then the
                     level (8)                word's inheriting children
@@ -490,15 +504,21 @@ Header write buffer 2                        level and chunk of each header
 
 Record reads are pipelined, one per cycle and level, with the answer two
 cycles after the read and in order, so a chunk with no inheriting pivots costs
-one cycle. A push writes no record, so the record port of a level is left to
+one cycle. The answer is registered before it reaches the chunk queue, and a
+record read is started only while the queue has a place for every chunk in
+the pipeline. A push writes no record, so the record port of a level is left to
 reads. The header writes of all levels together leave the engine at up to one
 per cycle. Reads and header writes go to the deepest level first. Every word
 read has its frontier entry reserved, so the engine always accepts its
 responses, and the shared response stream is held only while an error report
-waits. An entry is held for the read latency and then one cycle per child, and
-eight entries cover the latency of the planner read port, so a level keeps one
-word read per cycle in flight. The engine has priority on the read port and
-tags its responses with the level and the word.
+waits. A read leaves the engine from a register, which takes the next read of
+the deepest level whenever it is empty or the port takes its read.
+Responses enter a one-entry stage, which pops the stream whenever the stage
+is empty or emptied in that cycle, and the level units take each response
+from the stage one cycle after the read port gives it. Rebuild requests are
+registered on entry in the same way. An entry is held for the read latency,
+which includes the two registers, and then one cycle per child. The engine has priority on the read port and tags
+its responses with the level and the word.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
@@ -619,6 +639,30 @@ lookup access bank and valid    level stage, lookup   700 ps     900 ps     a lo
                                 front end, resolver                         cycle it arrives, so the scheduler can
                                 and ECMP to bank                            only choose between candidates it
                                 scheduler                                   registered in the cycle before
+write-queue push and operation  planner emitter to    600 ps     1,000 ps   the emitter pushes against the full flag
+                                write queues                                of the same cycle, so a queue keeps no
+                                                                            place for an operation in flight
+emitter free and idle           planner emitter to    500 ps     1,100 ps   the back takes a word only when the
+                                planner back                                emitter can take it, and the load then
+                                                                            waits in a register of the back
+read valid, request and ready   planner walk and      700 ps     900 ps     a read is offered in the cycle its
+                                push engine to read                         address is known and its grant is used
+                                port, and back                              in the same cycle, so a range or a
+                                                                            chunk keeps one read per cycle
+response pop                    planner back and      600 ps     700 ps     a response is popped in the cycle it is
+                                push engine to read                         offered, so the shared stream moves one
+                                port                                        response per cycle
+record read and write requests  planner back and      700 ps     900 ps     record reads take the metadata port
+                                push engine, through                        first and are answered two cycles
+                                the record unit, to                         later, which the record pipelines of
+                                chunk allocators                            the back and the engine count on
+seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
+write valid and ready           push engine, both                           leave in the same cycle, and the
+                                ways                                        engine's header writes share the
+                                                                            emitter's pushes
+command take, sweep pop         planner back to       600 ps     1,000 ps   the back takes the next command in the
+                                planner front and                           cycle the current one ends, and a sweep
+                                level-16 scheduler                          word in the cycle the emitter frees
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -699,7 +743,7 @@ Single-entry modify, 16 cycles  walks of up to six younger            IPv4 /24
                                 commands overlap the plan of the      about 6,
                                 oldest, one range read and one        /32 about
                                 read-modify-write each. The slowest   7, IPv6
-                                of the back (5 cycles and one per     /48 about
+                                of the back (6 cycles and one per     /48 about
                                 replayed walk word), the read port    9, /64
                                 (0.56 reads per cycle, one read per   about 12.5
                                 level) and the eight slots gives the
