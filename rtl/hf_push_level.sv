@@ -124,6 +124,8 @@ module hf_push_level
   logic                       solo_go;
   logic     [CHILD_CNT_W-1:0] out_q;
   logic     [ WORD_IDX_W-1:0] frame_word;
+  logic     [CHUNK_WORDS-1:0] frame_first;
+  logic     [CHUNK_WORDS-1:0] frame_rest;
   logic                       words_left;
   logic                       last_issue;
   logic                       solo_done;
@@ -224,11 +226,17 @@ module hf_push_level
   // are its own, and the next chunk waits for its record write.
   assign {queue_chunk, queue_path, queue_mask, queue_bad} = queue_data;
 
+  // Lowest word left, as a one-hot vector and its index, and the mask once
+  // it is read. Each bit of the index is an OR of one-hot bits, so no
+  // priority chain runs through the 64 words.
+  assign frame_rest = frame_mask_q & (frame_mask_q - 1'b1);
+  assign frame_first = frame_mask_q & ~frame_rest;
+
   always_comb begin
     frame_word = '0;
-    for (int word = CHUNK_WORDS - 1; word >= 0; word--) begin
-      if (frame_mask_q[word]) begin
-        frame_word = WORD_IDX_W'(word);
+    for (int word = 0; word < CHUNK_WORDS; word++) begin
+      if (frame_first[word]) begin
+        frame_word = frame_word | WORD_IDX_W'(word);
       end
     end
   end
@@ -241,7 +249,7 @@ module hf_push_level
   assign rd_chunk_o = frame_chunk_q;
   assign rd_word_o = frame_word;
 
-  assign last_issue = rd_gnt_i && ((frame_mask_q & (frame_mask_q - 1'b1)) == '0);
+  assign last_issue = rd_gnt_i && (frame_rest == '0);
   assign child_alloc = rd_gnt_i && frame_push_q;
 
   // The chunk queue feeds the frame behind the last read of a plain chunk
@@ -264,7 +272,7 @@ module hf_push_level
       solo_go_q <= solo_go;
 
       if (rd_gnt_i) begin
-        frame_mask_q <= frame_mask_q & ~word_bit(frame_word);
+        frame_mask_q <= frame_rest;
       end
 
       if (last_issue && !frame_solo_q) begin
