@@ -234,49 +234,93 @@ class hf_env;
     return issue(make(hf_regs::OP_BARRIER));
   endfunction
 
-  task wait_done(hf_cmd c, int unsigned limit = 200000);
-    int unsigned waited = 0;
-    while (!c.done && waited < limit) begin
-      @(posedge vif.clk);
-      waited++;
+  // ===========================================================================
+  // Progress bounds
+  // ===========================================================================
+
+  // Cycles one command may take on its own. Every command gets the
+  // specification's /0 budget, the longest it states. A change shorter than the
+  // root stride also rewrites the level-16 words it covers, so it gets a
+  // further 8 cycles for each of those words.
+  function longint unsigned command_budget(hf_cmd c);
+    longint unsigned budget = 20000;
+    if (c != null && c.route_cmd && c.length > 0 && c.length < hf_pkg::ROOT_BITS) begin
+      budget += 8 * ((longint'(1) << (hf_pkg::ROOT_BITS - c.length)) / hf_pkg::LANES);
     end
-    check(c.done, $sformatf("command %s not completed after %0d cycles", c.describe(), waited));
-  endtask
+    return budget;
+  endfunction
 
-  task run(hf_cmd c, int unsigned limit = 200000);
-    wait_done(c, limit);
-  endtask
-
-  // The limit counts cycles without any completion, not the whole wait. A
-  // command queued behind a few hundred others can wait far longer than the
-  // limit, because a short prefix in a 16-bit root rewrites thousands of words.
-  task wait_behind(hf_cmd c, int unsigned stall_limit = 200000);
-    int unsigned stalled = 0;
-    int unsigned seen = bfm.completions;
-    while (!c.done && stalled < stall_limit) begin
-      @(posedge vif.clk);
-      if (bfm.completions != seen) begin
-        seen    = bfm.completions;
-        stalled = 0;
-      end else begin
-        stalled++;
+  // A wait fails only after this many cycles without a completion. Completions
+  // come in command order, so the bound is a multiple of the longest budget of
+  // the commands queued or outstanding.
+  function longint unsigned stall_limit();
+    longint unsigned longest = command_budget(null);
+    foreach (bfm.outstanding[i]) begin
+      longint unsigned budget = command_budget(bfm.outstanding[i]);
+      if (budget > longest) longest = budget;
+    end
+    foreach (bfm.beat_q[i]) begin
+      if (bfm.beat_q[i].cmd != null) begin
+        longint unsigned budget = command_budget(bfm.beat_q[i].cmd);
+        if (budget > longest) longest = budget;
       end
     end
+    return 4 * longest;
+  endfunction
+
+  // Cycles since the last completion or reset, and whether the wait must give up.
+  // The limit is worked out again only when the count reaches it, because the
+  // queues can hold thousands of beats.
+  task progress_step(ref longint unsigned stalled, ref longint unsigned limit,
+                     ref int unsigned seen, ref int unsigned resets, output bit give_up);
+    @(posedge vif.clk);
+    give_up = 0;
+    if (bfm.completions != seen || vif.reset_count != resets) begin
+      seen    = bfm.completions;
+      resets  = vif.reset_count;
+      stalled = 0;
+      return;
+    end
+    stalled++;
+    if (stalled < limit) return;
+    limit   = stall_limit();
+    give_up = stalled >= limit;
+  endtask
+
+  task wait_done(hf_cmd c);
+    longint unsigned stalled = 0;
+    longint unsigned limit = stall_limit();
+    int unsigned seen = bfm.completions;
+    int unsigned resets = vif.reset_count;
+    bit give_up = 0;
+    while (!c.done && !give_up) progress_step(stalled, limit, seen, resets, give_up);
     check(c.done, $sformatf(
           "command %s not completed, no completion in the last %0d cycles", c.describe(), stalled));
   endtask
 
-  task wait_idle(int unsigned limit = 400000);
-    int unsigned waited = 0;
-    while (!bfm.idle() && waited < limit) begin
-      @(posedge vif.clk);
-      waited++;
-    end
+  task run(hf_cmd c);
+    wait_done(c);
+  endtask
+
+  // A command queued behind a few hundred others can wait far longer than any
+  // one budget, because a short prefix in a 16-bit root rewrites thousands of
+  // words, so the waits count only cycles without a completion.
+  task wait_behind(hf_cmd c);
+    wait_done(c);
+  endtask
+
+  task wait_idle();
+    longint unsigned stalled = 0;
+    longint unsigned limit = stall_limit();
+    int unsigned seen = bfm.completions;
+    int unsigned resets = vif.reset_count;
+    bit give_up = 0;
+    while (!bfm.idle() && !give_up) progress_step(stalled, limit, seen, resets, give_up);
     check(bfm.idle(), $sformatf(
-          "%0d beats and %0d commands still pending after %0d cycles",
+          "%0d beats and %0d commands still pending, no completion in the last %0d cycles",
           bfm.beat_q.size(),
           bfm.outstanding.size(),
-          waited
+          stalled
           ));
     if (!bfm.idle()) begin
       foreach (bfm.outstanding[i]) begin

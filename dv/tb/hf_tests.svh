@@ -1730,17 +1730,18 @@ class hf_tests;
 
   // Cycles from acceptance of the last beat to irq_o, with the FIFO empty original
   task timed(hf_cmd c, output longint unsigned cycles_taken);
-    int unsigned guard = 0;
+    longint unsigned stalled = 0;
+    longint unsigned limit;
+    int unsigned seen = bfm.completions;
+    int unsigned resets = vif.reset_count;
+    bit give_up = 0;
     env.drain_enabled = 0;
     bfm.push(c);
-    while (c.accept_time < 0 && guard < 100000) begin
-      @(posedge vif.clk);
-      guard++;
-    end
-    while (vif.irq !== 1'b1 && guard < 100000) begin
-      @(posedge vif.clk);
-      guard++;
-    end
+    limit = env.stall_limit();
+    while (c.accept_time < 0 && !give_up) env.progress_step(stalled, limit, seen, resets, give_up);
+    stalled = 0;
+    while (vif.irq !== 1'b1 && !give_up) env.progress_step(stalled, limit, seen, resets, give_up);
+    env.check(!give_up, $sformatf("no interrupt for %s after %0d cycles", c.describe(), stalled));
     cycles_taken = vif.cycle - c.accept_time;
     env.drain_enabled = 1;
     env.run(c);
@@ -1865,7 +1866,7 @@ class hf_tests;
       void'(env.modify(0, r.prefix, 24, 1 + $urandom_range(250)));
       while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
     end
-    env.wait_idle(count * 64);
+    env.wait_idle();
     cycles_total = bfm.last_cpl_time - start;
     $display("modify rate: %0d commands in %0d cycles", count, cycles_total);
     $display("MEASURE %s %0d.%02d cycles_per_command",
@@ -2815,7 +2816,7 @@ class hf_tests;
       void'(env.modify(2, r.prefix, 48, 1 + $urandom_range(250)));
       while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
     end
-    env.wait_idle(count * 64);
+    env.wait_idle();
     cycles_total = bfm.last_cpl_time - start;
     $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
     $display("MEASURE %s %0d.%02d cycles_per_command",
