@@ -50,6 +50,7 @@ class hf_tests_overlap extends hf_tests;
       "meas_modify_rate64_short": meas_modify_rate_deep(1, 64, 1500, "modify_rate64_short");
       "meas_modify_rate64": meas_modify_rate_deep(1, 64, 100000, "modify_rate64");
       "meas_change8": meas_change8();
+      "meas_change_short": meas_change_short();
       "random_overlap": random_overlap(0, plan_depth);
       "random_overlap6": random_overlap(1, plan_depth);
       "restart_walk16": restart_case(0);
@@ -306,7 +307,7 @@ class hf_tests_overlap extends hf_tests;
         break;
       end
     end
-    env.wait_idle(count * 64);
+    env.wait_idle();
     completed = bfm.completions - done_before;
     cycles_total = bfm.last_cpl_time - start;
     if (completed == 0) completed = 1;
@@ -380,6 +381,97 @@ class hf_tests_overlap extends hf_tests;
     env.cycles(200);
     check_pools_spec();
     measure("change8_route", worst, "cycles", 20000);
+    env.check(env.sb.hits > 0, "no lookup matched a route longer than /0");
+  endtask
+
+  // ===========================================================================
+  // Short-prefix changes
+  // ===========================================================================
+
+  task timed_prefix_change(int unsigned opcode, bit [63:0] prefix, int unsigned length,
+                           int unsigned nh, string what, ref longint unsigned worst);
+    hf_cmd c;
+    longint unsigned taken;
+    env.wait_idle();
+    env.cycles(100);
+    c = prepare(opcode, 0, prefix, length, nh);
+    expect_status(c, hf_regs::S_OK, what);
+    timed(c, taken);
+    env.note($sformatf("%s of /%0d took %0d cycles", what, length, taken));
+    if (taken > worst) worst = taken;
+  endtask
+
+  // Limit of a change shorter than the root stride. The specification's only
+  // figure so far is the /0 budget.
+  function longint unsigned short_change_limit(int unsigned length, int unsigned chunks);
+    return 20000;
+  endfunction
+
+  // 10/8 over the chunks of meas_change8, and 0/1 over it and over one level-24
+  // chunk under each of a set of /16s outside 10/8
+  task meas_change_short();
+    longint unsigned worst1 = 0;
+    longint unsigned worst8 = 0;
+    int unsigned sixteens = env.reduced ? 120 : 256;
+    int unsigned per16 = env.reduced ? 2 : 14;
+    int unsigned others = env.reduced ? 64 : 1024;
+    int unsigned chunks8;
+    int unsigned chunks1;
+    bit [15:0] outside[$];
+    lookups_on();
+    src.key_mode  = KEYS_UNIFORM;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    env.setup_next_hops(64, 0);
+    steer_keys(0, v4(10, 0, 0, 0), 8, 25);
+    env.run(env.add(0, 0, 0, 1));
+    env.run(env.add(0, 0, 1, 2));
+    env.run(env.add(0, v4(10, 0, 0, 0), 8, 3));
+
+    // Hosts under distinct /24 paths of 10/8, as in meas_change8
+    for (int k = 0; k < sixteens; k++) begin
+      bit [7:0] seconds[$];
+      while (seconds.size() < per16) begin
+        bit [7:0] third = 8'($urandom);
+        if (!(third inside {seconds})) seconds.push_back(third);
+      end
+      foreach (seconds[j]) begin
+        void'(env.add(0, v4(10, k, seconds[j], 1 + $urandom_range(253)), 32, 4 + (k + j) % 56));
+      end
+      if (bfm.beat_q.size() > 2000) env.cycles(400);
+    end
+    chunks8 = model.live[1] + model.live[2];
+
+    // One /24 under each of the other /16s, inheriting 0/1
+    while (outside.size() < others) begin
+      bit [15:0] top = 16'($urandom_range(16'h7fff));
+      if (top[15:8] != 10 && !(top inside {outside})) outside.push_back(top);
+    end
+    foreach (outside[i]) begin
+      void'(env.add(0, v4(outside[i][15:8], outside[i][7:0], $urandom_range(255), 0), 24,
+                    4 + i % 56));
+      if (bfm.beat_q.size() > 2000) env.cycles(400);
+    end
+    env.wait_idle();
+    check_pools_spec();
+    chunks1 = model.live[1] + model.live[2] - chunks8;
+    env.note($sformatf("%0d level-24 and %0d level-32 chunks, %0d of them under 10/8",
+                       model.live[1], model.live[2], chunks8));
+
+    // Modify, delete and add back of 0/1, then of 10/8
+    timed_prefix_change(hf_regs::OP_MODIFY, 0, 1, 60, "modify", worst1);
+    timed_prefix_change(hf_regs::OP_DELETE, 0, 1, 0, "delete", worst1);
+    timed_prefix_change(hf_regs::OP_ADD, 0, 1, 61, "add", worst1);
+    timed_prefix_change(hf_regs::OP_MODIFY, v4(10, 0, 0, 0), 8, 62, "modify", worst8);
+    timed_prefix_change(hf_regs::OP_DELETE, v4(10, 0, 0, 0), 8, 0, "delete", worst8);
+    timed_prefix_change(hf_regs::OP_ADD, v4(10, 0, 0, 0), 8, 63, "add", worst8);
+    env.wait_idle();
+    env.cycles(200);
+    check_pools_spec();
+    $display("change_short: /1 over %0d level-16 words and %0d chunks, /8 over %0d and %0d",
+             (1 << 15) / hf_pkg::LANES, chunks1, (1 << 8) / hf_pkg::LANES, chunks8);
+    measure("change1_route", worst1, "cycles", short_change_limit(1, chunks1));
+    measure("change8_route_short", worst8, "cycles", short_change_limit(8, chunks8));
     env.check(env.sb.hits > 0, "no lookup matched a route longer than /0");
   endtask
 
@@ -1277,7 +1369,7 @@ class hf_tests_overlap extends hf_tests;
       end
       c = env.modify(0, changed, changed_length, 4 + pass);
       expect_status(c, hf_regs::S_OK, "modify over the subtree");
-      env.wait_done(c, 100000);
+      env.wait_done(c);
       src.key_mode = KEYS_UNIFORM;
       env.wait_idle();
       check_fanout_headers(deep48);
