@@ -136,6 +136,7 @@ class hf_cpu_bfm;
     expect_b.id = next_id;
     for (int i = 0; i < count; i++) if (beat_q[i].strb != 8'hff) bad = 1;
     expect_b.resp = bad ? 2'b10 : 2'b00;
+    if (bad) model.raise(hf_regs::INT_WIN_ERROR);
     bresp_q.push_back(expect_b);
     vif.cmd_awid <= next_id;
     vif.cmd_awaddr <= 12'($urandom);
@@ -227,6 +228,7 @@ class hf_cpu_bfm;
     vif.cmd_arsize <= 3;
     vif.cmd_arburst <= 1;
     vif.cmd_arvalid <= 1;
+    model.raise(hf_regs::INT_WIN_ERROR);
     vif.cmd_rready <= 1;
     do begin
       @(posedge vif.clk);
@@ -300,6 +302,7 @@ class hf_cpu_bfm;
         resp = vif.csr_bresp;
         resp_time = vif.cycle;
         if (cov != null) cov.register_access(addr, 1, resp, data);
+        model_write(addr, data, strb);
         break;
       end
       if (++guard > 2000) begin
@@ -312,6 +315,17 @@ class hf_cpu_bfm;
     vif.csr_bready  <= 0;
     csr_lock.put();
   endtask
+
+  // Register writes that the reference model follows
+  function void model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [11:0] word = addr & 12'hffc;
+    if (word == hf_regs::INT_STATUS) model.int_status_write(data, strb);
+    if (word == hf_regs::INT_ENABLE) model.int_enable_write(data, strb);
+    if (word == hf_regs::CTRL && strb[0]) begin
+      if (data & hf_regs::CTRL_ERRLOG_CLEAR) model.errlog_clear();
+      if (data & hf_regs::CTRL_COUNTER_CLEAR) model.counters_clear();
+    end
+  endfunction
 
   task csr_read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp,
                 output longint unsigned resp_time);

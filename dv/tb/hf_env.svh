@@ -124,6 +124,7 @@ class hf_env;
       check(0, $sformatf("INIT_DONE not set after %0d cycles, INT_STATUS %h", waited, causes));
     end
     sb.set_init_done(vif.cycle);
+    model.raise(hf_regs::INT_INIT_DONE);
     note($sformatf("initialization done, STATUS %h", status));
   endtask
 

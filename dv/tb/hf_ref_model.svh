@@ -40,6 +40,16 @@ class hf_ref_model;
   int unsigned version;
   hf_cmd cmds[$];
 
+  // Interrupt causes held until written with 1, and the enables
+  bit [31:0] int_held;
+  bit [31:0] int_enable;
+
+  // Error log records as {DOUBLE, array, bank, row}, oldest first, and the counters
+  bit [31:0] errlog[$];
+  int unsigned err_single;
+  int unsigned err_double;
+  int unsigned err_ovfl;
+
   function new();
     num_nh = hf_pkg::NUM_NH;
     num_groups = hf_pkg::NUM_GROUPS;
@@ -63,6 +73,12 @@ class hf_ref_model;
     table_cfg = 0;
     version = 0;
     cmds.delete();
+    int_held = 0;
+    int_enable = 0;
+    errlog.delete();
+    err_single = 0;
+    err_double = 0;
+    err_ovfl = 0;
   endfunction
 
   // ===========================================================================
@@ -279,6 +295,7 @@ class hf_ref_model;
     end else begin
       cmd.exp_status = hf_regs::S_BAD_OPCODE;
     end
+    if (cmd.exp_status != hf_regs::S_OK) raise(hf_regs::INT_CMD_ERROR);
   endfunction
 
   function void apply_route(hf_cmd cmd);
@@ -514,6 +531,59 @@ class hf_ref_model;
       end
     end
     return outcome;
+  endfunction
+
+  // ===========================================================================
+  // Interrupt and error log
+  // ===========================================================================
+
+  // The held causes are raised when the event is predicted, so the register
+  // matches the model once every command sent has completed.
+  function void raise(bit [31:0] cause);
+    int_held |= cause & (hf_regs::INT_CMD_ERROR | hf_regs::INT_INIT_DONE | hf_regs::INT_WIN_ERROR);
+  endfunction
+
+  function void int_status_write(bit [31:0] data, bit [3:0] strobes);
+    if (strobes[0]) int_held &= ~data;
+  endfunction
+
+  function void int_enable_write(bit [31:0] data, bit [3:0] strobes);
+    for (int b = 0; b < 4; b++) if (strobes[b]) int_enable[8*b+:8] = data[8*b+:8];
+    int_enable &= 32'h1f;
+  endfunction
+
+  // Level causes follow the completion FIFO and the error log
+  function bit [31:0] int_status(bit completions_waiting);
+    bit [31:0] value = int_held;
+    if (completions_waiting) value |= hf_regs::INT_CPL_AVAIL;
+    if (errlog.size() != 0) value |= hf_regs::INT_ERRLOG;
+    return value;
+  endfunction
+
+  function bit irq(bit completions_waiting);
+    return (int_status(completions_waiting) & int_enable) != 0;
+  endfunction
+
+  // One error that the filter passes: counted, and logged while the log has room
+  function void error_logged(hf_pkg::hf_array_e array, int unsigned bank, int unsigned row,
+                             bit double);
+    if (double) begin
+      if (err_double != '1) err_double++;
+    end else begin
+      if (err_single != '1) err_single++;
+    end
+    if (errlog.size() < 16) errlog.push_back({double, 6'd0, 6'(array), 3'(bank), 16'(row)});
+    else if (err_ovfl != '1) err_ovfl++;
+  endfunction
+
+  function void errlog_clear();
+    errlog.delete();
+  endfunction
+
+  function void counters_clear();
+    err_single = 0;
+    err_double = 0;
+    err_ovfl = 0;
   endfunction
 
   // A command that may change the result of this key

@@ -57,6 +57,7 @@ class hf_tests;
       "cpl_pop_empty": cpl_pop_empty();
       "csr_regs": csr_regs();
       "irq_causes": irq_causes();
+      "irq_win_error_read": irq_win_error_read();
       "ecc_double_chunk": ecc_double_chunk();
       "ecc_single": ecc_single();
       "ecc_log_overflow": ecc_log_overflow();
@@ -1182,7 +1183,92 @@ class hf_tests;
               ));
     bfm.rd(hf_regs::FIFO_LEVEL, value);
     env.check(value == 0, $sformatf("FIFO_LEVEL %h when idle", value));
+    read_only_writes();
     src.enabled = 1;
+  endtask
+
+  // Every register that reads without side effects
+  task read_registers(ref bit [31:0] values[int unsigned]);
+    int unsigned plain[] = '{
+        hf_regs::ID, hf_regs::CONFIG, hf_regs::STATUS, hf_regs::TABLE_CFG, hf_regs::INT_STATUS,
+        hf_regs::INT_ENABLE, hf_regs::FIFO_LEVEL, hf_regs::CPL_LO, hf_regs::ERRLOG_LO,
+        hf_regs::ERR_SINGLE, hf_regs::ERR_DOUBLE, hf_regs::ERR_OVFL, hf_regs::SCRUB_RATE,
+        hf_regs::CMD_DONE, hf_regs::CMD_FAILED, hf_regs::LOOKUPS, hf_regs::PLAN_RESTARTS,
+        hf_regs::POOL_FREE[1], hf_regs::POOL_FREE[2], hf_regs::POOL_FREE[3],
+        hf_regs::POOL_FREE[4], hf_regs::POOL_FREE[5], hf_regs::POOL_FREE[6]
+    };
+    values.delete();
+    foreach (plain[i]) begin
+      bit [31:0] value;
+      bfm.rd(plain[i], value);
+      values[plain[i]] = value;
+    end
+  endtask
+
+  // Writes to read-only registers, with completions waiting and an error record
+  // logged, must leave every register as it was and pop neither FIFO
+  task read_only_writes();
+    int unsigned read_only[] = '{
+        hf_regs::ID, hf_regs::CONFIG, hf_regs::STATUS, hf_regs::FIFO_LEVEL, hf_regs::CPL_LO,
+        hf_regs::CPL_HI, hf_regs::ERRLOG_LO, hf_regs::ERRLOG_HI, hf_regs::ERR_SINGLE,
+        hf_regs::ERR_DOUBLE, hf_regs::ERR_OVFL, hf_regs::CMD_DONE, hf_regs::CMD_FAILED,
+        hf_regs::LOOKUPS, hf_regs::PLAN_RESTARTS, hf_regs::POOL_FREE[1], hf_regs::POOL_FREE[2],
+        hf_regs::POOL_FREE[3], hf_regs::POOL_FREE[4], hf_regs::POOL_FREE[5],
+        hf_regs::POOL_FREE[6]
+    };
+    hf_pkg::hf_array_e nh_array = hf_pkg::ARR_NH;
+    bit [31:0] earlier[int unsigned];
+    bit [31:0] later[int unsigned];
+    bit [31:0] patterns[2] = '{32'hffff_ffff, $urandom};
+    bit [1:0] resp;
+    longint unsigned t;
+    hf_cmd c;
+    if (!hf_mem_backdoor_pkg::exists(nh_array, 1)) begin
+      env.check(0, "next-hop bank 1 not registered with the backdoor");
+      return;
+    end
+    src.enabled = 1;
+    env.cycles(200);
+    src.enabled = 0;
+    env.drain_enabled = 0;
+
+    // A command read finds the upset, and its completion stays in the FIFO
+    hf_mem_backdoor_pkg::flip(nh_array, 1, 0, 4);
+    model.error_logged(hf_pkg::ARR_NH, 1, 0, 0);
+    c = env.readback(hf_regs::ARR_NH, 1);
+    void'(env.issue(env.make(8'h51)));
+    env.cycles(400);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL | hf_regs::INT_ERRLOG |
+           hf_regs::INT_CMD_ERROR);
+    env.cycles(40);
+    read_registers(earlier);
+    env.check((earlier[hf_regs::CPL_LO] & hf_regs::CPL_VALID) != 0 &&
+              (earlier[hf_regs::ERRLOG_LO] & hf_regs::ERRLOG_VALID) != 0, $sformatf(
+              "no completion or no error record waiting: CPL_LO %h ERRLOG_LO %h",
+              earlier[hf_regs::CPL_LO], earlier[hf_regs::ERRLOG_LO]));
+
+    foreach (read_only[i]) begin
+      foreach (patterns[p]) begin
+        bfm.csr_write(read_only[i], patterns[p], resp, 4'hf, -1, t);
+        env.check(resp == 0, $sformatf("write to read-only %h gave response %0d", read_only[i],
+                                       resp));
+        env.cycles(2);
+        read_registers(later);
+        foreach (earlier[a]) begin
+          env.check(later[a] == earlier[a], $sformatf(
+                    "register %h reads %h after a write of %h to read-only %h, before %h", a,
+                    later[a], patterns[p], read_only[i], earlier[a]));
+        end
+        env.check(vif.irq === 1'b1, $sformatf("irq_o dropped by a write to read-only %h",
+                                              read_only[i]));
+      end
+    end
+
+    // The completions and the record are still there, in full
+    env.drain_enabled = 1;
+    env.wait_idle();
+    expect_readback(c, "next hop read through its upset");
+    expect_errlog("after writes to read-only registers");
   endtask
 
   // ===========================================================================
@@ -1194,72 +1280,167 @@ class hf_tests;
     env.check(vif.irq === level, $sformatf("irq_o %b, expected %b: %s", vif.irq, level, what));
   endtask
 
-  task irq_causes();
+  // INT_STATUS and irq_o against the model, with every command sent completed
+  task expect_causes(string what);
     bit [31:0] value;
+    bit waiting;
+    bit [31:0] expected;
+    env.cycles(3);
+    waiting  = bfm.outstanding.size() != 0;
+    expected = model.int_status(waiting);
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check(value == expected, $sformatf("INT_STATUS %h, the model gives %h: %s", value, expected,
+                                           what));
+    env.check(vif.irq === model.irq(waiting), $sformatf(
+              "irq_o %b with INT_ENABLE %h, the model gives %b: %s", vif.irq, model.int_enable,
+              model.irq(waiting), what));
+  endtask
+
+  // Enabled, masked, cleared by a write of 1 and left by one without byte strobe 0
+  task cause_cycle(bit [31:0] cause, bit level_cause, string name);
     bit [1:0] resp;
     longint unsigned t;
+    bfm.wr(hf_regs::INT_ENABLE, cause);
+    expect_causes({name, " set and enabled"});
+    env.check(vif.irq === 1'b1, {name, ": irq_o low with the cause set and enabled"});
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL & ~cause);
+    expect_causes({name, " masked"});
+    bfm.csr_write(hf_regs::INT_STATUS, cause, resp, 4'b1110, -1, t);
+    expect_causes({name, " written with 1 without byte strobe 0"});
+    bfm.wr(hf_regs::INT_ENABLE, cause);
+    bfm.wr(hf_regs::INT_STATUS, cause);
+    expect_causes({name, level_cause ? " written with 1, a level cause" : " cleared"});
+  endtask
+
+  // A read burst on the window is answered with SLVERR, which sets WIN_ERROR
+  task irq_win_error_read();
+    lookups_on();
+    env.bring_up();
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_WIN_ERROR);
+    expect_causes("before the read burst");
+    bfm.window_read(4'd3, 8'd1);
+    expect_causes("after a read burst");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
+    expect_causes("WIN_ERROR cleared");
+    bfm.window_read(4'd5, 8'd0);
+    expect_causes("after a second read burst");
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+  endtask
+
+  // One single-bit upset in a word that lookups read all the time, predicted logged once
+  task hot_upset(int unsigned bank, int unsigned row, int unsigned bit_index);
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, bit_index);
+    model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+    env.cycles(3000);
+  endtask
+
+  // Error records and counters against the model; the records are drained from both
+  task expect_errlog(string what);
+    bit [31:0] records[$];
+    bit [31:0] expected[$] = model.errlog;
+    bit [31:0] value;
+    drain_errlog(records);
+    env.check(records.size() == expected.size(), $sformatf(
+              "%0d error records %s, the model gives %0d: %p", records.size(), what,
+              expected.size(), records));
+    foreach (expected[i]) begin
+      int found[$] = records.find_first_index(r) with (r == expected[i]);
+      env.check(found.size() != 0, $sformatf("no error record %h %s, records %p", expected[i],
+                                             what, records));
+      if (found.size() != 0) records.delete(found[0]);
+    end
+    model.errlog_clear();
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == model.err_single, $sformatf("ERR_SINGLE reads %0d %s, the model gives %0d",
+                                                   value, what, model.err_single));
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value == model.err_double, $sformatf("ERR_DOUBLE reads %0d %s, the model gives %0d",
+                                                   value, what, model.err_double));
+    bfm.rd(hf_regs::ERR_OVFL, value);
+    env.check(value == model.err_ovfl, $sformatf("ERR_OVFL reads %0d %s, the model gives %0d",
+                                                 value, what, model.err_ovfl));
+  endtask
+
+  task irq_causes();
+    int unsigned bank;
+    int unsigned row;
+    bit [21:0] pivot;
     lookups_on();
     env.bring_up();
     env.drain_enabled = 0;
     bfm.wr(hf_regs::INT_ENABLE, 0);
-    expect_irq(0, "no cause enabled");
-    bfm.rd(hf_regs::INT_STATUS, value);
-    env.check(value == hf_regs::INT_INIT_DONE, $sformatf("INT_STATUS after initialization %h", value
-              ));
+    expect_causes("after initialization, no cause enabled");
+    cause_cycle(hf_regs::INT_INIT_DONE, 0, "INIT_DONE");
 
-    // INIT_DONE, W1C
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_INIT_DONE);
-    expect_irq(1, "INIT_DONE enabled");
-    bfm.csr_write(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE, resp, 4'b1110, -1, t);
-    expect_irq(1, "W1C without byte strobe 0");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE);
-    expect_irq(0, "INIT_DONE cleared");
+    // INIT_DONE raised again by the reset of the upset setup
+    env.drain_enabled = 1;
+    ecc_setup(bank, row, pivot);
+    env.drain_enabled = 0;
+    bfm.wr(hf_regs::INT_ENABLE, 0);
+    expect_causes("INIT_DONE after a second reset");
+    cause_cycle(hf_regs::INT_INIT_DONE, 0, "INIT_DONE after a second reset");
 
     // CPL_AVAIL follows the FIFO and ignores writes
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
     void'(env.readback(hf_regs::ARR_NH, 0));
     env.cycles(200);
-    expect_irq(1, "completion waiting");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CPL_AVAIL);
-    expect_irq(1, "CPL_AVAIL ignores W1C");
-    bfm.wr(hf_regs::INT_ENABLE, 0);
-    expect_irq(0, "CPL_AVAIL masked");
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    cause_cycle(hf_regs::INT_CPL_AVAIL, 1, "CPL_AVAIL");
     bfm.drain_once();
-    expect_irq(0, "completion FIFO emptied");
+    expect_causes("completion FIFO emptied");
+    void'(env.readback(hf_regs::ARR_NH, 1));
+    env.cycles(200);
+    expect_causes("CPL_AVAIL raised again");
+    bfm.drain_once();
 
-    // CMD_ERROR, W1C
+    // CMD_ERROR, set by a failed completion only
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CMD_ERROR);
     void'(env.readback(hf_regs::ARR_NH, 0));
     env.cycles(200);
     bfm.drain_once();
-    expect_irq(0, "OK completion sets no CMD_ERROR");
+    expect_causes("OK completion");
     void'(env.issue(env.make(8'h42)));
     env.cycles(200);
-    expect_irq(1, "BAD_OPCODE completion");
     bfm.drain_once();
-    expect_irq(1, "CMD_ERROR stays after the pop");
+    expect_causes("BAD_OPCODE completion, popped");
+    cause_cycle(hf_regs::INT_CMD_ERROR, 0, "CMD_ERROR");
+    void'(env.add(0, v4(10, 1, 0, 0), 16, 4));
+    env.cycles(200);
+    bfm.drain_once();
+    expect_causes("CMD_ERROR raised again by EXISTS");
     bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CMD_ERROR);
-    expect_irq(0, "CMD_ERROR cleared");
 
-    // WIN_ERROR, W1C
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_WIN_ERROR);
+    // WIN_ERROR, from partial-strobe beats
     bfm.min_burst_beats = 1;
     bfm.max_burst_beats = 1;
     bfm.push_junk(8'h0f);
     env.wait_idle();
-    expect_irq(1, "SLVERR on the window");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
-    expect_irq(0, "WIN_ERROR cleared");
     bfm.min_burst_beats = 4;
     bfm.max_burst_beats = 32;
+    cause_cycle(hf_regs::INT_WIN_ERROR, 0, "WIN_ERROR");
+    bfm.min_burst_beats = 1;
+    bfm.max_burst_beats = 1;
+    bfm.push_junk(8'hf0);
+    env.wait_idle();
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 32;
+    expect_causes("WIN_ERROR raised again by a second partial-strobe beat");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
 
-    // ERRLOG stays clear without upsets
+    // ERRLOG follows the error log and ignores writes
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_ERRLOG);
-    expect_irq(0, "empty error log");
-    bfm.rd(hf_regs::INT_STATUS, value);
-    env.check(value == 0, $sformatf("INT_STATUS %h after clearing every cause", value));
+    expect_causes("empty error log");
+    hot_upset(bank, row, 22 + 3);
+    cause_cycle(hf_regs::INT_ERRLOG, 1, "ERRLOG");
+    expect_errlog("after one upset");
+    expect_causes("error log drained");
+    hot_upset(bank, row, 44 + 5);
+    expect_causes("ERRLOG raised again by a second upset");
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_ERRLOG_CLEAR);
+    expect_causes("error log emptied by ERRLOG_CLEAR");
+    expect_errlog("after ERRLOG_CLEAR");
+
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    expect_causes("every cause cleared");
     env.drain_enabled = 1;
   endtask
 
