@@ -401,20 +401,24 @@ class hf_tests_overlap extends hf_tests;
     if (taken > worst) worst = taken;
   endtask
 
-  // Limit of a change shorter than the root stride. The specification's only
-  // figure so far is the /0 budget.
-  function longint unsigned short_change_limit(int unsigned length, int unsigned chunks);
-    return 20000;
+  // Expected cycles of a /1 to /13 change over W level-16 words and C
+  // inheriting chunks: 3.9 W + 2 C
+  function longint unsigned short_change_expected(int unsigned length, int unsigned chunks);
+    longint unsigned words = (longint'(1) << (hf_pkg::ROOT_BITS - length)) / hf_pkg::LANES;
+    return (39 * words + 5) / 10 + 2 * chunks;
   endfunction
 
   // 10/8 over the chunks of meas_change8, and 0/1 over it and over one level-24
-  // chunk under each of a set of /16s outside 10/8
+  // chunk under each of a set of /16s outside 10/8. The inheriting chunks of a
+  // change are those of the level below it with the most chunks whose headers
+  // it changes, level 32 for the /8 and level 24 outside the /8 for the /1.
   task meas_change_short();
     longint unsigned worst1 = 0;
     longint unsigned worst8 = 0;
     int unsigned sixteens = env.reduced ? 120 : 256;
     int unsigned per16 = env.reduced ? 2 : 14;
     int unsigned others = env.reduced ? 64 : 1024;
+    int unsigned under8;
     int unsigned chunks8;
     int unsigned chunks1;
     bit [15:0] outside[$];
@@ -440,7 +444,8 @@ class hf_tests_overlap extends hf_tests;
       end
       if (bfm.beat_q.size() > 2000) env.cycles(400);
     end
-    chunks8 = model.live[1] + model.live[2];
+    under8 = model.live[1];
+    chunks8 = model.live[2] > under8 ? model.live[2] : under8;
 
     // One /24 under each of the other /16s, inheriting 0/1
     while (outside.size() < others) begin
@@ -454,9 +459,9 @@ class hf_tests_overlap extends hf_tests;
     end
     env.wait_idle();
     check_pools_spec();
-    chunks1 = model.live[1] + model.live[2] - chunks8;
-    env.note($sformatf("%0d level-24 and %0d level-32 chunks, %0d of them under 10/8",
-                       model.live[1], model.live[2], chunks8));
+    chunks1 = model.live[1] - under8;
+    env.note($sformatf("%0d level-24 and %0d level-32 chunks, %0d level-24 ones under 10/8",
+                       model.live[1], model.live[2], under8));
 
     // Modify, delete and add back of 0/1, then of 10/8
     timed_prefix_change(hf_regs::OP_MODIFY, 0, 1, 60, "modify", worst1);
@@ -468,10 +473,14 @@ class hf_tests_overlap extends hf_tests;
     env.wait_idle();
     env.cycles(200);
     check_pools_spec();
-    $display("change_short: /1 over %0d level-16 words and %0d chunks, /8 over %0d and %0d",
+    $display("change_short: /1 over %0d level-16 words and %0d inheriting chunks, /8 over %0d and %0d",
              (1 << 15) / hf_pkg::LANES, chunks1, (1 << 8) / hf_pkg::LANES, chunks8);
-    measure("change1_route", worst1, "cycles", short_change_limit(1, chunks1));
-    measure("change8_route_short", worst8, "cycles", short_change_limit(8, chunks8));
+
+    // The specification gives an expected time, and no limit, for /1 to /15
+    $display("MEASURE change1_route %0d cycles", worst1);
+    $display("MEASURE change1_route_expected %0d cycles", short_change_expected(1, chunks1));
+    measure("change8_route_short", worst8, "cycles", 20000);
+    $display("MEASURE change8_route_short_expected %0d cycles", short_change_expected(8, chunks8));
     env.check(env.sb.hits > 0, "no lookup matched a route longer than /0");
   endtask
 
