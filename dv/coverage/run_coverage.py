@@ -188,6 +188,12 @@ def main():
             verdict = "KNOWN" if "coverage" in known else "FAIL"
             print(f"{verdict} {label.lower()} at {percent:.1f}%, under {THRESHOLD:.0f}%")
             failed = failed or verdict == "FAIL"
+    # Every bin of the test plan's cover points must be hit
+    if plan[1] < plan[2]:
+        verdict = "KNOWN" if "coverage.cover_points" in known else "FAIL"
+        print(f"{verdict} cover point bins at {plan[0]:.1f}%, {plan[2] - plan[1]} of {plan[2]} "
+              f"missed: {', '.join(sorted(missed))}")
+        failed = failed or verdict == "FAIL"
     print(f"COVERAGE line {rtl['lines'][0]:.1f}%")
     print(f"COVERAGE branch {rtl['branches'][0]:.1f}%")
     return 1 if failed else 0

@@ -213,8 +213,11 @@ class hf_coverage;
   // Lookup results
   // ===========================================================================
 
-  covergroup cg_result with function sample (
-      int unsigned action, bit ipv6, int unsigned length, bit several
+  // One covergroup per table family, because a cross of length and family
+  // would hold IPv4 bins past level 32 that no lookup can reach, and Verilator
+  // ignores the binsof that would exclude them
+  covergroup cg_result_ipv4 with function sample (
+      int unsigned action, int unsigned length, bit several
   );
     cp_action: coverpoint action {
       bins forward = {0};
@@ -222,7 +225,24 @@ class hf_coverage;
       bins punt = {2};
       bins error = {3};
     }
-    cp_family: coverpoint ipv6 {bins ipv4 = {0}; bins ipv6 = {1};}
+    cp_length: coverpoint length {
+      bins none = {0};
+      bins level_16 = {[1 : 16]};
+      bins level_24 = {[17 : 24]};
+      bins level_32 = {[25 : 32]};
+    }
+    cp_versions: coverpoint several {bins one = {0}; bins several = {1};}
+  endgroup
+
+  covergroup cg_result_ipv6 with function sample (
+      int unsigned action, int unsigned length, bit several
+  );
+    cp_action: coverpoint action {
+      bins forward = {0};
+      bins drop = {1};
+      bins punt = {2};
+      bins error = {3};
+    }
     cp_length: coverpoint length {
       bins none = {0};
       bins level_16 = {[1 : 16]};
@@ -234,8 +254,6 @@ class hf_coverage;
       bins level_64 = {[57 : 64]};
     }
     cp_versions: coverpoint several {bins one = {0}; bins several = {1};}
-    x_action_family: cross cp_action, cp_family;
-    x_length_family: cross cp_length, cp_family;
   endgroup
 
   // ===========================================================================
@@ -303,7 +321,8 @@ class hf_coverage;
     cg_route_ipv6 = new();
     cg_route_table = new();
     cg_readback = new();
-    cg_result = new();
+    cg_result_ipv4 = new();
+    cg_result_ipv6 = new();
     cg_register = new();
     cg_interrupt = new();
     cg_window = new();
@@ -329,7 +348,8 @@ class hf_coverage;
   endfunction
 
   function void result(int unsigned action, bit ipv6, int unsigned length, bit several);
-    cg_result.sample(action_index(action), ipv6, length, several);
+    if (ipv6) cg_result_ipv6.sample(action_index(action), length, several);
+    else cg_result_ipv4.sample(action_index(action), length, several);
   endfunction
 
   function void register_access(int unsigned addr, bit write, bit [1:0] resp, bit [31:0] data);
