@@ -31,8 +31,9 @@ Register map            ``hf_tb_regs.svh``,      Every offset, field and code re
 Route tables            ``hf_route_gen.svh``     Backbone-like IPv4 and IPv6 prefix mixes from
                                                  the seed
 Reference model         ``hf_ref_model.svh``     Per-length prefix sets with one version per
-                                                 command, next hops, ECMP, statuses, pool use
-                                                 and readback values
+                                                 command, next hops, ECMP, statuses, pool use,
+                                                 readback values, interrupt causes, and error
+                                                 records and counts of injected upsets
 Scoreboard              ``hf_scoreboard.svh``    Results against the versions inside each
                                                  lookup's flight window
 Assertions              ``hf_top_sva.sv``        Handshakes, reset, latency and idle slots
@@ -132,6 +133,18 @@ On the register port, a read must be answered in the cycle after its address
 is accepted, and a write response must follow within two cycles of the later
 of its address and data handshakes.
 
+Waits
+-----
+
+No test waits a fixed number of cycles for its commands. A wait for a
+completion or for the testbench to go idle fails only when no completion has
+arrived for four times the longest budget among the commands queued or
+outstanding. Every command has the budget of a /0 change (Henna-FIB interface
+specification, section "Timing budgets"), and a route change shorter than the
+level-16 stride has 8 cycles more for each level-16 word that its prefix
+covers. Completions arrive in command order, so a long queue passes as long as
+its commands keep completing.
+
 Assertions
 ----------
 
@@ -167,9 +180,11 @@ Test                       Checks                                       Cover po
 ========================== ============================================ ===============================
 ``smoke``                  Initialization, one next hop, one /8, one    First command, first hit
                            lookup stream
-``prefix_lengths``         /0 to /32 and /33 in IPv4 tables, /0 to /65  Every length added, modified
-                           in IPv6 tables, nested on one base and       and deleted in each table,
-                           spread, added, modified and deleted          BAD_ARG one bit past the width
+``prefix_lengths``         Every length /0 to /32 and /33 nested on     Every length added, modified
+                           one base in an IPv4 table, /0 to /64 and     and deleted in each family and
+                           /65 in an IPv6 table, and lengths at and     table, BAD_ARG one bit past
+                           one past each level spread in the other two  the width
+                           tables, added, modified and deleted
 ``split_deep``             /32 added under a /16 leaf with lookups      Split over two levels, collapse
                            streaming through the /16                    back to level 16
 ``delete_replacement``     Deletes whose replacement lies inside and    Replacement inside, above,
@@ -209,12 +224,18 @@ Test                       Checks                                       Cover po
                            beat size 2, read bursts                     bursts
 ``cpl_pop_empty``          CPL_LO and CPL_HI reads on an empty FIFO     Empty pop removes nothing
 ``csr_regs``               Reset values, read-write fields, byte        Every register offset of the
-                           strobes, read-only and unmapped addresses,   header
-                           counters and COUNTER_CLEAR
-``irq_causes``             Each cause alone, W1C and level behaviour,   Every cause but ERRLOG
-                           enable masking
-``ecc_double_chunk``       Double-bit upset in a level-16 chunk-ID      ERROR action, ECC_ERROR
-                           entry                                        status, error log
+                           strobes, unmapped addresses, counters and    header read and written,
+                           COUNTER_CLEAR, then two writes to each       every register unchanged and
+                           read-only register with completions waiting  neither FIFO popped by a write
+                           and an error record logged                   to a read-only register
+``irq_causes``             Each cause set, masked, written with 1       Every cause in ``INT_STATUS``
+                           with and without byte strobe 0, and raised   and ``irq_o`` against the model
+                           again (INIT_DONE by a second reset, WIN_ERROR
+                           by a read burst, ERRLOG by upsets in a hot
+                           level-16 word)
+``ecc_double_chunk``       Double-bit upset in a level-16 chunk-ID      ERROR action in both families,
+                           entry of an IPv4 table, then of an IPv6      ECC_ERROR status, error log
+                           table
 ``ecc_single``             Single-bit upsets in entries, headers and    Correction, ERR_SINGLE,
                            next hops                                    one log record per word
 ``ecc_log_overflow``       Twenty single-bit upsets found by the        ERR_OVFL, 16 records, source
@@ -247,6 +268,14 @@ Test                       Checks                                       Cover po
                            upset in another group word, a group write   a new error logged once the
                            over the failing word and a new double-bit   rewritten word was scrubbed
                            upset in it                                  clean
+``errlog_rewrite``         Single-bit upset of a hammered level-16      The record and one count in the
+                           word at a random point of a modify that      log 72 cycles after the upset,
+                           rewrites the word, then a further modify,    against the model, no record
+                           16 rounds                                    after the further modify
+``errlog_hold_upset``      Single-bit upset of a hammered level-16      Two records and ERR_SINGLE of 2
+                           word and a second one 1 to 63 cycles (one    against the model in every
+                           round 100) after the first one's repair,     round
+                           16 rounds
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
 ``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record
@@ -399,7 +428,8 @@ Coverage
 ``make coverage``, a step of ``make ci``, runs the test list, the unit tests
 and the random start runs in Verilator, in the reduced configuration, and
 reports the line and branch coverage of ``rtl/`` and the bins of the cover
-points. Line and branch coverage must each reach 90%. The method, the
+points. Line and branch coverage must each reach 90%, and every bin of the
+cover points must be hit. The method, the
 exclusions and the outputs are described in ``dv/coverage/README.rst``.
 
 The cover points of the tests above are the covergroups of
@@ -419,13 +449,17 @@ Covergroup          Bins                                        Sampled from
 ``cg_route_table``  ADD, DELETE and MODIFY crossed with each     Completion, OK
                     table
 ``cg_readback``     Every array code                            READBACK with OK
-``cg_result``       Action crossed with the table family,       Lookup result that
-                    matched length by level crossed with the    matched the model
-                    family, one or several candidate versions
+``cg_result_ipv4``  Action, matched length by level to 32, one  Lookup result of an
+                    or several candidate versions               IPv4 table that
+                                                                matched the model
+``cg_result_ipv6``  Action, matched length by level to 64, one  Lookup result of an
+                    or several candidate versions               IPv6 table that
+                                                                matched the model
 ``cg_register``     Every register offset and an unmapped one,  Register transfer
                     crossed with read and write, OKAY and
                     SLVERR
 ``cg_interrupt``    Every interrupt cause                       INT_STATUS read
+                                                                with the cause set
 ``cg_window``       Burst length, write and read crossed with   Window burst
                     the response, ``cmd_wready_o`` low in a
                     burst
@@ -457,6 +491,16 @@ Measurement                      Test                              Limit        
 ``default_route_change``         ``meas_default_change``           20,000 cycles   Delete, add and modify of /0 over
                                                                                    496 level-24 and 240 level-32
                                                                                    chunks
+``change1_route``                ``meas_change_short.full``        none            Modify, delete down to /0 and add
+                                                                                   of a /1 over a /8 and 1,024
+                                                                                   inheriting level-24 chunks, worst
+                                                                                   of three, a quarter of the
+                                                                                   uniform lookups moved under the
+                                                                                   /8 (long list)
+``change8_route_short``          ``meas_change_short.full``        20,000 cycles   Modify, delete down to the /1 and
+                                                                                   add of the /8 of that run, over
+                                                                                   256 level-24 and 3,584 level-32
+                                                                                   chunks (long list)
 ``change8_route``                ``meas_change8``                  20,000 cycles   Modify, delete down to /0 and add
                                                                                    of a /8, worst of six, over 120
                                                                                    inheriting level-24 and 240
@@ -491,6 +535,13 @@ Measurement                      Test                              Limit        
                                                                                    uniform IPv4 lookups in another
                                                                                    table
 ================================ ================================= =============== ==================================
+
+The specification sets no limit for a change of a /1 to /15 route and gives
+its expected time instead, T = 3.9 W + 2 C cycles for W level-16 words and C
+inheriting chunks. ``meas_change_short`` prints T beside each of its two
+figures (``change1_route_expected``, ``change8_route_short_expected``) and
+fails only on the /8, which it holds to the /0 budget as ``meas_change8``
+does.
 
 A modify-rate run of 100,000 commands stops sending after 2,400,000 cycles,
 so that it ends before the testbench watchdog. It then prints the rate over

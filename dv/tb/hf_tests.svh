@@ -68,6 +68,8 @@ class hf_tests;
       "scrub_churn": scrub_churn();
       "hammered_upset": hammered_upset();
       "errlog": errlog_repeat_upset();
+      "errlog_rewrite": errlog_rewrite();
+      "errlog_hold_upset": errlog_hold_upset();
       "freelist_upset": freelist_upset();
       "free_chunk_double": free_chunk_double();
       "small_tables": small_tables();
@@ -169,8 +171,8 @@ class hf_tests;
   // ===========================================================================
 
   task prefix_lengths();
-    int unsigned v4_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33};
-    int unsigned v6_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65};
+    int unsigned v4_spread[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33};
+    int unsigned v6_spread[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65};
     hf_route_t added[$];
     lookups_on(4'b1111);
     env.bring_up(4'b1100);
@@ -178,8 +180,13 @@ class hf_tests;
     for (int t = 0; t < 4; t++) begin
       bit [63:0] base = {$urandom, $urandom};
       int unsigned lengths[$];
-      if (t < 2) foreach (v4_lengths[i]) lengths.push_back(v4_lengths[i]);
-      else foreach (v6_lengths[i]) lengths.push_back(v6_lengths[i]);
+
+      // Every length in the nested tables, where a short prefix's range is mostly
+      // covered by the longer ones, and a sample in the spread tables
+      if (t % 2 == 0) for (int length = 0; length <= (t < 2 ? 33 : 65); length++)
+        lengths.push_back(length);
+      else if (t < 2) foreach (v4_spread[i]) lengths.push_back(v4_spread[i]);
+      else foreach (v6_spread[i]) lengths.push_back(v6_spread[i]);
       foreach (lengths[i]) begin
         // Tables 0 and 2 nest every length on one base, tables 1 and 3 spread them
         bit [63:0] prefix = (t % 2 == 0) ? base : {$urandom, $urandom};
@@ -1543,6 +1550,38 @@ class hf_tests;
     bfm.rd(hf_regs::STATUS, value);
     env.check((value & hf_regs::ST_ERRLOG_EMPTY) != 0, "ERRLOG_CLEAR left records");
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    ecc_double_ipv6();
+  endtask
+
+  // The same upset in the level-16 pivot of an IPv6 /32 in table 2
+  task ecc_double_ipv6();
+    bit [63:0] prefix = 64'h2001_0db8_0000_0000;
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    hf_cmd c;
+    int unsigned errors_before;
+    env.set_table_cfg(hf_dpi_cfg_ipv6(2));
+    env.run(env.add(2, prefix, 32, 9));
+    env.run(env.add(2, 64'h2001_0000_0000_0000, 16, 10));
+    lookups_on(4'b0101);
+    hot(2, prefix, 16);
+    c = env.readback(hf_regs::ARR_ENT[0], 16'h2001, 2);
+    expect_readback(c, "IPv6 pivot entry");
+    env.wait_idle();
+    find_level16_word(2, 16'h2001, c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 2001::/16 in table 2 not found through the backdoor");
+    if (!found) return;
+    errors_before = env.sb.action_count[3];
+    hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L16, bank, row, 22 + 1, 22 + 9);
+    model.poisoned16[{2'd2, 14'h2001>>2}]   = 1;
+    env.sb.poison_time[{2'd2, 14'h2001>>2}] = vif.cycle;
+    env.cycles(2000);
+    env.check(env.sb.action_count[3] > errors_before, "no ERROR result from the IPv6 word");
+    expect_status(env.add(2, 64'h2001_0db8_0100_0000, 40, 11), hf_regs::S_ECC_ERROR,
+                  "add below the IPv6 word");
+    env.wait_idle();
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_ERRLOG_CLEAR);
   endtask
 
   task ecc_single();
@@ -2724,6 +2763,133 @@ class hf_tests;
     expect_records('{persistent_id}, "after a new double-bit error in the rewritten word");
     bfm.wr(hf_regs::SCRUB_RATE, 0);
     env.wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Error log outcomes of one upset
+  // ===========================================================================
+
+  // Level-16 word of 10.68/14, read by every lookup, with 10.69/16 and 10.70/16
+  // in two of its lanes
+  task hot_word_setup(output int unsigned bank, output int unsigned row, output bit found);
+    bit [63:0] parent = v4(10, 70, 0, 0);
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, parent, 16, 1));
+    env.run(env.add(0, v4(10, 70, 20, 0), 24, 2));
+    env.run(env.add(0, v4(10, 69, 0, 0), 16, 3));
+    env.wait_idle();
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
+    expect_readback(c, "pivot entry");
+    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    clear_errors();
+    env.cycles(200);
+  endtask
+
+  // An upset of the word at a random point of a modify that rewrites it. Every
+  // lookup reads the word, so the upset is reported at once, and its record
+  // must be in the log 64 cycles after that read, whether the command's write
+  // comes before or after it. A further rewrite must not bring a second record.
+  task errlog_rewrite();
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    hf_cmd c;
+    int unsigned rewritten_first = 0;
+    lookups_on();
+    hot_word_setup(bank, row, found);
+    if (!found) return;
+    for (int round = 0; round < 64 && (round < 16 || rewritten_first < 4); round++) begin
+      int unsigned delay = $urandom_range(300);
+      hf_mem_backdoor_pkg::word_t clean;
+      hf_mem_backdoor_pkg::word_t upset;
+      hf_mem_backdoor_pkg::word_t now;
+      bit raced = 0;
+      bit changed = 0;
+      string what;
+      clear_errors();
+      c = env.modify(0, v4(10, 69, 0, 0), 16, 4 + round % 8);
+      env.cycles(delay);
+      clean = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, $urandom_range(87));
+      upset = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+
+      // A write in the next cycle can remove the upset before any read
+      @(posedge vif.clk);
+      raced = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row) != upset;
+      if (!raced) model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+
+      // Whether the command's write or the repair removed the upset first
+      for (int cycle = 0; cycle < 70; cycle++) begin
+        @(posedge vif.clk);
+        now = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+        if (!changed && now != upset) begin
+          changed = 1;
+          if (now != clean) rewritten_first++;
+        end
+      end
+      what = $sformatf("round %0d, 72 cycles after an upset %0d cycles behind a modify of its word",
+                       round, delay);
+      if (raced) begin
+        bit [31:0] records[$];
+        env.note($sformatf("round %0d: the word was rewritten in the cycle after its upset",
+                           round));
+        drain_errlog(records);
+        env.check(records.size() <= 1, $sformatf("%0d error records %s", records.size(), what));
+        if (records.size() == 1) model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+        model.errlog_clear();
+      end else begin
+        expect_errlog(what);
+      end
+      env.run(c);
+      env.run(env.modify(0, v4(10, 69, 0, 0), 16, 12 + round % 4));
+      env.cycles(300);
+      expect_errlog($sformatf("round %0d, after a further modify of the word", round));
+    end
+    env.note($sformatf("%0d rounds had the upset removed by the command's write before any repair",
+                       rewritten_first));
+    env.check(rewritten_first != 0, "no round had the command's write before the repair");
+    check_path(0, v4(10, 70, 20, 0), 1);
+  endtask
+
+  // A second upset of a word 1 to 63 cycles after the repair of its first one
+  // is a new upset and must be logged and counted once, like the first
+  task errlog_hold_upset();
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    int unsigned delays[] = '{1, 2, 3, 5, 8, 13, 20, 32, 40, 50, 63, 0, 0, 0, 0, 100};
+    hf_mem_backdoor_pkg::word_t original;
+    longint unsigned repaired_at;
+    lookups_on();
+    hot_word_setup(bank, row, found);
+    if (!found) return;
+    original = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+    foreach (delays[round]) begin
+      int unsigned delay = delays[round] != 0 ? delays[round] : 1 + $urandom_range(62);
+      string what = $sformatf("round %0d, second upset %0d cycles after the first repair", round,
+                              delay);
+      clear_errors();
+      env.cycles(200);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, $urandom_range(43));
+      model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+      wait_repair(hf_pkg::ARR_ENT_L16, bank, row, original, 3000, repaired_at);
+      while (vif.cycle < repaired_at + delay) @(posedge vif.clk);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, 44 + $urandom_range(43));
+      model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+      wait_repair(hf_pkg::ARR_ENT_L16, bank, row, original, 3000, repaired_at);
+      env.cycles(3000);
+      expect_errlog(what);
+    end
+    check_path(0, v4(10, 70, 20, 0), 1);
   endtask
 
   // ===========================================================================
