@@ -233,6 +233,8 @@ Test                       Checks                                       Cover po
                            again (INIT_DONE by a second reset, WIN_ERROR
                            by a read burst, ERRLOG by upsets in a hot
                            level-16 word)
+``irq_win_error_read``     Read bursts on the command window, with      WIN_ERROR set by each read
+                           WIN_ERROR enabled and cleared between them   burst, against the model
 ``ecc_double_chunk``       Double-bit upset in a level-16 chunk-ID      ERROR action in both families,
                            entry of an IPv4 table, then of an IPv6      ECC_ERROR status, error log
                            table
@@ -271,7 +273,9 @@ Test                       Checks                                       Cover po
 ``errlog_rewrite``         Single-bit upset of a hammered level-16      The record and one count in the
                            word at a random point of a modify that      log 72 cycles after the upset,
                            rewrites the word, then a further modify,    against the model, no record
-                           16 rounds                                    after the further modify
+                           16 rounds or more, until the command's       after the further modify
+                           write has removed the upset before its
+                           repair in four of them
 ``errlog_hold_upset``      Single-bit upset of a hammered level-16      Two records and ERR_SINGLE of 2
                            word and a second one 1 to 63 cycles (one    against the model in every
                            round 100) after the first one's repair,     round
