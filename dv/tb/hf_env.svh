@@ -269,9 +269,9 @@ class hf_env;
     return 4 * longest;
   endfunction
 
-  // Cycles since the last completion or reset, and whether the wait must give up.
-  // The limit is worked out again only when the count reaches it, because the
-  // queues can hold thousands of beats.
+  // One cycle of a wait: cycles since the last completion or reset, and
+  // whether the wait must give up. The limit is worked out again only when the
+  // count reaches it, because the queues can hold thousands of beats.
   task progress_step(ref longint unsigned stalled, ref longint unsigned limit,
                      ref int unsigned seen, ref int unsigned resets, output bit give_up);
     @(posedge vif.clk);
@@ -293,8 +293,17 @@ class hf_env;
     longint unsigned limit = stall_limit();
     int unsigned seen = bfm.completions;
     int unsigned resets = vif.reset_count;
-    bit give_up = 0;
-    while (!c.done && !give_up) progress_step(stalled, limit, seen, resets, give_up);
+    while (!c.done) begin
+      @(posedge vif.clk);
+      if (bfm.completions != seen || vif.reset_count != resets) begin
+        seen    = bfm.completions;
+        resets  = vif.reset_count;
+        stalled = 0;
+      end else if (++stalled >= limit) begin
+        limit = stall_limit();
+        if (stalled >= limit) break;
+      end
+    end
     check(c.done, $sformatf(
           "command %s not completed, no completion in the last %0d cycles", c.describe(), stalled));
   endtask
@@ -315,8 +324,17 @@ class hf_env;
     longint unsigned limit = stall_limit();
     int unsigned seen = bfm.completions;
     int unsigned resets = vif.reset_count;
-    bit give_up = 0;
-    while (!bfm.idle() && !give_up) progress_step(stalled, limit, seen, resets, give_up);
+    while (!bfm.idle()) begin
+      @(posedge vif.clk);
+      if (bfm.completions != seen || vif.reset_count != resets) begin
+        seen    = bfm.completions;
+        resets  = vif.reset_count;
+        stalled = 0;
+      end else if (++stalled >= limit) begin
+        limit = stall_limit();
+        if (stalled >= limit) break;
+      end
+    end
     check(bfm.idle(), $sformatf(
           "%0d beats and %0d commands still pending, no completion in the last %0d cycles",
           bfm.beat_q.size(),
