@@ -464,9 +464,9 @@ Covergroup          Bins                                        Sampled from
                     SLVERR
 ``cg_interrupt``    Every interrupt cause                       INT_STATUS read
                                                                 with the cause set
-``cg_window``       Burst length, write and read crossed with   Window burst
-                    the response, ``cmd_wready_o`` low in a
-                    burst
+``cg_window``       Burst length, write with OKAY and SLVERR,   Window burst
+                    read with SLVERR (a read is never answered
+                    OKAY), ``cmd_wready_o`` low in a burst
 ``cg_errlog``       Record source crossed with single and       ERRLOG_LO read
                     double, array group
 ``cg_reset``        Reset during initialization and with        Reset assertion

@@ -34,7 +34,10 @@ def tool(variable, default):
 
 def run(command, log=None):
     command = [str(c) for c in command]
-    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+    except FileNotFoundError:
+        sys.exit(f"FAIL cannot run {command[0]}")
     if log is not None:
         log.write_text("# " + " ".join(shlex.quote(c) for c in command) + "\n"
                        + result.stdout + result.stderr)

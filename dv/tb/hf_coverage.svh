@@ -292,7 +292,14 @@ class hf_coverage;
     cp_response: coverpoint error {bins okay = {0}; bins slverr = {1};}
     cp_stalled: coverpoint stalled {bins flowing = {0}; bins wready_low = {1};}
     cp_kind: coverpoint read {bins write = {0}; bins read = {1};}
-    x_kind_response: cross cp_kind, cp_response;
+
+    // A read burst is always answered with SLVERR, so the kind and response are
+    // binned together without a read with OKAY
+    cp_kind_response: coverpoint {read, error} {
+      bins write_okay = {2'b00};
+      bins write_slverr = {2'b01};
+      bins read_slverr = {2'b11};
+    }
   endgroup
 
   // ===========================================================================
