@@ -230,9 +230,8 @@ Test                       Checks                                       Cover po
                            and an error record logged                   to a read-only register
 ``irq_causes``             Each cause set, masked, written with 1       Every cause in ``INT_STATUS``
                            with and without byte strobe 0, and raised   and ``irq_o`` against the model
-                           again (INIT_DONE by a second reset, WIN_ERROR
-                           by a read burst, ERRLOG by upsets in a hot
-                           level-16 word)
+                           again (INIT_DONE by a second reset, ERRLOG
+                           by upsets in a hot level-16 word)
 ``irq_win_error_read``     Read bursts on the command window, with      WIN_ERROR set by each read
                            WIN_ERROR enabled and cleared between them   burst, against the model
 ``ecc_double_chunk``       Double-bit upset in a level-16 chunk-ID      ERROR action in both families,
