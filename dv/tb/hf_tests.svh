@@ -57,6 +57,7 @@ class hf_tests;
       "cpl_pop_empty": cpl_pop_empty();
       "csr_regs": csr_regs();
       "irq_causes": irq_causes();
+      "irq_win_error_read": irq_win_error_read();
       "ecc_double_chunk": ecc_double_chunk();
       "ecc_single": ecc_single();
       "ecc_log_overflow": ecc_log_overflow();
@@ -67,6 +68,8 @@ class hf_tests;
       "scrub_churn": scrub_churn();
       "hammered_upset": hammered_upset();
       "errlog": errlog_repeat_upset();
+      "errlog_rewrite": errlog_rewrite();
+      "errlog_hold_upset": errlog_hold_upset();
       "freelist_upset": freelist_upset();
       "free_chunk_double": free_chunk_double();
       "small_tables": small_tables();
@@ -168,8 +171,8 @@ class hf_tests;
   // ===========================================================================
 
   task prefix_lengths();
-    int unsigned v4_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33};
-    int unsigned v6_lengths[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65};
+    int unsigned v4_spread[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33};
+    int unsigned v6_spread[] = '{0, 8, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65};
     hf_route_t added[$];
     lookups_on(4'b1111);
     env.bring_up(4'b1100);
@@ -177,8 +180,13 @@ class hf_tests;
     for (int t = 0; t < 4; t++) begin
       bit [63:0] base = {$urandom, $urandom};
       int unsigned lengths[$];
-      if (t < 2) foreach (v4_lengths[i]) lengths.push_back(v4_lengths[i]);
-      else foreach (v6_lengths[i]) lengths.push_back(v6_lengths[i]);
+
+      // Every length in the nested tables, where a short prefix's range is mostly
+      // covered by the longer ones, and a sample in the spread tables
+      if (t % 2 == 0) for (int length = 0; length <= (t < 2 ? 33 : 65); length++)
+        lengths.push_back(length);
+      else if (t < 2) foreach (v4_spread[i]) lengths.push_back(v4_spread[i]);
+      else foreach (v6_spread[i]) lengths.push_back(v6_spread[i]);
       foreach (lengths[i]) begin
         // Tables 0 and 2 nest every length on one base, tables 1 and 3 spread them
         bit [63:0] prefix = (t % 2 == 0) ? base : {$urandom, $urandom};
@@ -1182,7 +1190,92 @@ class hf_tests;
               ));
     bfm.rd(hf_regs::FIFO_LEVEL, value);
     env.check(value == 0, $sformatf("FIFO_LEVEL %h when idle", value));
+    read_only_writes();
     src.enabled = 1;
+  endtask
+
+  // Every register that reads without side effects
+  task read_registers(ref bit [31:0] values[int unsigned]);
+    int unsigned plain[] = '{
+        hf_regs::ID, hf_regs::CONFIG, hf_regs::STATUS, hf_regs::TABLE_CFG, hf_regs::INT_STATUS,
+        hf_regs::INT_ENABLE, hf_regs::FIFO_LEVEL, hf_regs::CPL_LO, hf_regs::ERRLOG_LO,
+        hf_regs::ERR_SINGLE, hf_regs::ERR_DOUBLE, hf_regs::ERR_OVFL, hf_regs::SCRUB_RATE,
+        hf_regs::CMD_DONE, hf_regs::CMD_FAILED, hf_regs::LOOKUPS, hf_regs::PLAN_RESTARTS,
+        hf_regs::POOL_FREE[1], hf_regs::POOL_FREE[2], hf_regs::POOL_FREE[3],
+        hf_regs::POOL_FREE[4], hf_regs::POOL_FREE[5], hf_regs::POOL_FREE[6]
+    };
+    values.delete();
+    foreach (plain[i]) begin
+      bit [31:0] value;
+      bfm.rd(plain[i], value);
+      values[plain[i]] = value;
+    end
+  endtask
+
+  // Writes to read-only registers, with completions waiting and an error record
+  // logged, must leave every register as it was and pop neither FIFO
+  task read_only_writes();
+    int unsigned read_only[] = '{
+        hf_regs::ID, hf_regs::CONFIG, hf_regs::STATUS, hf_regs::FIFO_LEVEL, hf_regs::CPL_LO,
+        hf_regs::CPL_HI, hf_regs::ERRLOG_LO, hf_regs::ERRLOG_HI, hf_regs::ERR_SINGLE,
+        hf_regs::ERR_DOUBLE, hf_regs::ERR_OVFL, hf_regs::CMD_DONE, hf_regs::CMD_FAILED,
+        hf_regs::LOOKUPS, hf_regs::PLAN_RESTARTS, hf_regs::POOL_FREE[1], hf_regs::POOL_FREE[2],
+        hf_regs::POOL_FREE[3], hf_regs::POOL_FREE[4], hf_regs::POOL_FREE[5],
+        hf_regs::POOL_FREE[6]
+    };
+    hf_pkg::hf_array_e nh_array = hf_pkg::ARR_NH;
+    bit [31:0] earlier[int unsigned];
+    bit [31:0] later[int unsigned];
+    bit [31:0] patterns[2] = '{32'hffff_ffff, $urandom};
+    bit [1:0] resp;
+    longint unsigned t;
+    hf_cmd c;
+    if (!hf_mem_backdoor_pkg::exists(nh_array, 1)) begin
+      env.check(0, "next-hop bank 1 not registered with the backdoor");
+      return;
+    end
+    src.enabled = 1;
+    env.cycles(200);
+    src.enabled = 0;
+    env.drain_enabled = 0;
+
+    // A command read finds the upset, and its completion stays in the FIFO
+    hf_mem_backdoor_pkg::flip(nh_array, 1, 0, 4);
+    model.error_logged(hf_pkg::ARR_NH, 1, 0, 0);
+    c = env.readback(hf_regs::ARR_NH, 1);
+    void'(env.issue(env.make(8'h51)));
+    env.cycles(400);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL | hf_regs::INT_ERRLOG |
+           hf_regs::INT_CMD_ERROR);
+    env.cycles(40);
+    read_registers(earlier);
+    env.check((earlier[hf_regs::CPL_LO] & hf_regs::CPL_VALID) != 0 &&
+              (earlier[hf_regs::ERRLOG_LO] & hf_regs::ERRLOG_VALID) != 0, $sformatf(
+              "no completion or no error record waiting: CPL_LO %h ERRLOG_LO %h",
+              earlier[hf_regs::CPL_LO], earlier[hf_regs::ERRLOG_LO]));
+
+    foreach (read_only[i]) begin
+      foreach (patterns[p]) begin
+        bfm.csr_write(read_only[i], patterns[p], resp, 4'hf, -1, t);
+        env.check(resp == 0, $sformatf("write to read-only %h gave response %0d", read_only[i],
+                                       resp));
+        env.cycles(2);
+        read_registers(later);
+        foreach (earlier[a]) begin
+          env.check(later[a] == earlier[a], $sformatf(
+                    "register %h reads %h after a write of %h to read-only %h, before %h", a,
+                    later[a], patterns[p], read_only[i], earlier[a]));
+        end
+        env.check(vif.irq === 1'b1, $sformatf("irq_o dropped by a write to read-only %h",
+                                              read_only[i]));
+      end
+    end
+
+    // The completions and the record are still there, in full
+    env.drain_enabled = 1;
+    env.wait_idle();
+    expect_readback(c, "next hop read through its upset");
+    expect_errlog("after writes to read-only registers");
   endtask
 
   // ===========================================================================
@@ -1194,72 +1287,167 @@ class hf_tests;
     env.check(vif.irq === level, $sformatf("irq_o %b, expected %b: %s", vif.irq, level, what));
   endtask
 
-  task irq_causes();
+  // INT_STATUS and irq_o against the model, with every command sent completed
+  task expect_causes(string what);
     bit [31:0] value;
+    bit waiting;
+    bit [31:0] expected;
+    env.cycles(3);
+    waiting  = bfm.outstanding.size() != 0;
+    expected = model.int_status(waiting);
+    bfm.rd(hf_regs::INT_STATUS, value);
+    env.check(value == expected, $sformatf("INT_STATUS %h, the model gives %h: %s", value, expected,
+                                           what));
+    env.check(vif.irq === model.irq(waiting), $sformatf(
+              "irq_o %b with INT_ENABLE %h, the model gives %b: %s", vif.irq, model.int_enable,
+              model.irq(waiting), what));
+  endtask
+
+  // Enabled, masked, cleared by a write of 1 and left by one without byte strobe 0
+  task cause_cycle(bit [31:0] cause, bit level_cause, string name);
     bit [1:0] resp;
     longint unsigned t;
+    bfm.wr(hf_regs::INT_ENABLE, cause);
+    expect_causes({name, " set and enabled"});
+    env.check(vif.irq === 1'b1, {name, ": irq_o low with the cause set and enabled"});
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL & ~cause);
+    expect_causes({name, " masked"});
+    bfm.csr_write(hf_regs::INT_STATUS, cause, resp, 4'b1110, -1, t);
+    expect_causes({name, " written with 1 without byte strobe 0"});
+    bfm.wr(hf_regs::INT_ENABLE, cause);
+    bfm.wr(hf_regs::INT_STATUS, cause);
+    expect_causes({name, level_cause ? " written with 1, a level cause" : " cleared"});
+  endtask
+
+  // A read burst on the window is answered with SLVERR, which sets WIN_ERROR
+  task irq_win_error_read();
+    lookups_on();
+    env.bring_up();
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE);
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_WIN_ERROR);
+    expect_causes("before the read burst");
+    bfm.window_read(4'd3, 8'd1);
+    expect_causes("after a read burst");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
+    expect_causes("WIN_ERROR cleared");
+    bfm.window_read(4'd5, 8'd0);
+    expect_causes("after a second read burst");
+    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+  endtask
+
+  // One single-bit upset in a word that lookups read all the time, predicted logged once
+  task hot_upset(int unsigned bank, int unsigned row, int unsigned bit_index);
+    hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, bit_index);
+    model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+    env.cycles(3000);
+  endtask
+
+  // Error records and counters against the model; the records are drained from both
+  task expect_errlog(string what);
+    bit [31:0] records[$];
+    bit [31:0] expected[$] = model.errlog;
+    bit [31:0] value;
+    drain_errlog(records);
+    env.check(records.size() == expected.size(), $sformatf(
+              "%0d error records %s, the model gives %0d: %p", records.size(), what,
+              expected.size(), records));
+    foreach (expected[i]) begin
+      int found[$] = records.find_first_index(r) with (r == expected[i]);
+      env.check(found.size() != 0, $sformatf("no error record %h %s, records %p", expected[i],
+                                             what, records));
+      if (found.size() != 0) records.delete(found[0]);
+    end
+    model.errlog_clear();
+    bfm.rd(hf_regs::ERR_SINGLE, value);
+    env.check(value == model.err_single, $sformatf("ERR_SINGLE reads %0d %s, the model gives %0d",
+                                                   value, what, model.err_single));
+    bfm.rd(hf_regs::ERR_DOUBLE, value);
+    env.check(value == model.err_double, $sformatf("ERR_DOUBLE reads %0d %s, the model gives %0d",
+                                                   value, what, model.err_double));
+    bfm.rd(hf_regs::ERR_OVFL, value);
+    env.check(value == model.err_ovfl, $sformatf("ERR_OVFL reads %0d %s, the model gives %0d",
+                                                 value, what, model.err_ovfl));
+  endtask
+
+  task irq_causes();
+    int unsigned bank;
+    int unsigned row;
+    bit [21:0] pivot;
     lookups_on();
     env.bring_up();
     env.drain_enabled = 0;
     bfm.wr(hf_regs::INT_ENABLE, 0);
-    expect_irq(0, "no cause enabled");
-    bfm.rd(hf_regs::INT_STATUS, value);
-    env.check(value == hf_regs::INT_INIT_DONE, $sformatf("INT_STATUS after initialization %h", value
-              ));
+    expect_causes("after initialization, no cause enabled");
+    cause_cycle(hf_regs::INT_INIT_DONE, 0, "INIT_DONE");
 
-    // INIT_DONE, W1C
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_INIT_DONE);
-    expect_irq(1, "INIT_DONE enabled");
-    bfm.csr_write(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE, resp, 4'b1110, -1, t);
-    expect_irq(1, "W1C without byte strobe 0");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_INIT_DONE);
-    expect_irq(0, "INIT_DONE cleared");
+    // INIT_DONE raised again by the reset of the upset setup
+    env.drain_enabled = 1;
+    ecc_setup(bank, row, pivot);
+    env.drain_enabled = 0;
+    bfm.wr(hf_regs::INT_ENABLE, 0);
+    expect_causes("INIT_DONE after a second reset");
+    cause_cycle(hf_regs::INT_INIT_DONE, 0, "INIT_DONE after a second reset");
 
     // CPL_AVAIL follows the FIFO and ignores writes
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
     void'(env.readback(hf_regs::ARR_NH, 0));
     env.cycles(200);
-    expect_irq(1, "completion waiting");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CPL_AVAIL);
-    expect_irq(1, "CPL_AVAIL ignores W1C");
-    bfm.wr(hf_regs::INT_ENABLE, 0);
-    expect_irq(0, "CPL_AVAIL masked");
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    cause_cycle(hf_regs::INT_CPL_AVAIL, 1, "CPL_AVAIL");
     bfm.drain_once();
-    expect_irq(0, "completion FIFO emptied");
+    expect_causes("completion FIFO emptied");
+    void'(env.readback(hf_regs::ARR_NH, 1));
+    env.cycles(200);
+    expect_causes("CPL_AVAIL raised again");
+    bfm.drain_once();
 
-    // CMD_ERROR, W1C
+    // CMD_ERROR, set by a failed completion only
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CMD_ERROR);
     void'(env.readback(hf_regs::ARR_NH, 0));
     env.cycles(200);
     bfm.drain_once();
-    expect_irq(0, "OK completion sets no CMD_ERROR");
+    expect_causes("OK completion");
     void'(env.issue(env.make(8'h42)));
     env.cycles(200);
-    expect_irq(1, "BAD_OPCODE completion");
     bfm.drain_once();
-    expect_irq(1, "CMD_ERROR stays after the pop");
+    expect_causes("BAD_OPCODE completion, popped");
+    cause_cycle(hf_regs::INT_CMD_ERROR, 0, "CMD_ERROR");
+    void'(env.add(0, v4(10, 1, 0, 0), 16, 4));
+    env.cycles(200);
+    bfm.drain_once();
+    expect_causes("CMD_ERROR raised again by EXISTS");
     bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_CMD_ERROR);
-    expect_irq(0, "CMD_ERROR cleared");
 
-    // WIN_ERROR, W1C
-    bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_WIN_ERROR);
+    // WIN_ERROR, from partial-strobe beats
     bfm.min_burst_beats = 1;
     bfm.max_burst_beats = 1;
     bfm.push_junk(8'h0f);
     env.wait_idle();
-    expect_irq(1, "SLVERR on the window");
-    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
-    expect_irq(0, "WIN_ERROR cleared");
     bfm.min_burst_beats = 4;
     bfm.max_burst_beats = 32;
+    cause_cycle(hf_regs::INT_WIN_ERROR, 0, "WIN_ERROR");
+    bfm.min_burst_beats = 1;
+    bfm.max_burst_beats = 1;
+    bfm.push_junk(8'hf0);
+    env.wait_idle();
+    bfm.min_burst_beats = 4;
+    bfm.max_burst_beats = 32;
+    expect_causes("WIN_ERROR raised again by a second partial-strobe beat");
+    bfm.wr(hf_regs::INT_STATUS, hf_regs::INT_WIN_ERROR);
 
-    // ERRLOG stays clear without upsets
+    // ERRLOG follows the error log and ignores writes
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_ERRLOG);
-    expect_irq(0, "empty error log");
-    bfm.rd(hf_regs::INT_STATUS, value);
-    env.check(value == 0, $sformatf("INT_STATUS %h after clearing every cause", value));
+    expect_causes("empty error log");
+    hot_upset(bank, row, 22 + 3);
+    cause_cycle(hf_regs::INT_ERRLOG, 1, "ERRLOG");
+    expect_errlog("after one upset");
+    expect_causes("error log drained");
+    hot_upset(bank, row, 44 + 5);
+    expect_causes("ERRLOG raised again by a second upset");
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_ERRLOG_CLEAR);
+    expect_causes("error log emptied by ERRLOG_CLEAR");
+    expect_errlog("after ERRLOG_CLEAR");
+
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    expect_causes("every cause cleared");
     env.drain_enabled = 1;
   endtask
 
@@ -1362,6 +1550,38 @@ class hf_tests;
     bfm.rd(hf_regs::STATUS, value);
     env.check((value & hf_regs::ST_ERRLOG_EMPTY) != 0, "ERRLOG_CLEAR left records");
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    ecc_double_ipv6();
+  endtask
+
+  // The same upset in the level-16 pivot of an IPv6 /32 in table 2
+  task ecc_double_ipv6();
+    bit [63:0] prefix = 64'h2001_0db8_0000_0000;
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    hf_cmd c;
+    int unsigned errors_before;
+    env.set_table_cfg(hf_dpi_cfg_ipv6(2));
+    env.run(env.add(2, prefix, 32, 9));
+    env.run(env.add(2, 64'h2001_0000_0000_0000, 16, 10));
+    lookups_on(4'b0101);
+    hot(2, prefix, 16);
+    c = env.readback(hf_regs::ARR_ENT[0], 16'h2001, 2);
+    expect_readback(c, "IPv6 pivot entry");
+    env.wait_idle();
+    find_level16_word(2, 16'h2001, c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 2001::/16 in table 2 not found through the backdoor");
+    if (!found) return;
+    errors_before = env.sb.action_count[3];
+    hf_mem_backdoor_pkg::flip2(hf_pkg::ARR_ENT_L16, bank, row, 22 + 1, 22 + 9);
+    model.poisoned16[{2'd2, 14'h2001>>2}]   = 1;
+    env.sb.poison_time[{2'd2, 14'h2001>>2}] = vif.cycle;
+    env.cycles(2000);
+    env.check(env.sb.action_count[3] > errors_before, "no ERROR result from the IPv6 word");
+    expect_status(env.add(2, 64'h2001_0db8_0100_0000, 40, 11), hf_regs::S_ECC_ERROR,
+                  "add below the IPv6 word");
+    env.wait_idle();
+    bfm.wr(hf_regs::CTRL, hf_regs::CTRL_ERRLOG_CLEAR);
   endtask
 
   task ecc_single();
@@ -1730,17 +1950,18 @@ class hf_tests;
 
   // Cycles from acceptance of the last beat to irq_o, with the FIFO empty original
   task timed(hf_cmd c, output longint unsigned cycles_taken);
-    int unsigned guard = 0;
+    longint unsigned stalled = 0;
+    longint unsigned limit;
+    int unsigned seen = bfm.completions;
+    int unsigned resets = vif.reset_count;
+    bit give_up = 0;
     env.drain_enabled = 0;
     bfm.push(c);
-    while (c.accept_time < 0 && guard < 100000) begin
-      @(posedge vif.clk);
-      guard++;
-    end
-    while (vif.irq !== 1'b1 && guard < 100000) begin
-      @(posedge vif.clk);
-      guard++;
-    end
+    limit = env.stall_limit();
+    while (c.accept_time < 0 && !give_up) env.progress_step(stalled, limit, seen, resets, give_up);
+    stalled = 0;
+    while (vif.irq !== 1'b1 && !give_up) env.progress_step(stalled, limit, seen, resets, give_up);
+    env.check(!give_up, $sformatf("no interrupt for %s after %0d cycles", c.describe(), stalled));
     cycles_taken = vif.cycle - c.accept_time;
     env.drain_enabled = 1;
     env.run(c);
@@ -1865,7 +2086,7 @@ class hf_tests;
       void'(env.modify(0, r.prefix, 24, 1 + $urandom_range(250)));
       while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
     end
-    env.wait_idle(count * 64);
+    env.wait_idle();
     cycles_total = bfm.last_cpl_time - start;
     $display("modify rate: %0d commands in %0d cycles", count, cycles_total);
     $display("MEASURE %s %0d.%02d cycles_per_command",
@@ -2545,6 +2766,133 @@ class hf_tests;
   endtask
 
   // ===========================================================================
+  // Error log outcomes of one upset
+  // ===========================================================================
+
+  // Level-16 word of 10.68/14, read by every lookup, with 10.69/16 and 10.70/16
+  // in two of its lanes
+  task hot_word_setup(output int unsigned bank, output int unsigned row, output bit found);
+    bit [63:0] parent = v4(10, 70, 0, 0);
+    hf_cmd c;
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    env.run(env.add(0, parent, 16, 1));
+    env.run(env.add(0, v4(10, 70, 20, 0), 24, 2));
+    env.run(env.add(0, v4(10, 69, 0, 0), 16, 3));
+    env.wait_idle();
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
+    expect_readback(c, "pivot entry");
+    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
+    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    clear_errors();
+    env.cycles(200);
+  endtask
+
+  // An upset of the word at a random point of a modify that rewrites it. Every
+  // lookup reads the word, so the upset is reported at once, and its record
+  // must be in the log 64 cycles after that read, whether the command's write
+  // comes before or after it. A further rewrite must not bring a second record.
+  task errlog_rewrite();
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    hf_cmd c;
+    int unsigned rewritten_first = 0;
+    lookups_on();
+    hot_word_setup(bank, row, found);
+    if (!found) return;
+    for (int round = 0; round < 64 && (round < 16 || rewritten_first < 4); round++) begin
+      int unsigned delay = $urandom_range(300);
+      hf_mem_backdoor_pkg::word_t clean;
+      hf_mem_backdoor_pkg::word_t upset;
+      hf_mem_backdoor_pkg::word_t now;
+      bit raced = 0;
+      bit changed = 0;
+      string what;
+      clear_errors();
+      c = env.modify(0, v4(10, 69, 0, 0), 16, 4 + round % 8);
+      env.cycles(delay);
+      clean = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, $urandom_range(87));
+      upset = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+
+      // A write in the next cycle can remove the upset before any read
+      @(posedge vif.clk);
+      raced = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row) != upset;
+      if (!raced) model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+
+      // Whether the command's write or the repair removed the upset first
+      for (int cycle = 0; cycle < 70; cycle++) begin
+        @(posedge vif.clk);
+        now = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+        if (!changed && now != upset) begin
+          changed = 1;
+          if (now != clean) rewritten_first++;
+        end
+      end
+      what = $sformatf("round %0d, 72 cycles after an upset %0d cycles behind a modify of its word",
+                       round, delay);
+      if (raced) begin
+        bit [31:0] records[$];
+        env.note($sformatf("round %0d: the word was rewritten in the cycle after its upset",
+                           round));
+        drain_errlog(records);
+        env.check(records.size() <= 1, $sformatf("%0d error records %s", records.size(), what));
+        if (records.size() == 1) model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+        model.errlog_clear();
+      end else begin
+        expect_errlog(what);
+      end
+      env.run(c);
+      env.run(env.modify(0, v4(10, 69, 0, 0), 16, 12 + round % 4));
+      env.cycles(300);
+      expect_errlog($sformatf("round %0d, after a further modify of the word", round));
+    end
+    env.note($sformatf("%0d rounds had the upset removed by the command's write before any repair",
+                       rewritten_first));
+    env.check(rewritten_first != 0, "no round had the command's write before the repair");
+    check_path(0, v4(10, 70, 20, 0), 1);
+  endtask
+
+  // A second upset of a word 1 to 63 cycles after the repair of its first one
+  // is a new upset and must be logged and counted once, like the first
+  task errlog_hold_upset();
+    int unsigned bank;
+    int unsigned row;
+    bit found;
+    int unsigned delays[] = '{1, 2, 3, 5, 8, 13, 20, 32, 40, 50, 63, 0, 0, 0, 0, 100};
+    hf_mem_backdoor_pkg::word_t original;
+    longint unsigned repaired_at;
+    lookups_on();
+    hot_word_setup(bank, row, found);
+    if (!found) return;
+    original = hf_mem_backdoor_pkg::peek(hf_pkg::ARR_ENT_L16, bank, row);
+    foreach (delays[round]) begin
+      int unsigned delay = delays[round] != 0 ? delays[round] : 1 + $urandom_range(62);
+      string what = $sformatf("round %0d, second upset %0d cycles after the first repair", round,
+                              delay);
+      clear_errors();
+      env.cycles(200);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, $urandom_range(43));
+      model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+      wait_repair(hf_pkg::ARR_ENT_L16, bank, row, original, 3000, repaired_at);
+      while (vif.cycle < repaired_at + delay) @(posedge vif.clk);
+      hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, 44 + $urandom_range(43));
+      model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+      wait_repair(hf_pkg::ARR_ENT_L16, bank, row, original, 3000, repaired_at);
+      env.cycles(3000);
+      expect_errlog(what);
+    end
+    check_path(0, v4(10, 70, 20, 0), 1);
+  endtask
+
+  // ===========================================================================
   // Upsets in the level-24 free list and in a free chunk
   // ===========================================================================
 
@@ -2815,7 +3163,7 @@ class hf_tests;
       void'(env.modify(2, r.prefix, 48, 1 + $urandom_range(250)));
       while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
     end
-    env.wait_idle(count * 64);
+    env.wait_idle();
     cycles_total = bfm.last_cpl_time - start;
     $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
     $display("MEASURE %s %0d.%02d cycles_per_command",
