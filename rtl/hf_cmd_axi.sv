@@ -122,6 +122,42 @@ module hf_cmd_axi
 
   assign win_err_o = b_fire && wr_err_q;
 
+  // Every register has a default, so no branch leaves a value undefined
+  wr_state_e                  wr_state_d;
+  logic      [           7:0] wr_left_d;
+  logic                       wr_err_d;
+  logic      [BEAT_IDX_W-1:0] beat_d;
+
+  always_comb begin
+    wr_state_d = wr_state_q;
+    wr_left_d  = wr_left_q;
+    wr_err_d   = wr_err_q;
+    beat_d     = beat_q;
+
+    if (wr_state_q == WR_IDLE && aw_fire) begin
+      wr_state_d = WR_DATA;
+      wr_left_d  = awlen_i;
+      wr_err_d   = 1'b0;
+    end
+
+    if (w_fire) begin
+      if (beat_good) begin
+        beat_d = beat_q + 1'b1;
+      end else begin
+        wr_err_d = 1'b1;
+      end
+      if (wr_left_q == '0) begin
+        wr_state_d = WR_RESP;
+      end else begin
+        wr_left_d = wr_left_q - 1'b1;
+      end
+    end
+
+    if (b_fire || !(wr_state_q inside {WR_IDLE, WR_DATA, WR_RESP})) begin
+      wr_state_d = WR_IDLE;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_state_q    <= WR_IDLE;
@@ -132,46 +168,15 @@ module hf_cmd_axi
       beat_q        <= '0;
       push_q        <= 1'b0;
     end else begin
-      push_q <= 1'b0;
-
-      case (wr_state_q)
-        WR_IDLE: begin
-          if (aw_fire) begin
-            wr_state_q    <= WR_DATA;
-            wr_id_q       <= awid_i;
-            wr_left_q     <= awlen_i;
-            wr_size_bad_q <= (awsize_i != SIZE_BEAT);
-            wr_err_q      <= 1'b0;
-          end
-        end
-
-        WR_DATA: begin
-          if (w_fire) begin
-            if (beat_good) begin
-              beat_q <= beat_q + 1'b1;
-              push_q <= (beat_q == LAST_BEAT);
-            end else begin
-              wr_err_q <= 1'b1;
-            end
-
-            if (wr_left_q == '0) begin
-              wr_state_q <= WR_RESP;
-            end else begin
-              wr_left_q <= wr_left_q - 1'b1;
-            end
-          end
-        end
-
-        WR_RESP: begin
-          if (b_fire) begin
-            wr_state_q <= WR_IDLE;
-          end
-        end
-
-        default: begin
-          wr_state_q <= WR_IDLE;
-        end
-      endcase
+      wr_state_q <= wr_state_d;
+      wr_left_q  <= wr_left_d;
+      wr_err_q   <= wr_err_d;
+      beat_q     <= beat_d;
+      push_q     <= w_fire && beat_good && (beat_q == LAST_BEAT);
+      if (aw_fire) begin
+        wr_id_q       <= awid_i;
+        wr_size_bad_q <= (awsize_i != SIZE_BEAT);
+      end
     end
   end
 
@@ -198,22 +203,34 @@ module hf_cmd_axi
   assign rresp_o   = RESP_SLVERR;
   assign rlast_o   = (rd_left_q == '0);
 
+  logic       rd_active_d;
+  logic [7:0] rd_left_d;
+
+  always_comb begin
+    rd_active_d = rd_active_q;
+    rd_left_d   = rd_left_q;
+    if (arvalid_i && arready_o) begin
+      rd_active_d = 1'b1;
+      rd_left_d   = arlen_i;
+    end else if (rvalid_o && rready_i) begin
+      if (rd_left_q == '0) begin
+        rd_active_d = 1'b0;
+      end else begin
+        rd_left_d = rd_left_q - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
       rd_id_q     <= '0;
       rd_left_q   <= '0;
     end else begin
+      rd_active_q <= rd_active_d;
+      rd_left_q   <= rd_left_d;
       if (arvalid_i && arready_o) begin
-        rd_active_q <= 1'b1;
-        rd_id_q     <= arid_i;
-        rd_left_q   <= arlen_i;
-      end else if (rvalid_o && rready_i) begin
-        if (rd_left_q == '0) begin
-          rd_active_q <= 1'b0;
-        end else begin
-          rd_left_q <= rd_left_q - 1'b1;
-        end
+        rd_id_q <= arid_i;
       end
     end
   end
@@ -263,6 +280,9 @@ module hf_cmd_axi
   `HF_ASSERT(a_wready_full, wready_o |-> !(beat_q == LAST_BEAT && fifo_full))
   `HF_ASSERT(a_push_gap, push_q |=> !push_q)
   `HF_ASSERT(a_win_err_pulse, win_err_o |=> !win_err_o)
+  `HF_ASSERT(a_wr_state_legal, wr_state_q inside {WR_IDLE, WR_DATA, WR_RESP})
+  `HF_ASSERT(a_rd_left_idle, !rd_active_q |-> rd_left_q == '0)
+  `HF_ASSERT_STATIC(a_beat_index, (1 << BEAT_IDX_W) == CMD_BEATS)
 
   `HF_ASSERT_KNOWN(a_awready_known, awready_o)
   `HF_ASSERT_KNOWN(a_wready_known, wready_o)
