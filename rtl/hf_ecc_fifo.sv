@@ -172,6 +172,7 @@ module hf_ecc_fifo
       .read_i         (read_q),
       .read_single_i  (read_single),
       .read_double_i  (read_double),
+      .read_bank_i    ('0),
       .read_row_i     (ROW_W'(read_addr_q)),
       .read_syndrome_i(read_syndrome),
       .err_o          (err_o)

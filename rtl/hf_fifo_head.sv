@@ -25,6 +25,7 @@ module hf_fifo_head
     input  logic                     read_i,
     input  logic                     read_single_i,
     input  logic                     read_double_i,
+    input  logic        [BANK_W-1:0] read_bank_i,
     input  logic        [ ROW_W-1:0] read_row_i,
     input  logic        [SYND_W-1:0] read_syndrome_i,
     output hf_err_rpt_t              err_o
@@ -97,7 +98,7 @@ module hf_fifo_head
       err_o.source   <= SRC_UPDATE;
       err_o.double   <= read_double_i;
       err_o.array    <= ARRAY;
-      err_o.bank     <= '0;
+      err_o.bank     <= read_bank_i;
       err_o.row      <= read_row_i;
       err_o.syndrome <= read_syndrome_i;
     end

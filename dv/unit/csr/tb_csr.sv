@@ -826,8 +826,9 @@ module tb_csr;
   endtask
 
   task automatic test_cpl_ecc();
-    hf_cpl_t records[6];
-    int unsigned rows[6];
+    hf_cpl_t records[8];
+    int unsigned rows[8];
+    int unsigned banks[8];
     logic [31:0] data;
     logic [1:0] resp;
     int unsigned single_bit;
@@ -840,56 +841,63 @@ module tb_csr;
       push_cpl(records[i]);
     end
     repeat (4) @(negedge clk);
-    if (!hf_mem_backdoor_pkg::exists(ARR_CPL_FIFO, 0)) begin
+    if (!hf_mem_backdoor_pkg::exists(ARR_CPL_FIFO, 0) ||
+        !hf_mem_backdoor_pkg::exists(ARR_CPL_FIFO, 1)) begin
       fail("completion FIFO RAM not reachable through the backdoor");
-      repeat (6) csr_read(A_CPL_HI, data, resp);
+      repeat (8) csr_read(A_CPL_HI, data, resp);
       return;
     end
 
-    // Find where records 3 and 4 are stored
+    // Find where records 5 and 6 are stored; the first four wait in the head
+    // slots, and the FIFO has two banks
     found = 0;
-    for (int unsigned row = 0; row < CPL_DEPTH; row++) begin
-      hf_mem_backdoor_pkg::word_t word;
-      word = hf_mem_backdoor_pkg::peek(ARR_CPL_FIFO, 0, row);
-      if (!$isunknown(word[CPL_W-1:0])) begin
-        if (word[CPL_W-1:0] == records[3]) begin
-          rows[3] = row;
-          found++;
-        end
-        if (word[CPL_W-1:0] == records[4]) begin
-          rows[4] = row;
-          found++;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned row = 0; row < CPL_DEPTH / 2; row++) begin
+        hf_mem_backdoor_pkg::word_t word;
+        word = hf_mem_backdoor_pkg::peek(ARR_CPL_FIFO, bank, row);
+        if (!$isunknown(word[CPL_W-1:0])) begin
+          if (word[CPL_W-1:0] == records[5]) begin
+            banks[5] = bank;
+            rows[5]  = row;
+            found++;
+          end
+          if (word[CPL_W-1:0] == records[6]) begin
+            banks[6] = bank;
+            rows[6]  = row;
+            found++;
+          end
         end
       end
     end
     if (found != 2) begin
       fail("completion records not found in the RAM");
-      repeat (6) csr_read(A_CPL_HI, data, resp);
+      repeat (8) csr_read(A_CPL_HI, data, resp);
       return;
     end
 
     single_bit = $urandom_range(CPL_W + secded_check_w(CPL_W) - 1);
-    hf_mem_backdoor_pkg::flip(ARR_CPL_FIFO, 0, rows[3], single_bit);
+    hf_mem_backdoor_pkg::flip(ARR_CPL_FIFO, banks[5], rows[5], single_bit);
 
     // Data and check bits only, so that tag and opcode read back as written
-    hf_mem_backdoor_pkg::flip2(ARR_CPL_FIFO, 0, rows[4], $urandom_range(32, 63), $urandom_range(
+    hf_mem_backdoor_pkg::flip2(ARR_CPL_FIFO, banks[6], rows[6], $urandom_range(32, 63), $urandom_range(
                                64, CPL_W + secded_check_w(CPL_W) - 1));
-    m_cpl[4].status = ST_ECC_ERROR;
-    m_cpl[4].data   = '0;
+    m_cpl[6].status = ST_ECC_ERROR;
+    m_cpl[6].data   = '0;
 
     foreach (records[i]) begin
       logic [31:0] lo;
       csr_read(A_CPL_LO, lo, resp);
       csr_read(A_CPL_HI, data, resp);
-      if (i == 4 && (lo[27:24] != 4'(ST_ECC_ERROR) || data != '0)) begin
+      if (i == 6 && (lo[27:24] != 4'(ST_ECC_ERROR) || data != '0)) begin
         fail("uncorrectable completion not shown as ECC_ERROR");
       end
-      if (i != 4 && data != records[i].data) fail("corrected completion data");
+      if (i != 6 && data != records[i].data) fail("corrected completion data");
     end
 
     if (err_seen.size() != 2 || err_seen[0].double || !err_seen[1].double ||
-        err_seen[0].array != ARR_CPL_FIFO || err_seen[0].row != ROW_W'(rows[3]) ||
-        err_seen[1].row != ROW_W'(rows[4])) begin
+        err_seen[0].array != ARR_CPL_FIFO || err_seen[0].row != ROW_W'(rows[5]) ||
+        err_seen[0].bank != BANK_W'(banks[5]) || err_seen[1].row != ROW_W'(rows[6]) ||
+        err_seen[1].bank != BANK_W'(banks[6])) begin
       fail($sformatf("completion FIFO error reports: %0d", err_seen.size()));
     end
     err_seen.delete();
