@@ -279,7 +279,18 @@ module hf_csr
       .level_o     (log_level)
   );
 
-  assign cpl_free_o = 9'(CPL_FIFO_DEPTH) - 9'(cpl_level);
+  // The planner reads the free count from a register of its own
+  logic [8:0] cpl_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_free_q <= 9'(CPL_FIFO_DEPTH);
+    end else begin
+      cpl_free_q <= cpl_free_q - 9'(cpl_push_i) + 9'(cpl_pop);
+    end
+  end
+
+  assign cpl_free_o = cpl_free_q;
 
   // Reserved completion bits and the log's own valid flag are not shown
   logic unused_ok;
@@ -310,28 +321,38 @@ module hf_csr
 
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
 
-  // Reports the scrubber could not take count as lost records too. The late
-  // increment is added to the low bits only, and their carry selects the high
-  // bits or their increment, which is formed from the register alone.
+  // Reports the scrubber could not take count as lost records too. The
+  // increment of a cycle is registered and added in the next one, because the
+  // scrubber forms its lost count from its registers in the same cycle. A
+  // clear drops the increment of the cycle before it and keeps its own.
+  // The increment is added to the low bits only, and their carry selects the
+  // high bits or their increment, which is formed from the register alone.
   localparam int unsigned OVFL_LOW_W = LOST_W + 1;
   localparam int unsigned OVFL_HIGH_W = COUNTER_W - OVFL_LOW_W;
 
-  logic [ OVFL_LOW_W-1:0] ovfl_add;
+  logic [ OVFL_LOW_W-1:0] ovfl_add_q;
   logic [   OVFL_LOW_W:0] ovfl_low;
   logic [OVFL_HIGH_W-1:0] ovfl_high;
   logic [OVFL_HIGH_W-1:0] ovfl_high_inc;
   logic                   ovfl_high_full;
   logic [  COUNTER_W-1:0] ovfl_next;
 
-  assign ovfl_add = OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
-  assign ovfl_low = (OVFL_LOW_W + 1)'(err_ovfl_q[OVFL_LOW_W-1:0]) + (OVFL_LOW_W + 1)'(ovfl_add);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovfl_add_q <= '0;
+    end else begin
+      ovfl_add_q <= OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
+    end
+  end
+
+  assign ovfl_low = (OVFL_LOW_W + 1)'(err_ovfl_q[OVFL_LOW_W-1:0]) + (OVFL_LOW_W + 1)'(ovfl_add_q);
   assign ovfl_high = err_ovfl_q[COUNTER_W-1:OVFL_LOW_W];
   assign ovfl_high_inc = ovfl_high + 1'b1;
   assign ovfl_high_full = &ovfl_high;
 
   always_comb begin
     if (counter_clear) begin
-      ovfl_next = COUNTER_W'(ovfl_add);
+      ovfl_next = '0;
     end else if (!ovfl_low[OVFL_LOW_W]) begin
       ovfl_next = {ovfl_high, ovfl_low[OVFL_LOW_W-1:0]};
     end else if (ovfl_high_full) begin
@@ -495,18 +516,20 @@ module hf_csr
     endcase
   end
 
+  // A read is taken only while no response is held
+  logic rvalid_d;
+  assign rvalid_d = ar_fire || (rvalid_q && !rready_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rvalid_q <= 1'b0;
       rdata_q  <= '0;
       rresp_q  <= RESP_OKAY;
     end else begin
+      rvalid_q <= rvalid_d;
       if (ar_fire) begin
-        rvalid_q <= 1'b1;
-        rdata_q  <= rd_value;
-        rresp_q  <= is_mapped(rd_index) ? RESP_OKAY : RESP_SLVERR;
-      end else if (rvalid_q && rready_i) begin
-        rvalid_q <= 1'b0;
+        rdata_q <= rd_value;
+        rresp_q <= is_mapped(rd_index) ? RESP_OKAY : RESP_SLVERR;
       end
     end
   end
@@ -532,10 +555,12 @@ module hf_csr
   // Subordinate side
   `HF_ASSERT(a_b_hold, bvalid_o && !bready_i |=> bvalid_o && $stable(bresp_o))
   `HF_ASSERT(a_r_hold, rvalid_o && !rready_i |=> rvalid_o && $stable({rdata_o, rresp_o}))
+  `HF_ASSERT(a_ar_one, ar_fire |-> !rvalid_q)
   `HF_ASSERT(a_one_write, bvalid_o |-> !aw_held_q && !w_held_q)
   `HF_ASSERT(a_unmapped_zero, rvalid_o && rresp_o == RESP_SLVERR |-> rdata_o == '0)
   `HF_ASSERT(a_cpl_room, cpl_push_i |-> !cpl_full)
   `HF_ASSERT(a_cpl_pop_valid, cpl_pop |-> cpl_head_valid)
+  `HF_ASSERT(a_cpl_free, cpl_free_q == 9'(CPL_FIFO_DEPTH) - 9'(cpl_level))
 
   `HF_ASSERT_KNOWN(a_awready_known, awready_o)
   `HF_ASSERT_KNOWN(a_wready_known, wready_o)

@@ -169,6 +169,7 @@ module tb_csr;
   logic        [          31:0] m_single;
   logic        [          31:0] m_double;
   logic        [          31:0] m_ovfl;
+  int unsigned                  m_ovfl_pend;
   logic        [          31:0] m_done;
   logic        [          31:0] m_failed;
   logic        [          31:0] m_lookups;
@@ -212,6 +213,7 @@ module tb_csr;
     m_single    = '0;
     m_double    = '0;
     m_ovfl      = '0;
+    m_ovfl_pend = 0;
     m_done      = '0;
     m_failed    = '0;
     m_lookups   = '0;
@@ -359,6 +361,15 @@ module tb_csr;
       end
     end
 
+    // Lost records reach ERR_OVFL one edge after they are lost, and a clear
+    // drops those of the edge before it
+    if (!counter_clear) begin
+      for (int unsigned count = 0; count < m_ovfl_pend; count++) begin
+        m_ovfl = saturating(m_ovfl, 1'b1);
+      end
+    end
+    m_ovfl_pend = 0;
+
     if (counter_clear) begin
       m_single  = '0;
       m_double  = '0;
@@ -393,14 +404,12 @@ module tb_csr;
       if (log_clear || !log_full) begin
         m_log.push_back(ev.log_rec);
       end else begin
-        m_ovfl = saturating(m_ovfl, 1'b1);
+        m_ovfl_pend++;
       end
     end
     m_single = saturating(m_single, ev.err_single);
     m_double = saturating(m_double, ev.err_double);
-    for (int unsigned count = 0; count < ev.err_lost; count++) begin
-      m_ovfl = saturating(m_ovfl, 1'b1);
-    end
+    m_ovfl_pend += ev.err_lost;
     m_lookups += 32'(ev.lookup_accept);
     m_restarts += 32'(ev.plan_restart);
     if (ev.win_err) m_sticky[4] = 1'b1;
@@ -914,6 +923,8 @@ module tb_csr;
       if (n < LOG_DEPTH) sent.push_back(record);
       push_log(record);
     end
+    // A lost record reaches ERR_OVFL at the second edge after it is lost
+    @(negedge clk);
     read_expect(A_ERR_OVFL, 32'd4, "ERR_OVFL after overflow");
     while (sent.size() != 0) begin
       hf_err_rpt_t record;
@@ -943,6 +954,7 @@ module tb_csr;
     end
     @(negedge clk);
     idle_engine();
+    @(negedge clk);
   endtask
 
   task automatic test_counters();
