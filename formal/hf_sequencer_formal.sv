@@ -96,9 +96,18 @@ module hf_sequencer_formal
       assign view_valid[q][i] = (QCNT_W'(i) < u_queue.count_q);
       assign view_op[q][i]    = u_queue.entry_q[u_queue.rd_ptr_q + QPTR_W'(i)];
     end
+
+    // Slot i is occupied exactly when it lies within count of the read pointer
+    logic [DEPTH-1:0] view_occupied;
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_occupied
+      assign view_occupied[i] = (QCNT_W'(QPTR_W'(i) - u_queue.rd_ptr_q) < u_queue.count_q);
+    end
+
     assign view_ptr_ok[q] = (u_queue.count_q <= QCNT_W'(DEPTH)) &&
         (u_queue.wr_ptr_q == u_queue.rd_ptr_q + QPTR_W'(u_queue.count_q)) &&
-        ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q]));
+        ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q])) &&
+        (u_queue.occupied_q == view_occupied);
   end
 
   hf_sequencer u_sequencer (
@@ -327,8 +336,8 @@ module hf_sequencer_formal
       oldest_moving |= head_eligible[q] && (head[q].seq == expect_done_q);
     end
     for (int r = 0; r < 4; r++) begin
-      oldest_moving |= (u_sequencer.age_q[r] < LAT_W'(LOOKUP_LATENCY)) ||
-          (u_sequencer.older_age_q[r] < LAT_W'(LOOKUP_LATENCY));
+      oldest_moving |= (u_sequencer.age_now[r] < LAT_W'(LOOKUP_LATENCY)) ||
+          (u_sequencer.older_now[r] < LAT_W'(LOOKUP_LATENCY));
     end
   end
 
@@ -465,9 +474,9 @@ module hf_sequencer_formal
       logic writer_in;
       logic [LAT_W-1:0] age;
       logic [LAT_W-1:0] older;
-      age         = u_sequencer.age_q[r];
-      older       = u_sequencer.older_age_q[r];
-      writer      = u_sequencer.writer_q[r];
+      age         = u_sequencer.age_now[r];
+      older       = u_sequencer.older_now[r];
+      writer      = u_sequencer.writer_now[r];
       writer_slot = writer[SLOT_W-1:0];
       behind      = expect_done_q - writer;
       writer_in   = (SEQ_W'(writer - expect_done_q) < SEQ_W'(SLOTS)) &&
