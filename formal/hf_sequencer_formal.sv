@@ -101,7 +101,9 @@ module hf_sequencer_formal
     logic [DEPTH-1:0] view_occupied;
 
     for (genvar i = 0; i < DEPTH; i++) begin : g_occupied
-      assign view_occupied[i] = (QCNT_W'(QPTR_W'(i) - u_queue.rd_ptr_q) < u_queue.count_q);
+      logic [QPTR_W-1:0] distance;
+      assign distance         = QPTR_W'(i) - u_queue.rd_ptr_q;
+      assign view_occupied[i] = (QCNT_W'(distance) < u_queue.count_q);
     end
 
     assign view_ptr_ok[q] = (u_queue.count_q <= QCNT_W'(DEPTH)) &&

@@ -20,8 +20,8 @@ BUILD = ROOT / "build" / "plant"
 # that must fire, and the configuration's define when it is not the reduced one
 FAULTS = [
     ("rule7_dropped", "hf_sequencer.sv",
-     "((fresh_q[slot] == '0) && older_done[distance] && rank_clear));",
-     "((fresh_q[slot] == '0) && older_done[distance]));",
+     "(fresh_zero[slot] && older_done[distance] && rank_clear));",
+     "(fresh_zero[slot] && older_done[distance]));",
      "nh_reuse_hammer", 11, "a_rule7"),
     ("cpl_wrong_slot", "hf_sequencer.sv",
      "cpl_out_q <= cpl_q[next_slot];",
