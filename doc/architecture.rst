@@ -233,6 +233,17 @@ planner takes one when initialization is done and the completion FIFO has
 room for every command in flight. Each command gets a sequence number and
 completes exactly once, in sequence order.
 
+The 256-entry completion FIFO is built on two single-port RAM banks, with
+even positions in one and odd positions in the other, so a push and a read
+that fall in one bank are rare. When they do, the push is written and the
+read waits one cycle. The next push then goes to the other bank, so no read
+waits longer. A read takes three cycles to a head slot, because its data is
+registered before the SECDED decode. Pops come at least two cycles apart, so
+four head slots keep the head valid whenever the FIFO holds a record, as the
+registers require. A push into a FIFO whose records are all in the head slots
+goes straight to a slot. A record read back uncorrectable is reported with
+its bank (the low position bit) and row.
+
 Planner
 -------
 
@@ -584,6 +595,15 @@ A count is read as zero when no push is pending and it equals its pending
 pops, so head eligibility and completion see every push and pop in the cycle
 after it, as before.
 
+For ordering rule 7 the sequencer keeps, per array rank (levels, next hop,
+group, bucket), the age of the newest LIVE write, its writer's sequence
+number, and the age of the newest LIVE write by an older command. Ages count
+up to 32 and stop. The LIVE pops of a cycle are registered per rank and
+folded into the ages in the next cycle, and eligibility reads the ages with
+that registered pop applied, so it sees each write in the cycle after it,
+as before. An age register therefore starts at 2, one higher than the age
+seen in the cycle after the write, so a drain is never counted short.
+
 Boundaries between update units
 -------------------------------
 
@@ -619,6 +639,12 @@ lookup access bank and valid    level stage, lookup   700 ps     900 ps     a lo
                                 front end, resolver                         cycle it arrives, so the scheduler can
                                 and ECMP to bank                            only choose between candidates it
                                 scheduler                                   registered in the cycle before
+write-queue head eligible       sequencer to write    700 ps     900 ps     a head that becomes eligible is offered
+                                queues, root header                         in the same cycle, or each queue could
+                                and bank schedulers                         issue one write every two cycles only
+drained                         sequencer to planner  500 ps     1,100 ps   it reads the write-queue heads of the
+                                back end                                    cycle, so a write pushed in the cycle
+                                                                            before is never missed
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -662,6 +688,10 @@ allocator holds any pop of that chunk from the cycle after the grant until
 the write-back, so a pop either left the free map before the read or waits
 for the clean word. A double-bit error in a live word stays until the tables
 are reloaded after a reset, because the command set has no raw repair write.
+
+ERR_OVFL adds the scrubber's count of reports that it could not take one
+cycle after they are lost, from a register of the register block, because
+the scrubber forms that count from its own registers in the same cycle.
 
 Reset and initialization
 ========================
