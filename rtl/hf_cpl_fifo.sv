@@ -40,7 +40,7 @@ module hf_cpl_fifo
 
   // Pops are at least two cycles apart and a read takes at most four cycles
   // from the pop that frees its slot to a valid slot, so three slots keep
-  // the head valid whenever the FIFO holds a record. The fourth is margin.
+  // the head valid while the RAM holds records. The fourth is margin.
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 
@@ -62,12 +62,15 @@ module hf_cpl_fifo
   logic [ LEVEL_WIDTH-1:0] stored_q;
   logic [ LEVEL_WIDTH-1:0] level_q;
   logic                    read_q;
+  logic                    read_ram_q;
   logic [      ADDR_W-1:0] read_addr_q;
   logic                    fetch_q;
+  logic                    fetch_ram_q;
   logic [      ADDR_W-1:0] fetch_addr_q;
 
   logic                    pop;
   logic                    bypass;
+  logic                    late_bypass;
   logic                    ram_write;
   logic                    read_issue;
   logic                    bank_busy;
@@ -78,10 +81,13 @@ module hf_cpl_fifo
   assign pop = pop_i && head_valid;
 
   // A push goes straight to a slot when nothing older is in the RAM or on
-  // its way out of it
+  // its way out of it. When older records are still on their way out, it
+  // follows them through the read stages instead of the RAM, because a trip
+  // through the RAM could leave the head slots empty behind them.
   assign bypass = push_i && (stored_q == '0) && !read_q && !fetch_q &&
       (slot_count < SLOT_COUNT_W'(SLOTS));
-  assign ram_write = push_i && !bypass;
+  assign late_bypass = push_i && !bypass && (stored_q == '0) && (slots_held < LEVEL_WIDTH'(SLOTS));
+  assign ram_write = push_i && !bypass && !late_bypass;
 
   // The write keeps its bank, and a read of the same bank waits
   assign bank_busy = ram_write && (wr_addr_q[0] == rd_addr_q[0]);
@@ -95,8 +101,10 @@ module hf_cpl_fifo
       stored_q     <= '0;
       level_q      <= '0;
       read_q       <= 1'b0;
+      read_ram_q   <= 1'b0;
       read_addr_q  <= '0;
       fetch_q      <= 1'b0;
+      fetch_ram_q  <= 1'b0;
       fetch_addr_q <= '0;
     end else begin
       if (ram_write) begin
@@ -106,10 +114,12 @@ module hf_cpl_fifo
         rd_addr_q   <= rd_addr_q + 1'b1;
         read_addr_q <= rd_addr_q;
       end
-      stored_q <= stored_q + LEVEL_WIDTH'(ram_write) - LEVEL_WIDTH'(read_issue);
-      level_q  <= level_q + LEVEL_WIDTH'(push_i) - LEVEL_WIDTH'(pop);
-      read_q   <= read_issue;
-      fetch_q  <= read_q;
+      stored_q    <= stored_q + LEVEL_WIDTH'(ram_write) - LEVEL_WIDTH'(read_issue);
+      level_q     <= level_q + LEVEL_WIDTH'(push_i) - LEVEL_WIDTH'(pop);
+      read_q      <= read_issue || late_bypass;
+      read_ram_q  <= read_issue;
+      fetch_q     <= read_q;
+      fetch_ram_q <= read_q && read_ram_q;
       if (read_q) begin
         fetch_addr_q <= read_addr_q;
       end
@@ -124,6 +134,7 @@ module hf_cpl_fifo
 
   logic [CODE_W-1:0] write_code;
   logic [CODE_W-1:0] bank_rdata[BANKS];
+  logic [CODE_W-1:0] late_code_q;
   logic [CODE_W-1:0] fetch_code_q;
 
   hf_secded_enc #(
@@ -157,8 +168,11 @@ module hf_cpl_fifo
 
   // Read data register ahead of the decode; datapath, so not reset
   always_ff @(posedge clk_i) begin
+    if (late_bypass) begin
+      late_code_q <= write_code;
+    end
     if (read_q) begin
-      fetch_code_q <= bank_rdata[read_addr_q[0]];
+      fetch_code_q <= read_ram_q ? bank_rdata[read_addr_q[0]] : late_code_q;
     end
   end
 
@@ -195,7 +209,7 @@ module hf_cpl_fifo
       .head_valid_o   (head_valid),
       .head_o         (head),
       .count_o        (slot_count),
-      .read_i         (fetch_q),
+      .read_i         (fetch_ram_q),
       .read_single_i  (fetch_single),
       .read_double_i  (fetch_double),
       .read_bank_i    (BANK_W'(fetch_addr_q[0])),
@@ -225,6 +239,8 @@ module hf_cpl_fifo
   `HF_ASSERT(a_level_sum, level_q == stored_q + slots_held)
   `HF_ASSERT(a_read_not_empty, read_issue |-> stored_q != '0)
   `HF_ASSERT(a_one_fill, !(fetch_q && bypass))
+  `HF_ASSERT(a_one_read_stage, !(read_issue && late_bypass))
+  `HF_ASSERT(a_ram_read_flight, fetch_ram_q |-> fetch_q)
   `HF_ASSERT(
       a_read_wait,
       stored_q != '0 && slots_held < LEVEL_WIDTH'(SLOTS) && !read_issue |=> read_issue || stored_q == '0 || slots_held >= LEVEL_WIDTH'(SLOTS))
