@@ -241,8 +241,12 @@ waits longer. A read takes three cycles to a head slot, because its data is
 registered before the SECDED decode. Pops come at least two cycles apart, so
 four head slots keep the head valid whenever the FIFO holds a record, as the
 registers require. A push into a FIFO whose records are all in the head slots
-goes straight to a slot. A record read back uncorrectable is reported with
-its bank (the low position bit) and row.
+goes straight to a slot. A push that finds the RAM empty while older records
+are still in the read stages follows them through those stages, because a
+trip through the RAM could leave the head slots empty. Records enter the RAM
+only while the slots and read stages are full or the RAM already holds
+records. A record read back uncorrectable is reported with its bank (the low
+position bit) and row.
 
 Planner
 -------
