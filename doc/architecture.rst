@@ -602,11 +602,7 @@ after it, as before.
 For ordering rule 7 the sequencer keeps, per array rank (levels, next hop,
 group, bucket), the age of the newest LIVE write, its writer's sequence
 number, and the age of the newest LIVE write by an older command. Ages count
-up to 32 and stop. The LIVE pops of a cycle are registered per rank and
-folded into the ages in the next cycle, and eligibility reads the ages with
-that registered pop applied, so it sees each write in the cycle after it,
-as before. An age register therefore starts at 2, one higher than the age
-seen in the cycle after the write, so a drain is never counted short.
+up to 32 and stop, and they take the LIVE pops of a cycle at once.
 
 Boundaries between update units
 -------------------------------
@@ -627,9 +623,7 @@ the decision that the added cycle could make stale, from registers of its
 own, with a small check instead of the full one. A planner read that has
 passed the hazard check is offered to its scheduler one cycle later from a
 register, and in that cycle it is compared with the one operation pushed
-since its check, so a push in the added cycle cannot be missed. The
-sequencer takes write-queue pops a cycle late and starts each age one
-higher, so a drain is never counted short.
+since its check, so a push in the added cycle cannot be missed.
 
 Signals that cannot leave a register on their way to the next unit are
 listed below, with the share of the 1,667 ps cycle that each side may use.
@@ -649,6 +643,11 @@ write-queue head eligible       sequencer to write    700 ps     900 ps     a he
 drained                         sequencer to planner  500 ps     1,100 ps   it reads the write-queue heads of the
                                 back end                                    cycle, so a write pushed in the cycle
                                                                             before is never missed
+write-queue pop                 bank scheduler,       1,000 ps   600 ps     the rule 7 ages take each LIVE write in
+                                through the write                           the cycle it is performed, because
+                                queue, to the                               eligibility applying a registered pop
+                                sequencer                                   put the age select on the path to the
+                                                                            schedulers' candidates
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler

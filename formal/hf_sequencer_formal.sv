@@ -338,8 +338,8 @@ module hf_sequencer_formal
       oldest_moving |= head_eligible[q] && (head[q].seq == expect_done_q);
     end
     for (int r = 0; r < 4; r++) begin
-      oldest_moving |= (u_sequencer.age_now[r] < LAT_W'(LOOKUP_LATENCY)) ||
-          (u_sequencer.older_now[r] < LAT_W'(LOOKUP_LATENCY));
+      oldest_moving |= (u_sequencer.age_q[r] < LAT_W'(LOOKUP_LATENCY)) ||
+          (u_sequencer.older_age_q[r] < LAT_W'(LOOKUP_LATENCY));
     end
   end
 
@@ -476,9 +476,9 @@ module hf_sequencer_formal
       logic writer_in;
       logic [LAT_W-1:0] age;
       logic [LAT_W-1:0] older;
-      age         = u_sequencer.age_now[r];
-      older       = u_sequencer.older_now[r];
-      writer      = u_sequencer.writer_now[r];
+      age         = u_sequencer.age_q[r];
+      older       = u_sequencer.older_age_q[r];
+      writer      = u_sequencer.writer_q[r];
       writer_slot = writer[SLOT_W-1:0];
       behind      = expect_done_q - writer;
       writer_in   = (SEQ_W'(writer - expect_done_q) < SEQ_W'(SLOTS)) &&

@@ -278,36 +278,23 @@ module hf_sequencer
   // Per rank, the age of the newest LIVE write and the age of the newest one
   // by a command older than its writer. LIVE writes are performed in command
   // order, so these two ages cover every earlier command.
-  //
-  // The LIVE pops of a cycle are registered per rank first and folded into
-  // the ages in the next cycle, which keeps the scheduler grant off the age
-  // compare. The view used by eligibility (age_now, older_now, writer_now)
-  // applies the registered pops on top of the age registers, so it equals
-  // the ages of an immediate update. An age register therefore starts at 2,
-  // one cycle after the write, and a drain is never counted short.
   logic [RANKS-1:0][AGE_W-1:0] age_q;
   logic [RANKS-1:0][AGE_W-1:0] age_d;
   logic [RANKS-1:0][AGE_W-1:0] older_age_q;
   logic [RANKS-1:0][AGE_W-1:0] older_age_d;
-  logic [SEQ_W-1:0]            writer_q       [RANKS];
-  logic [SEQ_W-1:0]            writer_d       [RANKS];
+  logic [SEQ_W-1:0]            writer_q     [RANKS];
+  logic [SEQ_W-1:0]            writer_d     [RANKS];
   logic [AGE_W-1:0]            live_age_q;
   logic [AGE_W-1:0]            live_age_d;
 
   logic [RANKS-1:0]            rank_written;
-  logic [SEQ_W-1:0]            rank_seq       [RANKS];
-  logic [RANKS-1:0]            rank_written_q;
-  logic [SEQ_W-1:0]            rank_seq_q     [RANKS];
-
-  logic [RANKS-1:0][AGE_W-1:0] age_now;
-  logic [RANKS-1:0][AGE_W-1:0] older_now;
-  logic [SEQ_W-1:0]            writer_now     [RANKS];
+  logic [SEQ_W-1:0]            rank_seq     [RANKS];
+  logic                        live_written;
 
   function automatic logic [AGE_W-1:0] age_step(logic [AGE_W-1:0] age);
     return (age >= AGE_DRAINED) ? AGE_DRAINED : age + 1'b1;
   endfunction
 
-  // LIVE pops by rank
   always_comb begin
     rank_written = '0;
     for (int r = 0; r < RANKS; r++) begin
@@ -319,56 +306,44 @@ module hf_sequencer
         rank_seq[rank_of(head_i[q].array)]     = head_i[q].seq;
       end
     end
+    live_written = |rank_written;
   end
 
-  // Ages with last cycle's pops applied
   always_comb begin
     for (int r = 0; r < RANKS; r++) begin
-      age_now[r]    = age_q[r];
-      older_now[r]  = older_age_q[r];
-      writer_now[r] = writer_q[r];
-      if (rank_written_q[r]) begin
-        age_now[r]    = AGE_W'(1);
-        writer_now[r] = rank_seq_q[r];
-        if (rank_seq_q[r] != writer_q[r]) begin
-          older_now[r] = age_q[r];
+      age_d[r]       = age_step(age_q[r]);
+      older_age_d[r] = age_step(older_age_q[r]);
+      writer_d[r]    = writer_q[r];
+      if (rank_written[r]) begin
+        age_d[r]    = AGE_W'(1);
+        writer_d[r] = rank_seq[r];
+        if (rank_seq[r] != writer_q[r]) begin
+          older_age_d[r] = age_step(age_q[r]);
         end
       end
     end
-  end
-
-  always_comb begin
-    for (int r = 0; r < RANKS; r++) begin
-      age_d[r]       = age_step(age_now[r]);
-      older_age_d[r] = age_step(older_now[r]);
-      writer_d[r]    = writer_now[r];
-    end
-    live_age_d = age_step((|rank_written_q) ? AGE_W'(1) : live_age_q);
+    live_age_d = live_written ? AGE_W'(1) : age_step(live_age_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q          <= {RANKS{AGE_DRAINED}};
-      older_age_q    <= {RANKS{AGE_DRAINED}};
-      live_age_q     <= AGE_DRAINED;
-      rank_written_q <= '0;
+      age_q       <= {RANKS{AGE_DRAINED}};
+      older_age_q <= {RANKS{AGE_DRAINED}};
+      live_age_q  <= AGE_DRAINED;
       for (int r = 0; r < RANKS; r++) begin
-        writer_q[r]   <= '0;
-        rank_seq_q[r] <= '0;
+        writer_q[r] <= '0;
       end
     end else begin
-      age_q          <= age_d;
-      older_age_q    <= older_age_d;
-      live_age_q     <= live_age_d;
-      rank_written_q <= rank_written;
+      age_q       <= age_d;
+      older_age_q <= older_age_d;
+      live_age_q  <= live_age_d;
       for (int r = 0; r < RANKS; r++) begin
-        writer_q[r]   <= writer_d[r];
-        rank_seq_q[r] <= rank_seq[r];
+        writer_q[r] <= writer_d[r];
       end
     end
   end
 
-  assign drained_o = !(|rank_written_q) && (live_age_q >= AGE_DRAINED) && !(|head_valid_i);
+  assign drained_o = (live_age_q >= AGE_DRAINED) && !(|head_valid_i);
 
   // ===========================================================================
   // Head eligibility
@@ -403,10 +378,10 @@ module hf_sequencer
       rank_clear = 1'b1;
       for (int r = 0; r < RANKS; r++) begin
         if (RANK_W'(r) < rank) begin
-          if (writer_now[r] != head_i[q].seq) begin
-            rank_clear &= (age_now[r] >= AGE_DRAINED);
+          if (writer_q[r] != head_i[q].seq) begin
+            rank_clear &= (age_q[r] >= AGE_DRAINED);
           end else begin
-            rank_clear &= (older_now[r] >= AGE_DRAINED);
+            rank_clear &= (older_age_q[r] >= AGE_DRAINED);
           end
         end
       end
@@ -422,6 +397,9 @@ module hf_sequencer
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [INFLIGHT_W-1:0] inflight_now;
+  assign inflight_now = INFLIGHT_W'($countones(active_q)) + INFLIGHT_W'(cpl_push_q);
+
   logic [SLOTS-1:0] live_pushed_q;
   logic [SEQ_W-1:0] expect_done_q;
   logic             live_multi_seq;
@@ -492,8 +470,7 @@ module hf_sequencer
   `HF_ASSERT(a_done_in_order, done_valid_o |-> (done_seq_o == expect_done_q))
   `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
   `HF_ASSERT(a_inflight_range, inflight_o <= INFLIGHT_W'(SLOTS + 1))
-  `HF_ASSERT(a_inflight_count, inflight_q == INFLIGHT_W'($countones(active_q)
-             ) + INFLIGHT_W'(cpl_push_q))
+  `HF_ASSERT(a_inflight_count, inflight_q == inflight_now)
   `HF_ASSERT_KNOWN(a_eligible_known, head_eligible_o)
   `HF_ASSERT_KNOWN(a_done_known, done_valid_o)
 `endif
