@@ -233,6 +233,21 @@ planner takes one when initialization is done and the completion FIFO has
 room for every command in flight. Each command gets a sequence number and
 completes exactly once, in sequence order.
 
+The 256-entry completion FIFO is built on two single-port RAM banks, with
+even positions in one and odd positions in the other, so a push and a read
+that fall in one bank are rare. When they do, the push is written and the
+read waits one cycle. The next push then goes to the other bank, so no read
+waits longer. A read takes three cycles to a head slot, because its data is
+registered before the SECDED decode. Pops come at least two cycles apart, so
+four head slots keep the head valid whenever the FIFO holds a record, as the
+registers require. A push into a FIFO whose records are all in the head slots
+goes straight to a slot. A push that finds the RAM empty while older records
+are still in the read stages follows them through those stages, because a
+trip through the RAM could leave the head slots empty. Records enter the RAM
+only while the slots and read stages are full or the RAM already holds
+records. A record read back uncorrectable is reported with its bank (the low
+position bit) and row.
+
 Planner
 -------
 
@@ -653,6 +668,11 @@ A count is read as zero when no push is pending and it equals its pending
 pops, so head eligibility and completion see every push and pop in the cycle
 after it, as before.
 
+For ordering rule 7 the sequencer keeps, per array rank (levels, next hop,
+group, bucket), the age of the newest LIVE write, its writer's sequence
+number, and the age of the newest LIVE write by an older command. Ages count
+up to 32 and stop, and they take the LIVE pops of a cycle at once.
+
 Boundaries between update units
 -------------------------------
 
@@ -673,9 +693,9 @@ own, with a small check instead of the full one. The hazard check of a
 planner read compares the read with the one operation pushed in the cycle of
 the check as well as with the queues, and its result is registered, so the
 read is offered to its scheduler one cycle later from a register and a push
-in the added cycle cannot be missed. The
-sequencer takes write-queue pops a cycle late and starts each age one
-higher, so a drain is never counted short.
+in the added cycle cannot be missed. The sequencer's rule 7 ages take each
+write-queue pop in the cycle it is performed, which the table below lists as
+an exception.
 
 Signals that cannot leave a register on their way to the next unit are
 listed below, with the share of the 1,667 ps cycle that each side may use.
@@ -729,6 +749,20 @@ write valid and ready           push engine, both                           leav
 command take, sweep pop         planner back to       600 ps     1,000 ps   the back takes the next command in the
                                 planner front and                           cycle the current one ends, and a sweep
                                 level-16 scheduler                          word in the cycle the emitter frees
+write-queue head eligible       sequencer to the      700 ps     900 ps     eligibility is worked out from the
+                                write queues'                               sequencer's counts and ages and the
+                                eligibility                                 queue heads of the same cycle, and
+                                registers and the                           the queue registers it, so a head is
+                                root header                                 offered one cycle after it becomes
+                                                                            eligible
+drained                         sequencer to planner  500 ps     1,100 ps   it reads the write-queue heads of the
+                                back end                                    cycle, so a write pushed in the cycle
+                                                                            before is never missed
+write-queue pop                 bank scheduler,       1,000 ps   600 ps     the rule 7 ages take each LIVE write in
+                                through the write                           the cycle it is performed, because
+                                queue, to the                               eligibility applying a registered pop
+                                sequencer                                   put the age select on the path to the
+                                                                            schedulers' candidates
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -791,6 +825,10 @@ grant until the write-back, so a pop either left the free map before the read
 or waits for the clean word. A double-bit error in a live word stays until the
 tables are reloaded after a reset, because the command set has no raw repair
 write.
+
+ERR_OVFL adds the scrubber's count of reports that it could not take one
+cycle after they are lost, from a register of the register block, because
+the scrubber forms that count from its own registers in the same cycle.
 
 Reset and initialization
 ========================

@@ -96,9 +96,20 @@ module hf_sequencer_formal
       assign view_valid[q][i] = (QCNT_W'(i) < u_queue.count_q);
       assign view_op[q][i]    = u_queue.entry_q[u_queue.rd_ptr_q + QPTR_W'(i)];
     end
+
+    // Slot i is occupied exactly when it lies within count of the read pointer
+    logic [DEPTH-1:0] view_occupied;
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_occupied
+      logic [QPTR_W-1:0] distance;
+      assign distance         = QPTR_W'(i) - u_queue.rd_ptr_q;
+      assign view_occupied[i] = (QCNT_W'(distance) < u_queue.count_q);
+    end
+
     assign view_ptr_ok[q] = (u_queue.count_q <= QCNT_W'(DEPTH)) &&
         (u_queue.wr_ptr_q == u_queue.rd_ptr_q + QPTR_W'(u_queue.count_q)) &&
-        ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q]));
+        ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q])) &&
+        (u_queue.occupied_q == view_occupied);
   end
 
   hf_sequencer u_sequencer (

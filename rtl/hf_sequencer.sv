@@ -257,8 +257,19 @@ module hf_sequencer
   assign cpl_o        = cpl_out_q;
   assign done_valid_o = cpl_push_q;
   assign done_seq_o   = done_seq_q;
-  // A completion on its way into the FIFO still holds its room there
-  assign inflight_o   = INFLIGHT_W'($countones(active_q)) + INFLIGHT_W'(cpl_push_q);
+  // A completion on its way into the FIFO still holds its room there. The
+  // count is formed from the next state, so the planner reads a register.
+  logic [INFLIGHT_W-1:0] inflight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= INFLIGHT_W'($countones(active_d)) + INFLIGHT_W'(cpl_ready);
+    end
+  end
+
+  assign inflight_o = inflight_q;
 
   // ===========================================================================
   // LIVE write ages
@@ -386,6 +397,9 @@ module hf_sequencer
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [INFLIGHT_W-1:0] inflight_now;
+  assign inflight_now = INFLIGHT_W'($countones(active_q)) + INFLIGHT_W'(cpl_push_q);
+
   logic [SLOTS-1:0] live_pushed_q;
   logic [SEQ_W-1:0] expect_done_q;
   logic             live_multi_seq;
@@ -456,6 +470,7 @@ module hf_sequencer
   `HF_ASSERT(a_done_in_order, done_valid_o |-> (done_seq_o == expect_done_q))
   `HF_ASSERT_STATIC(a_slots_pow2, (SLOTS & (SLOTS - 1)) == 0)
   `HF_ASSERT(a_inflight_range, inflight_o <= INFLIGHT_W'(SLOTS + 1))
+  `HF_ASSERT(a_inflight_count, inflight_q == inflight_now)
   `HF_ASSERT_KNOWN(a_eligible_known, head_eligible_o)
   `HF_ASSERT_KNOWN(a_done_known, done_valid_o)
 `endif
