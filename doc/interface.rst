@@ -569,7 +569,8 @@ Bit   Cause        Kind   Set when
 1     ERRLOG       level  the error log is not empty
 2     CMD_ERROR    W1C    a completion with a status other than OK is posted
 3     INIT_DONE    W1C    initialization ends
-4     WIN_ERROR    W1C    the command window gives SLVERR
+4     WIN_ERROR    W1C    the command window gives SLVERR, on a write
+                          response or the last beat of a read burst
 ===== ============ ====== ====================================================
 
 Level causes follow their condition and ignore writes. Writing 1 to a W1C

@@ -108,6 +108,8 @@ module hf_cmd_axi
   logic                                   w_fire;
   logic                                   b_fire;
   logic                                   beat_good;
+  logic                                   r_fire;
+  logic                                   win_err_q;
 
   assign awready_o = open_q && (wr_state_q == WR_IDLE);
   assign wready_o  = (wr_state_q == WR_DATA) && !(beat_q == LAST_BEAT && fifo_full);
@@ -120,7 +122,9 @@ module hf_cmd_axi
   assign b_fire    = bvalid_o && bready_i;
   assign beat_good = (&wstrb_i) && !wr_size_bad_q;
 
-  assign win_err_o = b_fire && wr_err_q;
+  // Window errors reach the registers from a flop, one cycle after the
+  // write response or the last read beat that carries SLVERR
+  assign win_err_o = win_err_q;
 
   // Every register has a default, so no branch leaves a value undefined
   wr_state_e                  wr_state_d;
@@ -206,13 +210,15 @@ module hf_cmd_axi
   logic       rd_active_d;
   logic [7:0] rd_left_d;
 
+  assign r_fire = rvalid_o && rready_i;
+
   always_comb begin
     rd_active_d = rd_active_q;
     rd_left_d   = rd_left_q;
     if (arvalid_i && arready_o) begin
       rd_active_d = 1'b1;
       rd_left_d   = arlen_i;
-    end else if (rvalid_o && rready_i) begin
+    end else if (r_fire) begin
       if (rd_left_q == '0) begin
         rd_active_d = 1'b0;
       end else begin
@@ -226,9 +232,11 @@ module hf_cmd_axi
       rd_active_q <= 1'b0;
       rd_id_q     <= '0;
       rd_left_q   <= '0;
+      win_err_q   <= 1'b0;
     end else begin
       rd_active_q <= rd_active_d;
       rd_left_q   <= rd_left_d;
+      win_err_q   <= (b_fire && wr_err_q) || (r_fire && rlast_o);
       if (arvalid_i && arready_o) begin
         rd_id_q <= arid_i;
       end
@@ -279,7 +287,7 @@ module hf_cmd_axi
   `HF_ASSERT(a_one_burst, aw_fire |-> !bvalid_o)
   `HF_ASSERT(a_wready_full, wready_o |-> !(beat_q == LAST_BEAT && fifo_full))
   `HF_ASSERT(a_push_gap, push_q |=> !push_q)
-  `HF_ASSERT(a_win_err_pulse, win_err_o |=> !win_err_o)
+  `HF_ASSERT(a_win_err_cause, win_err_o |-> $past((b_fire && wr_err_q) || (r_fire && rlast_o)))
   `HF_ASSERT(a_wr_state_legal, wr_state_q inside {WR_IDLE, WR_DATA, WR_RESP})
   `HF_ASSERT(a_rd_left_idle, !rd_active_q |-> rd_left_q == '0)
   `HF_ASSERT_STATIC(a_beat_index, (1 << BEAT_IDX_W) == CMD_BEATS)

@@ -196,6 +196,7 @@ module tb_cmd_axi;
   int unsigned                   total_partial;
   int unsigned                   full_stall_cycles;
   int unsigned                   win_err_count;
+  logic                          win_err_next;
 
   // Handshakes seen by the monitor, which the drivers wait on
   int unsigned                   aw_handshakes;
@@ -272,6 +273,7 @@ module tb_cmd_axi;
       end
       clear_model();
       cmd_valid_prev <= 1'b0;
+      win_err_next = 1'b0;
     end else begin
       // Level, against the counts first_count this edge
       begin
@@ -316,10 +318,12 @@ module tb_cmd_axi;
           if (bresp == SLVERR) total_slverr++;
         end
       end
-      if (win_err !== (bvalid && bready && bresp == SLVERR)) begin
-        fail("win_err does not match the SLVERR response");
+      // A window error follows its SLVERR write response or last read beat
+      if (win_err !== win_err_next) begin
+        fail("win_err does not follow the SLVERR response of the cycle before");
       end
       if (win_err) win_err_count++;
+      win_err_next = (bvalid && bready && bresp == SLVERR) || (rvalid && rready && rlast);
 
       if (rvalid && rready) begin
         if (r_model.size() == 0) begin
