@@ -413,8 +413,8 @@ read passes in the cycle after its hazard check, when it is first offered to
 its scheduler. Every operation pushed into a write queue is compared in that
 cycle with the records of all younger commands and with the read passing in
 the same cycle. A hit marks the younger command stale, and a stale walk
-issues no further read, except that a walk whose word arrives in the cycle of
-the hit still offers the read that follows it. The front offers that read
+issues no further read, except the read that was already waiting to be
+offered in the cycle of the hit, or that follows a word arriving in it. The front offers that read
 from the word alone, so that no push reaches the read port's request in the
 same cycle, and the back discards the word it returns with the rest of the
 walk. A modify decides only from the pivot lane
@@ -763,6 +763,27 @@ write-queue pop                 bank scheduler,       1,000 ps   600 ps     the 
                                 queue, to the                               eligibility applying a registered pop
                                 sequencer                                   put the age select on the path to the
                                                                             schedulers' candidates
+operation pushed in the cycle   planner emitter,      600 ps     1,067 ps   the push is in no queue yet and the
+of a hazard check               through each write                          read's record is written only when it
+(``hz_push``)                   queue's compare, to                         passes, so the check must count it
+                                the planner read port
+read response to the back and   planner read port to  1,000 ps   667 ps     a response goes from the scheduler's
+the push engine                 planner back and                            read register through the port's
+                                push engine                                 select, so a range word is used in
+                                                                            the cycle it returns
+front read ready                planner back's read   700 ps     967 ps     a walk read of the front yields the
+                                valid, through the                          port to a back read of the same cycle
+                                read port, to the
+                                planner front
+emitter free, chained           planner emitter,      800 ps     867 ps     of the sender's share the back takes
+                                through the back, to                        300 ps, because a response, a sweep
+                                the read port, the                          word or a command is taken only in a
+                                level-16 array, the                         cycle the emitter can take its load
+                                front and the emitter
+sweep start                     sequencer's drained,  700 ps     967 ps     of the sender's share the back takes
+                                through the back, to                        200 ps, because the sweep starts in
+                                the level-16 array                          the cycle the last queued write is
+                                                                            performed
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler

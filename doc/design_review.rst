@@ -18,7 +18,14 @@ test that still fails is marked so, and is listed with its reason in the
 known-issues list. The seven rows after the first seventeen come from the
 review of that change, and their fixes are in the architecture. The last two
 rows come from the review of the change to eight commands in flight with six
-walks, and their fixes are in the architecture.
+walks, and their fixes are in the architecture. The eight rows after
+those come from the review of the boundary rule between update units and of
+the registered hazard check, head eligibility, emitter load, push-engine
+inputs and completion FIFO that follow it. That review worked reordered
+writes, a hazard in the added cycle, a drain counted short and a full queue
+met a cycle late through the change cycle by cycle and could show none of
+them. Its findings are paths and statements that the rule did not yet
+cover.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -143,4 +150,40 @@ IPv4 /24 and 6.5 for a /32. The            port and the slots, which gives
 (six walk words and the range              7 for a /32, 9 for an IPv6 /48
 word replayed), and four slots             and 12.5 for a /64
 gave 7.79 and 9.28 cycles
+The emitter's push of the cycle   low      exception row for the push of   ``make synth`` (planner read
+of a hazard check enters each              the check cycle, with its own   port group), ``same_cycle_restart``,
+queue's compare and ends in the            shares                          ``read_inside_window``
+read port's slot registers, and
+no exception row held that path
+Read responses reach the back and low      exception rows for the response ``make synth`` (planner groups),
+the push engine, and the front's           to the back and push engine and ``meas_modify_rate64_short``
+ready is formed from the back's            for the front's ready
+read valid, with no exception row
+A grant reaches the sequencer's   low      exception row for the           ``make synth`` (sequencer
+pop counts in its own cycle, and           write-queue pop into the        group), ``nh_reuse_hammer``
+the grant row named only the               sequencer
+queues and the read port
+The emitter's free flag chains    low      one chained exception row with  ``make synth`` (planner groups),
+through the back into the                  shares that add up to the       ``meas_modify_rate_short``
+response pop, the sweep pop, the           cycle
+take and the emitter's load, and
+the rows left the back 100 ps
+The sweep start runs from the     low      chained exception row for the   ``meas_default_change``,
+sequencer's drained flag through           sweep start                     ``default_flap``
+the back into the level-16 array
+with no row
+Head eligibility was stated both  low      the queue registers it, and the ``make synth`` (write queue and
+as reaching the schedulers in its          row budgets the sequencer's     scheduler groups), ``smoke``
+own cycle and as leaving the               eligibility into that register
+queue from a register
+The /64 modify estimate kept      low      estimates restated with the     ``meas_modify_rate64_short``,
+12.5 cycles although each walk             registered check and            ``meas_modify_rate_v6_64_short``
+read, the range write and the              eligibility
+range load gain a cycle, about
+13.6 by the slot bound
+The ordering-model document said  low      the document says that the      ``make model``
+a read of a command walked alone           model runs that path a cycle
+is offered in the cycle of its             faster than the design, which
+check, while the design registers          is the safe direction
+every check
 ================================= ======== =============================== ===============================

@@ -146,9 +146,11 @@ the check holds the reads behind it. A read clears the check when no older
 command has a queued write to its word, a write queued in the same cycle
 included, and no read-modify-write is in flight on it. The result is
 registered, so the read is offered to the bank from the next cycle. It passes
-in that cycle, and its word then enters the command's read record. A read of
-a command that the back walks alone is offered in the cycle of its check,
-because with every older write queued no push can fall in the added cycle.
+in that cycle, and its word then enters the command's read record. The
+model offers a read of a command that the back walks alone in the cycle of
+its check, which is safe because with every older write queued no push can
+fall in the added cycle. The design registers every check alike, so the
+model runs that path a cycle faster than the design does.
 A queued write is performed no earlier than the cycle after it is queued,
 because a write queue registers its head's eligibility.
 
