@@ -20,7 +20,7 @@ UNIT_MAP = {
     "hf_cmd_fifo.sv":     ("cmd",       "cmd_axi"),
     "hf_csr.sv":          ("cmd",       "csr"),
     "hf_cpl_fifo.sv":     ("cmd",       "csr"),
-    "hf_ecc_fifo.sv":     ("cmd",       "csr"),
+    "hf_ecc_fifo.sv":     ("cmd",       "cmd_axi"),
     "hf_fifo_head.sv":    ("cmd",       "cmd_axi"),
     "hf_errlog.sv":       ("cmd",       "csr"),
     "hf_planner.sv":      ("planner",   "planner"),
