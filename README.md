@@ -105,7 +105,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv4 /32 | 16 cycles each | 8.43 cycles | `make test` (`meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.61, 9.88, 11.79 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.96, 12.53 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
@@ -177,18 +177,18 @@ unit's last edit (known issues, `pnr.last_edits`).
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
 | `hf_csr` (two single-port RAM macros) | 6,119 | 353.3 / 20.1 | 681.5 / 22.7 |
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
-| `hf_cmd_axi` \* | 5,826 | 186.5 / 62.3 | 496.2 / 21.0 |
+| `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
 | `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
 | `hf_planner_front` \* | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
-| `hf_planner_walk` \* | 3,304 | 58.2 / 49.6 | 303.5 / 4.9 |
+| `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
 | `hf_planner_port` | 4,844 | 92.3 / 45.1 | 327.7 / 8.1 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
 | `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
-| `hf_planner_split` \* | 3,515 | 34.0 / 10.0 | 293.1 / 4.3 |
+| `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
 | `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
-| `hf_push_level`, level 24 \* | 6,032 | 210.4 / 10.0 | 500.5 / 10.0 |
+| `hf_push_level`, level 24 | 6,232 | 154.3 / 10.0 | 492.8 / 10.0 |
 | `hf_push`, the whole push engine | 41,856 | 103.9 / 10.0 | 326.7 / 10.0 |
 
 The completion FIFO sits on two single-port RAM macros split by address
@@ -198,8 +198,8 @@ pins. The planner as a whole unit was laid out only on the RTL before the
 eight-slot change, where it missed (known issues, `pnr.planner`). The
 level-56 array places its eight macros, which shows the RAM wrapper working
 with the ASAP7 macros. `make gls` runs the test `smoke` and a reset from an
-unknown state on the synthesized netlist of the whole reduced configuration.
-The netlist run leaves out the top-level assertions, which name RTL signals
+unknown state on the synthesized netlist of the whole reduced configuration,
+and both pass on the current RTL. The netlist run leaves out the top-level assertions, which name RTL signals
 inside the block, and relies on the scoreboard.
 
 The full-size netlist is timed by `make synth`, which prints the worst setup
