@@ -97,7 +97,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | /24 insert with a new level-24 chunk | 400 cycles | 48 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 506 cycles | `make test` (`meas_insert24_hammer`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,452 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,745 cycles | long list in the simulator (`meas_default_change.full`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,728 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 688 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,350 cycles | long list in the simulator (`meas_change8.full`) |
 | /1 change at full size, and a /8 change in the same run (no target for /1 to /15; the specification gives an expected time) | none; expected 33,997 and 7,418 cycles | 37,210 and 7,345 cycles | long list in the simulator (`meas_change_short.full`) |
