@@ -152,12 +152,12 @@ whole and as one level. The units are given in the table below. Each one had
 every net routed, no router DRC violation and a routed netlist proved equal
 to its RTL by `make eqcheck`, whose reference had no unknown value left.
 Slacks are those of the final report at 1,667 ps, measured by
-`make pnr-UNIT`. Rows marked with an asterisk are of the RTL before the
+`make pnr-UNIT`. The row marked with an asterisk is of the RTL before the
 unit's last edit (known issues, `pnr.last_edits`).
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) \* | 4,670 | 86.8 / 51.4 | 329.6 / 18.7 |
+| `hf_array`, level-56 entries (8 macros) | 4,417 | 57.1 / 54.3 | 324.6 / 19.5 |
 | `hf_bank_sched`, level-16 entries | 2,374 | 159.1 / 22.3 | 358.5 / 4.0 |
 | `hf_write_queue` | 17,305 | 71.1 / 32.8 | 314.1 / 25.9 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
