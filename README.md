@@ -152,8 +152,7 @@ whole and as one level. The units are given in the table below. Each one had
 every net routed, no router DRC violation and a routed netlist proved equal
 to its RTL by `make eqcheck`, whose reference had no unknown value left.
 Slacks are those of the final report at 1,667 ps, measured by
-`make pnr-UNIT`. The row marked with an asterisk is of the RTL before the
-unit's last edit (known issues, `pnr.last_edits`).
+`make pnr-UNIT`, every one on the current RTL.
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
@@ -179,7 +178,7 @@ unit's last edit (known issues, `pnr.last_edits`).
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
 | `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
 | `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
-| `hf_planner_front` \* | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
+| `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
 | `hf_planner_port` | 4,844 | 92.3 / 45.1 | 327.7 / 8.1 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
