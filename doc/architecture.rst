@@ -808,6 +808,17 @@ read-modify-write, one in flight per array, with later writes to that word
 held. A read-modify-write that meets an uncorrectable word writes it back
 still failing and reports it, so lookups keep returning ERROR.
 
+Under hammering a bank is free of lookups in one cycle in 128, and every
+access to it waits for that idle slot. The update path makes progress only if
+no access that a command waits on can lose the idle slot of its bank without
+end to a requester that asks again as soon as it is served. The scrub walk is
+such a requester, because it always has one read waiting and reaches every
+bank within a few cycles. It ranks below every command access, which
+therefore takes the slot. The level-16 sweep, however, reads a bank only in
+cycles that no update access takes, so the scrub would take every idle slot
+of a hammered bank and the /0 change would never complete. The scheduler of
+the level-16 entry array therefore takes no scrub read while the sweep runs.
+
 Errors and scrubbing
 ====================
 

@@ -27,6 +27,7 @@ module hf_ag_bank_formal
     input logic         [WORD_W-1:0] clean_code_i,
     input hf_bank_acc_t              scrub_i,
     input logic                      scrub_free_i,
+    input logic                      sweep_busy_i,
 
     input logic [WORD_DATA_W-1:0] up_data_i,
     input logic [     SYND_W-1:0] up_syndrome_i,
@@ -78,6 +79,7 @@ module hf_ag_bank_formal
       .clean_gnt_o    (clean_gnt),
       .scrub_i        (scrub_i),
       .scrub_gnt_o    (scrub_gnt),
+      .sweep_busy_i   (sweep_busy_i),
       .scrub_rmw_o    (scrub_rmw),
       .scrub_free_i   (scrub_free_i),
       .up_acc_o       (up_acc),

@@ -149,6 +149,7 @@ module hf_array
       .clean_gnt_o    (clean_gnt_o),
       .scrub_i        (scrub_i),
       .scrub_gnt_o    (scrub_gnt_o),
+      .sweep_busy_i   (sw_busy_o),
       .scrub_rmw_o    (scrub_rmw_o),
       .scrub_free_i   (scrub_free_i),
       .up_acc_o       (up_acc),

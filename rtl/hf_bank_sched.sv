@@ -48,6 +48,9 @@ module hf_bank_sched
     input  hf_bank_acc_t              scrub_i,
     output logic                      scrub_gnt_o,
 
+    // Level-16 sweep in progress, which the scrub gives way to
+    input logic sweep_busy_i,
+
     // Word under a scrub read-modify-write, and whether its chunk is free
     output hf_bank_acc_t scrub_rmw_o,
     input  logic         scrub_free_i,
@@ -350,6 +353,9 @@ module hf_bank_sched
   assign op_full  = (LANES == 1) || (&op_i.lanes);
   assign rmw_ends = scrub_clean;
 
+  // The level-16 sweep reads a bank only in cycles that no update access
+  // takes. In a hammered bank the scrub walk would take every idle slot and
+  // the sweep would never end, so the scrub waits while the sweep runs.
   always_comb begin
     req_base                 = '0;
     req_bank                 = '0;
@@ -361,7 +367,7 @@ module hf_bank_sched
     req_base[REQ_READ]       = rd_valid_i && (rd_req_i.array == ARRAY);
     req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
     req_base[REQ_CLEAN]      = clean_i.req;
-    req_base[REQ_SCRUB]      = scrub_i.req;
+    req_base[REQ_SCRUB]      = scrub_i.req && !sweep_busy_i;
     req_base                 = init_done_q ? req_base : '0;
 
     req_bank[REQ_RMW_WRITE]  = rmw_q.bank;
@@ -586,6 +592,8 @@ module hf_bank_sched
       a_scrub_rmw_held,
       scrub_rmw_o.req && !(grant.valid && grant.src == REQ_RMW_WRITE) && !scrub_clean |=> scrub_rmw_o.req && $stable
       (scrub_rmw_o))
+  `HF_ASSERT(a_scrub_yields,
+             sweep_busy_i |-> !(cand_d[0].hot[REQ_SCRUB] || cand_d[1].hot[REQ_SCRUB]))
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
   `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)

@@ -243,10 +243,26 @@ class hf_env;
   // specification's /0 budget, the longest it states. A change shorter than the
   // root stride also rewrites the level-16 words it covers, so it gets a
   // further 8 cycles for each of those words.
+  //
+  // That budget holds for uniformly random lookups only. Under hammering every
+  // access to a hammered bank waits for the lookup's idle slot, so a /0 change
+  // also gets one slot for each level-16 row of its table in one bank (the
+  // sweep), and a shorter change three slots for each of its words in one
+  // bank (two reads and a write).
+  localparam longint unsigned HAMMER_SLOT = 128;
+
   function longint unsigned command_budget(hf_cmd c);
     longint unsigned budget = 20000;
+    longint unsigned words = 0;
+    bit hammered = src.enabled && (src.key_mode == KEYS_HAMMER);
     if (c != null && c.route_cmd && c.length > 0 && c.length < hf_pkg::ROOT_BITS) begin
-      budget += 8 * ((longint'(1) << (hf_pkg::ROOT_BITS - c.length)) / hf_pkg::LANES);
+      words = (longint'(1) << (hf_pkg::ROOT_BITS - c.length)) / hf_pkg::LANES;
+      budget += 8 * words;
+      if (hammered) budget += HAMMER_SLOT * 3 * (words / hf_pkg::NUM_BANKS + 1);
+    end
+    if (c != null && c.route_cmd && c.length == 0 && hammered) begin
+      words = hf_pkg::entry_words(0) / hf_pkg::NUM_TABLES;
+      budget += HAMMER_SLOT * (words / hf_pkg::NUM_BANKS + 1);
     end
     return budget;
   endfunction

@@ -11,6 +11,7 @@ typedef enum int {
 } hf_random_e;
 
 typedef class hf_tests_overlap;
+typedef class hf_tests_progress;
 
 class hf_tests;
 
@@ -89,9 +90,14 @@ class hf_tests;
       "meas_modify_rate_v6": meas_modify_rate_v6(100000);
       default: begin
         hf_tests_overlap more;
+        hf_tests_progress progress;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
+        if (!found) begin
+          progress = new(env);
+          progress.run_progress(name, found);
+        end
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
