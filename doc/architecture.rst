@@ -819,6 +819,19 @@ cycles that no update access takes, so the scrub would take every idle slot
 of a hammered bank and the /0 change would never complete. The scheduler of
 the level-16 entry array therefore takes no scrub read while the sweep runs.
 
+The bounds on progress follow from this rule. An access waiting for a
+hammered bank is granted at the bank's next idle slot unless a request of
+higher priority takes it. The longest chain of idle slots that pass without a
+command access is four: a scrub read and its write-back, then the read and
+the write of a read-modify-write operation. Four slots take 512 cycles, and
+the planner's own steps between accesses, the 32-cycle drain before a
+reclaim and the 32-cycle wait of ordering rule 7 stay within another 512, so
+some command access follows within 1,024 cycles. Writes can pause much
+longer, because a /0 change reads the 2,048 rows of its table in the hammered
+level-16 bank one per idle slot, and a rewrite of a short prefix reads its
+whole range before its first write. The sweep sets the longer bound of
+2,048 × 128 + 1,024 = 263,168 cycles.
+
 Errors and scrubbing
 ====================
 

@@ -777,3 +777,27 @@ where C is the number of inheriting chunks of the largest level below the
 route whose headers change. A /1 (8,192 words) therefore takes about 32,000
 cycles and a /6 (256 words) about 1,000. A /14 or /15 route lies within one
 level-16 word and changes like a longer route of one word.
+
+Progress under hammering
+------------------------
+
+The worst lookup pattern that the lookup port allows is one lookup per clock
+with one idle slot in every 128, every lookup on the same bank of each array.
+Updates then reach a hammered bank only in its idle slot. A /0 change reads
+the 2,048 rows of its table in the hammered level-16 bank one per idle slot,
+so it takes at least 262,144 cycles, and a change of a route of length 1 to
+15 takes at least 3 × 128 cycles for each word of its range in the hammered
+bank. The table of limits above does not apply to this pattern.
+
+The update path still makes progress. While a command is in flight, or waits
+in the command FIFO with room for its completion in the completion FIFO, the
+block gives the bounds below under every lookup pattern. A command access is
+a planner read, a queued or cleaning write, a row read of the level-16 sweep,
+or a posted completion.
+
+========================================================= ================
+Event                                                     Bound
+========================================================= ================
+Next command access                                       1,024 cycles
+Next queued, cleaning or root header write, or completion 263,168 cycles
+========================================================= ================

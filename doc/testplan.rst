@@ -164,6 +164,11 @@ Assertion                Rule
 ``a_result_tag``         The result tag equals that lookup's tag
 ``a_idle_slot``          The packet source leaves an idle slot in every 128
                          cycles
+``a_update_access``      While a command is pending, a command access
+                         (planner read, queued, cleaning or root header
+                         write, sweep read, completion) within 1,024 cycles
+``a_update_write``       While a command is pending, a write or completion
+                         within 263,168 cycles
 ``a_cmd_*``, ``a_csr_*`` Subordinate responses held until their handshake,
                          response codes OKAY or SLVERR, window reads SLVERR
 ``a_tb_*``               The testbench's own requests held until accepted
@@ -289,6 +294,10 @@ Test                       Checks                                       Cover po
                            commands, random keys with idle bursts
 ``random_hammer``          1,000 mixed commands with one bank per       Updates in hammered banks
                            level hammered
+``sweep_hammered_scrub``   A modify and a delete of /0 with one         Both complete, and a /24 add
+                           level-16 bank hammered and ``SCRUB_RATE``    queued behind each after it;
+                           1, over 24 level-24 chunks that inherit the  the sweep is not starved by
+                           default                                      the scrub
 ``random_dense``           Every prefix under one /16, so commands      Restarts of overlapped
                            meet on the same words                       commands
 ``random_dense6``          Every prefix under one IPv6 /32, lengths 33  Header pushes through several

@@ -509,6 +509,50 @@ module hf_top_sva
   end
 
   // ===========================================================================
+  // Update progress
+  // ===========================================================================
+
+  // While a command is in flight, or waits at the command FIFO with room for
+  // its completion, some update access of a command follows within
+  // ACCESS_BOUND cycles, and some write or completion within WRITE_BOUND.
+  // Both bounds come from the worst lookup pattern that the port allows, one
+  // bank of each array taken in every cycle but one idle slot in 128.
+  localparam int unsigned IDLE_PERIOD = MAX_BUSY_RUN + 1;
+  localparam int unsigned ACCESS_BOUND = 8 * IDLE_PERIOD;
+  localparam int unsigned SWEEP_ROWS = entry_words(0) / NUM_TABLES / NUM_BANKS;
+  localparam int unsigned WRITE_BOUND = SWEEP_ROWS * IDLE_PERIOD + ACCESS_BOUND;
+
+  logic        cmd_pending;
+  logic        cmd_access;
+  logic        cmd_write;
+  int unsigned access_gap_q;
+  int unsigned write_gap_q;
+
+  assign cmd_pending = `HF_DUT.init_done &&
+      ((`HF_DUT.inflight != '0) || (`HF_DUT.cmd_valid && (`HF_DUT.cpl_free != '0)));
+  assign cmd_write = `HF_DUT.cpl_push || `HF_DUT.root_done || (|`HF_DUT.sched_done) ||
+      (|`HF_DUT.clean_gnt);
+  assign cmd_access = cmd_write || (|`HF_DUT.rd_gnt) || (|`HF_DUT.g_ent[0].u_array.sw_gnt);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_gap_q <= 0;
+      write_gap_q  <= 0;
+    end else begin
+      access_gap_q <= (cmd_pending && !cmd_access) ? access_gap_q + 1 : 0;
+      write_gap_q  <= (cmd_pending && !cmd_write) ? write_gap_q + 1 : 0;
+    end
+  end
+
+  a_update_access :
+  assert property (@(posedge clk) disable iff (!rst_n) access_gap_q < ACCESS_BOUND)
+  else $error("command pending with no update access of a command for %0d cycles", ACCESS_BOUND);
+
+  a_update_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_gap_q < WRITE_BOUND)
+  else $error("command pending with no update write or completion for %0d cycles", WRITE_BOUND);
+
+  // ===========================================================================
   // Longest match of a table version inside the flight window
   // ===========================================================================
 
