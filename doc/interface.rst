@@ -785,9 +785,9 @@ The worst lookup pattern that the lookup port allows is one lookup per clock
 with one idle slot in every 128, every lookup on the same bank of each array.
 Updates then reach a hammered bank only in its idle slot. A /0 change reads
 the 2,048 rows of its table in the hammered level-16 bank one per idle slot,
-so it takes at least 262,144 cycles, and a change of a route of length 1 to
-15 takes at least 3 × 128 cycles for each word of its range in the hammered
-bank. The table of limits above does not apply to this pattern.
+so it takes about 2,048 × 128 = 262,144 cycles, and a change of a route of
+length 1 to 15 takes about 3 × 128 cycles for each word of its range in the
+hammered bank. The table of limits above does not apply to this pattern.
 
 The update path still makes progress. While a command is in flight, or waits
 in the command FIFO with room for its completion in the completion FIFO, the

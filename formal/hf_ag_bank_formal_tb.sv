@@ -45,6 +45,7 @@ module hf_ag_bank_formal_tb;
       .clean_code_i   ('0),
       .scrub_i        (scrub),
       .scrub_free_i   (1'b0),
+      .sweep_busy_i   (1'b0),
       .up_data_i      (up_data),
       .up_syndrome_i  ('0),
       .up_single_i    (1'b0),
