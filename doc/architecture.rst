@@ -321,8 +321,9 @@ modify whose range is one word, and for a readback of any array word, the
 front issues the walk reads and the range read at once, with up to six such
 commands walking side by side and their reads interleaved on the read port.
 Each walk has at most one read in flight, its next read is offered to the
-read port in the cycle the word it follows arrives, and its words are kept
-in the command's slot. A walk read waiting for the port whose array is that
+read port in the cycle the word it follows leaves the port's response head
+register, one cycle after the word arrives, and its words are kept in the
+command's slot. A walk read waiting for the port whose array is that
 of the front's last read is offered first, ahead of a new one, because the
 schedulers grant reads of one array on consecutive cycles but reads of
 different arrays only every other cycle. A readback of a root header is not
@@ -391,7 +392,9 @@ Command to command                          12.6
 The back, at 11.3 cycles per command, and the slots, at 99.8 / 8 = 12.5
 cycles, now bound the rate together. Registering the emitter's loads later
 added one cycle to the back, and the same test then gave 12.89 cycles per
-command. Each slot keeps the eight words and
+command. The read port's response head register then added a cycle to every
+planner read, seven to a /64 walk, and the same test gave 13.32 cycles per
+command (``make test``). Each slot keeps the eight words and
 eight read records of its walk, so a push is compared with up to 56 records
 of the seven younger commands. What restarts is unchanged. A stale command
 is walked again by the back alone, as are the commands that are not walked
@@ -414,16 +417,56 @@ its scheduler. Every operation pushed into a write queue is compared in that
 cycle with the records of all younger commands and with the read passing in
 the same cycle. A hit marks the younger command stale, and a stale walk
 issues no further read, except the read that was already waiting to be
-offered in the cycle of the hit, or that follows a word arriving in it. The front offers that read
-from the word alone, so that no push reaches the read port's request in the
-same cycle, and the back discards the word it returns with the rest of the
-walk. A modify decides only from the pivot lane
+offered in the cycle of the hit, or that follows the word presented by the
+response head register in it. The front offers that read from the word
+alone, so that no push reaches the read port's request in the same cycle,
+and the back discards the word it returns with the rest of the walk. A modify decides only from the pivot lane
 of each walk word and from the lanes of its range, and its write is merged
 into the word by lane, so its records keep those lanes and a write to other
 lanes of the word does not hit them. Adds and deletes update chunk records
 from whole words, so their records cover every lane. A read that passes the
 hazard check after the push waits for the write as before, so between the two
-checks no write can be missed. A walk slot is given to the next command only
+checks no write can be missed.
+
+A walk word is used one cycle after it arrives, when the read port's head
+register presents it, or later when older responses wait ahead of it. A
+push can therefore fall between the array read of a walk word and the
+decision taken from it. The cases are listed below for a walk read R whose
+word arrives in cycle A and is presented in cycle P (A+1 at the earliest),
+and for the next read R' that the front decides from that word.
+
+=============================== =============================================
+Push                            Outcome
+=============================== =============================================
+to R's word, after R passed     R's record holds the word from the cycle after
+and before P                    R passed, so the walk is marked stale by cycle
+                                P at the latest, and the decision in P offers
+                                no R'
+to R's word, in the cycle R     compared with the passing read, which marks
+passes                          the walk stale as before
+to R's word, in cycle P         the record is hit and the walk is marked stale
+                                from P+1; R' is still offered from the word,
+                                the one read a stale walk may still issue,
+                                its word starts no further read, and the back
+                                walks the command again (it also sees a hit
+                                in the cycle it takes the command)
+to R''s word, in P or earlier   R' reaches the port's slots in P+1 at the
+                                earliest, so its hazard check finds the push
+                                in its queue and R' passes only after the
+                                write is performed
+to R''s word, in the cycle of   counted by the check itself, as for every
+R''s check                      planner read
+to R''s word, in the cycle R'   compared with the passing read, which the
+passes                          slot's request register holds from P+1
+to R's word, in P, while R'     the walk is marked stale from P+1, and a stale
+waits in the front for the      walk's waiting read is never issued
+port
+=============================== =============================================
+
+A response that a walk left behind is recognised by its generation bit in
+the cycle the head register presents it. The walk slot cannot have moved on,
+because the slot waits for the response and the front takes it from the head
+register in that cycle. A walk slot is given to the next command only
 after every read of its last walk has returned, and each response carries its
 slot and a generation bit, so a response of a discarded walk is dropped and
 never taken for a word of the next one. The back discards the words of a
@@ -471,7 +514,14 @@ offers leave the read port from flops. The check adds one cycle to every
 planner read, and no push can fall between the check and the offer, because
 the push of the check's own cycle is part of the check.
 Responses return in order with a tag naming the push engine, the back or one
-of the front's walk slots. A walk tag also carries a generation bit that
+of the front's walk slots. They leave the port from a head register, which
+takes the oldest word of an eight-entry FIFO, or the arriving word when the
+FIFO is empty, and which is loaded whenever it is empty or popped. Every
+consumer therefore decides from a register one cycle after the word arrives,
+and none sees the FIFO's read pointer. The front works out the step of each
+walk (the lane it follows, the next level and the next index) from its own
+registers before the word is presented, so the response tag only selects
+among slots. A walk tag also carries a generation bit that
 changes each time the slot takes a command, and a response whose slot has
 moved on is dropped.
 
@@ -717,10 +767,11 @@ hazard request and hit          planner read port to  700 ps     880 ps     the 
 (``hz_req``, ``hz_hit``)        write queues and                            push of its own cycle, and a registered
                                 back                                        request or hit would leave a cycle in
                                                                             which a push passes unchecked
-planner read response and the   planner read port to  1,100 ps   500 ps     a walk offers its next read in the
-walk read that it starts        planner front, and                          cycle its word returns, and a register
-                                back to the read                            would add a cycle to each of the seven
-                                port                                        reads of a /64 walk
+walk read started by a          planner read port's   1,067 ps   600 ps     a walk offers its next read in the
+response (``rsp_o`` to          head register,                              cycle the head register presents its
+``rd_req_o``)                   through the planner                         word, and a register after the
+                                front, to the read                          decision would add a second cycle to
+                                port's slots                                each of the seven reads of a /64 walk
 stale mark of the command that  planner emitter's     1,000 ps   600 ps     a push in the cycle the back takes a
 the back takes                  push through the                            command must mark it stale, because
 (``next_stale_o``)              planner front to the                        the back decides from the front's
@@ -767,10 +818,11 @@ operation pushed in the cycle   planner emitter,      600 ps     1,067 ps   the 
 of a hazard check               through each write                          read's record is written only when it
 (``hz_push``)                   queue's compare, to                         passes, so the check must count it
                                 the planner read port
-read response to the back and   planner read port to  1,000 ps   667 ps     a response goes from the scheduler's
-the push engine                 planner back and                            read register through the port's
-                                push engine                                 select, so a range word is used in
-                                                                            the cycle it returns
+replayed walk word to the back  planner front,        700 ps     967 ps     the back's first reads of a walked
+(``back_rsp_o``)                through the read                            command are answered from the front's
+                                port's replay select,                       words, one per cycle, where a register
+                                to the back                                 would add a cycle to every walked
+                                                                            command
 front read ready                planner back's read   700 ps     967 ps     a walk read of the front yields the
                                 valid, through the                          port to a back read of the same cycle
                                 read port, to the

@@ -37,9 +37,9 @@ EXPECT_RESPONSE_GUARD     := command planned from stale data
 # A response can outlive its walk only with a read latency of 3 or more
 VARIANT_SED_RESPONSE_GUARD := -e 's/^\(  LATENCY *\): 2;/\1: 3;/'
 
-.PHONY: model model-msg model-pipe model-pipe-latency3 model-variants
+.PHONY: model model-msg model-pipe model-pipe-latency4 model-variants
 
-model: model-msg model-pipe model-pipe-latency3 model-variants
+model: model-msg model-pipe model-pipe-latency4 model-variants
 
 # -----------------------------------------------------------------------------
 # Verifier build
@@ -69,14 +69,15 @@ model-pipe: $(MODEL_BUILD)/ordering_pipe
 	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
 	@grep -A2 "State Space Explored" $<.log
 
-# Read latency of 3, so that a response outlives a restarted walk; safety only,
-# because the liveness pass of this size runs past the time limit
-$(MODEL_BUILD)/ordering_pipe_latency3.m: $(MODEL_SRC)/ordering_pipe.m
+# Read latency of 4, the design's array read and response head register, in
+# which a response outlives a restarted walk; safety only, because the
+# liveness pass of this size runs past the time limit
+$(MODEL_BUILD)/ordering_pipe_latency4.m: $(MODEL_SRC)/ordering_pipe.m
 	@mkdir -p $(MODEL_BUILD)
-	sed -e 's/^\(  LATENCY *\): 2;/\1: 3;/' -e '/^liveness "every command completes"/,$$d' $< > $@
-	grep -q '^  LATENCY *: 3;' $@
+	sed -e 's/^\(  LATENCY *\): 2;/\1: 4;/' -e '/^liveness "every command completes"/,$$d' $< > $@
+	grep -q '^  LATENCY *: 4;' $@
 
-model-pipe-latency3: $(MODEL_BUILD)/ordering_pipe_latency3
+model-pipe-latency4: $(MODEL_BUILD)/ordering_pipe_latency4
 	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
 	@grep -A2 "State Space Explored" $<.log
 

@@ -497,12 +497,13 @@ end;
 -- Responses, completion and arrival
 -- ===========================================================================
 
--- A planner read returns its word LATENCY cycles after the bank grant. The
--- response of a discarded walk comes back on its walk slot's tag. With the
--- guard the slot cannot have moved on, because it waits for that response,
--- and the response is dropped. Without it the response is taken as the answer
--- to the read that the slot's next command has in flight, as it would be with
--- no generation bit.
+-- A planner read's word is used LATENCY cycles after the bank grant. In the
+-- design that is the array read and the read port's response head register,
+-- four cycles, which the latency run checks. The response of a discarded
+-- walk comes back on its walk slot's tag. With the guard the slot cannot have
+-- moved on, because it waits for that response, and the response is dropped.
+-- Without it the response is taken as the answer to the read that the slot's
+-- next command has in flight, as it would be with no generation bit.
 procedure Settle();
 var o: Slot;
 begin

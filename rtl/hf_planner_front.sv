@@ -151,8 +151,13 @@ module hf_planner_front
   logic       [         SLOTS-1:0]                           issue_hot;
   logic       [         SLOTS-1:0]                           match_hot;
   logic       [         SLOTS-1:0]                           read_hot;
-  logic                                                      bypass;
-  logic                                                      bypass_want;
+  logic                                                      follow;
+  logic                                                      follow_want;
+  logic       [         SLOTS-1:0][   LANE_W-1:0]            step_lane;
+  logic       [         SLOTS-1:0]                           step_last;
+  logic       [         SLOTS-1:0]                           step_stop;
+  logic       [         SLOTS-1:0][  LEVEL_W-1:0]            step_level;
+  logic       [         SLOTS-1:0][ROOT_BITS-1:0]            step_index;
   hf_array_e                                                 last_array_q;
   logic                                                      rsp_take;
   logic       [        SLOT_W-1:0]                           rsp_slot;
@@ -286,22 +291,23 @@ module hf_planner_front
   assign match_slot  = slot_of(match_hot);
   assign read_hot    = issue_match ? match_hot : issue_hot;
 
-  // The next read of a walk is offered in the cycle its word arrives
-  // Reads of one array in a row are granted on consecutive cycles, so a
-  // waiting walk read of the last read's array goes ahead of the new one
+  // The next read of a walk is offered in the cycle its word leaves the read
+  // port's head register, one cycle after the word arrives. Reads of one
+  // array in a row are granted on consecutive cycles, so a waiting walk read
+  // of the last read's array goes ahead of the new one.
   assign read_slot   = issue_match ? match_slot : issue_slot;
-  assign bypass_want = rsp_take && rsp_next;
-  assign bypass      = bypass_want && (!issue_match || (rsp_req.array == last_array_q));
-  assign rd_valid_o  = bypass_want || issue_any;
-  assign rd_tag_o    = bypass ? {rsp_slot, gen_q[rsp_slot]} : {read_slot, gen_q[read_slot]};
-  assign issue_fire  = issue_any && !bypass && rd_ready_i;
+  assign follow_want = rsp_take && rsp_next;
+  assign follow      = follow_want && (!issue_match || (rsp_req.array == last_array_q));
+  assign rd_valid_o  = follow_want || issue_any;
+  assign rd_tag_o    = follow ? {rsp_slot, gen_q[rsp_slot]} : {read_slot, gen_q[read_slot]};
+  assign issue_fire  = issue_any && !follow && rd_ready_i;
 
   always_comb begin
     rd_req_o = '0;
     for (int s = 0; s < SLOTS; s++) begin
       rd_req_o = rd_req_o | (read_hot[s] ? req_q[s] : '0);
     end
-    if (bypass) begin
+    if (follow) begin
       rd_req_o = rsp_req;
     end
   end
@@ -319,32 +325,35 @@ module hf_planner_front
   // check has moved on to the next read by then.
   assign pass_req = req_q[pass_slot];
 
+  // Step of each slot's walk from its own registers, ahead of the response,
+  // so that the response tag only selects among slots
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    logic      [ROOT_BITS-1:0] index;
-    logic      [  LEVEL_W-1:0] target;
-    hf_entry_t                 entry;
-    hf_word_t                  word;
-    rsp_level = level_q[rsp_slot];
-    target = target_q[rsp_slot];
-    word = hf_word_t'(rsp_i.data);
-    index = key_index(prefix_q[rsp_slot], rsp_level);
-    entry = word[index[LANE_W-1:0]];
-    rsp_next  = !stale_q[rsp_slot] && !rsp_i.double &&
-        !readback_q[rsp_slot] && (rsp_level != target) && entry.child;
-    if (rsp_level + 1'b1 == target) begin
-      rsp_req = entry_addr(target, cmd_q[rsp_slot].tbl, entry.payload, range_base_q[rsp_slot]);
-    end else begin
-      rsp_req = entry_addr(
-        rsp_level + 1'b1,
-        cmd_q[rsp_slot].tbl,
-        entry.payload,
-        key_index(
-          prefix_q[rsp_slot], rsp_level + 1'b1)
-      );
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [ROOT_BITS-1:0] index;
+      logic [  LEVEL_W-1:0] next_level;
+      index = key_index(prefix_q[s], level_q[s]);
+      next_level = level_q[s] + 1'b1;
+      step_lane[s] = index[LANE_W-1:0];
+      step_last[s] = (level_q[s] == target_q[s]);
+      step_level[s] = next_level;
+      step_index[s] = (next_level == target_q[s]) ? range_base_q[s] :
+          key_index(prefix_q[s], next_level);
+      step_stop[s] = stale_q[s] || readback_q[s] || step_last[s];
     end
-    // verilator lint_on UNUSEDSIGNAL
   end
+
+  always_comb begin
+    hf_word_t  word;
+    hf_entry_t entry;
+    word = hf_word_t'(rsp_i.data);
+    entry = word[step_lane[rsp_slot]];
+    rsp_level = level_q[rsp_slot];
+    rsp_next = !step_stop[rsp_slot] && !rsp_i.double && entry.child;
+    rsp_req =
+        entry_addr(step_level[rsp_slot], cmd_q[rsp_slot].tbl, entry.payload, step_index[rsp_slot]);
+  end
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Read records
@@ -360,19 +369,14 @@ module hf_planner_front
   // A modify decides from the pivot lane of each walk word and from its range
   // lanes alone, and its write merges lanes at the bank, so its records keep
   // those lanes. Adds and deletes update chunk records from whole words.
-  // verilator lint_off UNUSEDSIGNAL
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [ROOT_BITS-1:0] index;
-      index         = key_index(prefix_q[s], level_q[s]);
       read_lanes[s] = '1;
       if (lanes_only_q[s]) begin
-        read_lanes[s] = (level_q[s] == target_q[s]) ? range_lanes_q[s] :
-            LANES'(1) << index[LANE_W-1:0];
+        read_lanes[s] = step_last[s] ? range_lanes_q[s] : LANES'(1) << step_lane[s];
       end
     end
   end
-  // verilator lint_on UNUSEDSIGNAL
 
   assign push_lanes = (6'(wq_op_i.array) < 6'(NUM_LEVELS)) ? wq_op_i.lanes : '1;
 
@@ -520,8 +524,8 @@ module hf_planner_front
         words_q[rsp_slot] <= words_q[rsp_slot] + 1'b1;
         walk_q[rsp_slot]  <= W_DONE;
         if (rsp_next) begin
-          walk_q[rsp_slot]  <= (bypass && rd_ready_i) ? W_WAIT : W_ISSUE;
-          level_q[rsp_slot] <= rsp_level + 1'b1;
+          walk_q[rsp_slot]  <= (follow && rd_ready_i) ? W_WAIT : W_ISSUE;
+          level_q[rsp_slot] <= step_level[rsp_slot];
           req_q[rsp_slot]   <= rsp_req;
         end
       end

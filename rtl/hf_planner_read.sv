@@ -226,41 +226,57 @@ module hf_planner_read
   end
 
   // ===========================================================================
-  // Response FIFO with bypass
+  // Response head and FIFO
   // ===========================================================================
 
-  hf_rd_rsp_t                fifo_q     [DEPTH];
-  logic       [RD_TAG_W-1:0] tag_fifo_q [DEPTH];
+  // Responses leave from the head register, which takes the oldest FIFO word,
+  // or the arriving word when the FIFO is empty. No consumer sees the FIFO's
+  // read pointer, so a word is used one cycle after it arrives.
+  hf_rd_rsp_t                fifo_q       [DEPTH];
+  logic       [RD_TAG_W-1:0] tag_fifo_q   [DEPTH];
   logic       [   PTR_W-1:0] wr_ptr_q;
   logic       [   PTR_W-1:0] rd_ptr_q;
   logic       [   OCC_W-1:0] fill_q;
+  logic                      head_valid_q;
+  hf_rd_rsp_t                head_rsp_q;
+  logic       [RD_TAG_W-1:0] head_tag_q;
   logic                      fifo_empty;
-  logic                      bypass;
+  logic                      head_load;
+  logic                      head_direct;
   logic                      fifo_push;
   logic                      fifo_pop;
+  logic                      rsp_done;
 
   assign fifo_empty  = (fill_q == '0);
-  assign bypass      = fifo_empty && arrive && rsp_pop_i;
-  assign fifo_push   = arrive && !bypass;
-  assign fifo_pop    = rsp_pop_i && !fifo_empty;
-  assign rsp_valid_o = !fifo_empty || arrive;
-  assign rsp_o       = fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
-  assign rsp_tag_o   = fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
+  assign head_load   = !head_valid_q || rsp_pop_i;
+  assign head_direct = head_load && fifo_empty && arrive;
+  assign fifo_push   = arrive && !head_direct;
+  assign fifo_pop    = head_load && !fifo_empty;
+  assign rsp_done    = rsp_pop_i && head_valid_q;
+  assign rsp_valid_o = head_valid_q;
+  assign rsp_o       = head_rsp_q;
+  assign rsp_tag_o   = head_tag_q;
   assign idle_o      = (pending_q == '0);
 
+  // Data only, qualified by head_valid_q and fill_q
   always_ff @(posedge clk_i) begin
     if (fifo_push) begin
       fifo_q[wr_ptr_q]     <= arrive_rsp;
       tag_fifo_q[wr_ptr_q] <= track_tag_q[RSP_LATENCY-1];
     end
+    if (head_load) begin
+      head_rsp_q <= fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q  <= '0;
-      rd_ptr_q  <= '0;
-      fill_q    <= '0;
-      pending_q <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      fill_q       <= '0;
+      head_valid_q <= 1'b0;
+      head_tag_q   <= '0;
+      pending_q    <= '0;
     end else begin
       if (fifo_push) begin
         wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
@@ -268,8 +284,12 @@ module hf_planner_read
       if (fifo_pop) begin
         rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
+      if (head_load) begin
+        head_valid_q <= !fifo_empty || arrive;
+        head_tag_q   <= fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
+      end
       fill_q    <= fill_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
-      pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_pop_i && rsp_valid_o);
+      pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_done);
     end
   end
 
@@ -287,7 +307,8 @@ module hf_planner_read
       (arrive && !track_root_q[RSP_LATENCY-1]) |-> rd_rsp_valid_i[track_sched_q[RSP_LATENCY-1]])
   `HF_ASSERT(a_pop_valid, rsp_pop_i |-> rsp_valid_o)
   `HF_ASSERT(a_fifo_room, fifo_push |-> (fill_q < OCC_W'(DEPTH)))
-  `HF_ASSERT(a_pending_cover, OCC_W'(fill_q) + OCC_W'(count_q) <= pending_q)
+  `HF_ASSERT(a_pending_cover, OCC_W'(fill_q) + OCC_W'(count_q) + OCC_W'(head_valid_q) <= pending_q)
+  `HF_ASSERT(a_head_first, !head_valid_q |-> fifo_empty)
   `HF_ASSERT(a_next_held, (rd_next_valid_o && !issue_done) |=> (rd_next_valid_o && $stable
                           (rd_next_req_o)))
   `HF_ASSERT(a_next_promoted, (rd_next_valid_o && issue_done) |=> (rd_valid_o && (rd_req_o == $past
