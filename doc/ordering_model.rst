@@ -121,7 +121,10 @@ the child chunk. Every cycle, one access is granted in this order of
 priority: a lookup, the write half of a read-modify-write, the oldest planner
 read that has passed its hazard check, the oldest eligible queued write, and
 a scrub read. This is the order of the architecture's bank scheduler. A
-planner read returns its word two cycles after the grant.
+planner read's word is used two cycles after the grant in the full run. In
+the design it is used four cycles after the grant, three for the array read
+and one in the read port's response head register, from which the front
+decides the walk's next read. The latency run uses those four cycles.
 
 Three command kinds carry the access patterns of the real commands. They are
 listed below.
@@ -188,7 +191,7 @@ Walk slots                     2 (6 in the design)
 Read record                    2 words
 Hazard check                   registered, read offered from the next
                                cycle
-Read latency                   2 cycles, and 3 in the latency run
+Read latency                   2 cycles, and 4 in the latency run
 Push write delay               any number of cycles
 Read-modify-writes in flight   1 per bank
 Inputs per cycle               bank taken by a lookup or a scrub read, push
@@ -264,6 +267,14 @@ stopped it at 300 s in its liveness pass. Its state count is 2% above the
 310,866 states of the model before the change, which took 99 s at a load
 average of 35.
 
+The latency run moved from 3 to 4 cycles with the read port's response head
+register. Its row is from one run of the verifier built by ``make
+model-pipe-latency4``, with one verifier thread instead of two and the limit
+lifted, on the shared machine beside a synthesis run. It took 534 s, past the
+five-minute limit, so ``make model-pipe-latency4`` with its limit was not
+shown to pass. The full run and the variants were not run again, because the
+change touches only the latency run's setting.
+
 The runs are given in the following table. A variant is named by the switch
 that it sets to false, and its steps are the rules fired in its
 counterexample.
@@ -273,7 +284,7 @@ Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
 message model                             2,511,964   10,644,518    249 s  no error
 pipeline model                            315,893     2,250,900     442 s  no error
-pipeline, read latency 3, safety only     643,369     4,257,252     182 s  no error
+pipeline, read latency 4, safety only     1,164,925   7,304,068     534 s  no error
 message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
 message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10
 message, ``FRESH_FIRST``                  127         249           0 s    3
@@ -289,9 +300,9 @@ pipeline, ``RESPONSE_GUARD``              360,763     2,326,312     85 s   26
 ========================================  ==========  ============  =====  ========
 
 Both full models also prove their liveness property. The run at a read
-latency of 3 checks the invariants and assertions only, because its liveness
-pass, run once by hand, was stopped with 615,000 of its 637,000 liveness
-constraints still open, well past the time limit. Each
+latency of 4 checks the invariants and assertions only, because the liveness
+pass at a latency of 3, run once by hand, was stopped with 615,000 of its
+637,000 liveness constraints still open, well past the time limit. Each
 property of the pipeline model that no rule switch breaks was seen to fail on
 a copy of the model with one fault planted (the back taking the youngest
 command, a planned command left in the front, and a push write that never
