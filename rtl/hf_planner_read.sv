@@ -309,6 +309,7 @@ module hf_planner_read
   `HF_ASSERT(a_fifo_room, fifo_push |-> (fill_q < OCC_W'(DEPTH)))
   `HF_ASSERT(a_pending_cover, OCC_W'(fill_q) + OCC_W'(count_q) + OCC_W'(head_valid_q) <= pending_q)
   `HF_ASSERT(a_head_first, !head_valid_q |-> fifo_empty)
+  `HF_ASSERT(a_head_held, (rsp_valid_o && !rsp_pop_i) |=> (rsp_valid_o && $stable(rsp_tag_o)))
   `HF_ASSERT(a_next_held, (rd_next_valid_o && !issue_done) |=> (rd_next_valid_o && $stable
                           (rd_next_req_o)))
   `HF_ASSERT(a_next_promoted, (rd_next_valid_o && issue_done) |=> (rd_valid_o && (rd_req_o == $past
