@@ -246,7 +246,12 @@ are still in the read stages follows them through those stages, because a
 trip through the RAM could leave the head slots empty. Records enter the RAM
 only while the slots and read stages are full or the RAM already holds
 records. A record read back uncorrectable is reported with its bank (the low
-position bit) and row.
+position bit) and row. A register read of the completion data pops the FIFO
+one cycle after the read is accepted, from a register of the register port,
+so the read address reaches no counter of the FIFO. The next read is
+accepted only after the response has left, so it always finds the new head.
+The free count that the planner reads and the completion interrupt follow
+the pop one cycle later than the read.
 
 Planner
 -------

@@ -238,7 +238,8 @@ module hf_csr
   // Completion FIFO and error log
   // ===========================================================================
 
-  logic                          cpl_pop;
+  logic                          cpl_read;
+  logic                          cpl_pop_q;
   logic                          cpl_head_valid;
   hf_cpl_t                       cpl_head;
   logic        [CPL_COUNT_W-1:0] cpl_level;
@@ -256,7 +257,7 @@ module hf_csr
       .rst_ni      (rst_ni),
       .push_i      (cpl_push_i),
       .push_cpl_i  (cpl_i),
-      .pop_i       (cpl_pop),
+      .pop_i       (cpl_pop_q),
       .head_valid_o(cpl_head_valid),
       .head_o      (cpl_head),
       .level_o     (cpl_level),
@@ -286,7 +287,7 @@ module hf_csr
     if (!rst_ni) begin
       cpl_free_q <= 9'(CPL_FIFO_DEPTH);
     end else begin
-      cpl_free_q <= cpl_free_q - 9'(cpl_push_i) + 9'(cpl_pop);
+      cpl_free_q <= cpl_free_q - 9'(cpl_push_i) + 9'(cpl_pop_q);
     end
   end
 
@@ -439,8 +440,19 @@ module hf_csr
   assign ar_fire   = arvalid_i && arready_o;
   assign rd_index  = araddr_i[CSR_ADDR_W-1:2];
 
-  assign cpl_pop   = ar_fire && (rd_index == IDX_CPL_HI) && cpl_head_valid;
+  assign cpl_read  = ar_fire && (rd_index == IDX_CPL_HI) && cpl_head_valid;
   assign log_pop   = ar_fire && (rd_index == IDX_ERRLOG_HI) && log_head_valid;
+
+  // The completion pop is registered, so the read address reaches no
+  // counter of the FIFO. It lands before the next read is accepted, because
+  // a read is taken only once its response has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_pop_q <= 1'b0;
+    end else begin
+      cpl_pop_q <= cpl_read;
+    end
+  end
 
   always_comb begin
     rd_value = '0;
@@ -559,7 +571,8 @@ module hf_csr
   `HF_ASSERT(a_one_write, bvalid_o |-> !aw_held_q && !w_held_q)
   `HF_ASSERT(a_unmapped_zero, rvalid_o && rresp_o == RESP_SLVERR |-> rdata_o == '0)
   `HF_ASSERT(a_cpl_room, cpl_push_i |-> !cpl_full)
-  `HF_ASSERT(a_cpl_pop_valid, cpl_pop |-> cpl_head_valid)
+  `HF_ASSERT(a_cpl_pop_valid, cpl_pop_q |-> cpl_head_valid)
+  `HF_ASSERT(a_cpl_pop_settled, cpl_pop_q |-> !ar_fire)
   `HF_ASSERT(a_cpl_free, cpl_free_q == 9'(CPL_FIFO_DEPTH) - 9'(cpl_level))
 
   `HF_ASSERT_KNOWN(a_awready_known, awready_o)

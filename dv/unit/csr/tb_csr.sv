@@ -175,6 +175,7 @@ module tb_csr;
   logic        [          31:0] m_lookups;
   logic        [          31:0] m_restarts;
   hf_cpl_t                      m_cpl             [         $];
+  bit                           m_cpl_pop_pend;
   hf_err_rpt_t                  m_log             [         $];
   bit                           m_init_last;
 
@@ -220,6 +221,7 @@ module tb_csr;
     m_restarts  = '0;
     m_init_last = 1'b0;
     m_cpl.delete();
+    m_cpl_pop_pend = 1'b0;
     m_log.delete();
     aw_pending.delete();
     w_data_pending.delete();
@@ -319,6 +321,12 @@ module tb_csr;
     counter_clear = 1'b0;
     log_clear     = 1'b0;
 
+    // A completion read pops the FIFO in the cycle after it is accepted
+    if (m_cpl_pop_pend) begin
+      void'(m_cpl.pop_front());
+      m_cpl_pop_pend = 1'b0;
+    end
+
     if (ev.ar_fire) begin
       r_expected.push_back(model_read(ev.araddr, ev));
     end
@@ -385,7 +393,7 @@ module tb_csr;
 
     // Reads that pop
     if (ev.ar_fire && (ev.araddr & 'hffc) == A_CPL_HI && m_cpl.size() != 0) begin
-      void'(m_cpl.pop_front());
+      m_cpl_pop_pend = 1'b1;
     end
     if (ev.ar_fire && (ev.araddr & 'hffc) == A_ERRLOG_HI && m_log.size() != 0 && !log_clear) begin
       void'(m_log.pop_front());
