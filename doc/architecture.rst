@@ -516,14 +516,15 @@ inheriting-pivot mask is not empty. It then reads the words named by the mask,
 one per cycle. Each word read reserves an entry in the level's frontier buffer
 (``hf_push_frontier``), and the response fills the entry with the word's
 inheriting pivots. The unit of the next level takes these children one per
-cycle, issuing the child's header write and its record read in the same cycle.
+cycle, issuing the child's header write in the same cycle and its record read
+in the next one.
 The buffers of the engine are listed below.
 
 =================== ======================== ==================================
 Buffer              Entries                  Contents
 =================== ======================== ==================================
 Seed queue          32                       seed chunk and its entry index
-Record pipeline     3 per level              chunks whose record read is in
+Record pipeline     4 per level              chunks whose record read is in
                                              flight or whose record is
                                              registered
 Chunk queue         4 per level              chunks with words left to read
@@ -533,11 +534,12 @@ Header write buffer 2                        level and chunk of each header
                                              write
 =================== ======================== ==================================
 
-Record reads are pipelined, one per cycle and level, with the answer two
-cycles after the read and in order, so a chunk with no inheriting pivots costs
-one cycle. The answer is registered before it reaches the chunk queue, and a
-record read is started only while the queue has a place for every chunk in
-the pipeline. A push writes no record, so the record port of a level is left to
+Record reads are pipelined, one per cycle and level, and in order, so a chunk
+with no inheriting pivots costs one cycle. A record read leaves the engine
+from a register in the cycle after its chunk is taken, and its answer comes
+two cycles later. The answer is registered before it reaches the chunk queue,
+and a chunk is taken only while the queue has a place for every chunk in the
+pipeline. A push writes no record, so the record port of a level is left to
 reads. The header writes of all levels together leave the engine at up to one
 per cycle. Reads and header writes go to the deepest level first. Every word
 read has its frontier entry reserved, so the engine always accepts its
@@ -550,6 +552,14 @@ from the stage one cycle after the read port gives it. Rebuild requests are
 registered on entry in the same way. An entry is held for the read latency,
 which includes the two registers, and then one cycle per child. The engine has priority on the read port and tags
 its responses with the level and the word.
+
+The word reads of a chunk are issued from a frame that holds the chunk, the
+mask of the words left after its next read, the index of that read, and two
+flags (a word is left, the next read is the last). These are formed from the
+queue's mask when the frame is loaded and from the held mask when a read is
+granted. The grant then only selects between prepared values, and no compare
+over the 64-bit mask lies between the grant and the next frame, or between
+the frame and the record port.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
@@ -743,10 +753,15 @@ read valid, request and ready   planner walk and      700 ps     900 ps     a re
 response pop                    planner back and      600 ps     700 ps     a response is popped in the cycle it is
                                 push engine to read                         offered, so the shared stream moves one
                                 port                                        response per cycle
-record read and write requests  planner back and      700 ps     900 ps     record reads take the metadata port
-                                push engine, through                        first and are answered two cycles
-                                the record unit, to                         later, which the record pipelines of
-                                chunk allocators                            the back and the engine count on
+record read and write requests  planner back, through 700 ps     900 ps     record reads take the metadata port
+of the back                     the record unit, to                         first and are answered two cycles
+                                chunk allocators                            later, which the back's record
+                                                                            pipeline counts on
+rebuilt record write of the     push engine, through  700 ps     900 ps     the write must fall in a cycle in
+push engine                     the record unit, to                         which the level has no record read in
+                                chunk allocators                            flight, which the engine checks from
+                                                                            its own stages in the cycle of the
+                                                                            write
 seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the

@@ -85,6 +85,26 @@ module hf_push_level
     end
   endfunction
 
+  // Mask with its lowest word cleared
+  function automatic logic [CHUNK_WORDS-1:0] clear_first(logic [CHUNK_WORDS-1:0] mask);
+    return mask & (mask - 1'b1);
+  endfunction
+
+  // Index of the lowest word of a mask. Each bit of the index is an OR of
+  // one-hot bits, so no priority chain runs through the words.
+  function automatic logic [WORD_INDEX_W-1:0] first_word(logic [CHUNK_WORDS-1:0] mask);
+    logic [ CHUNK_WORDS-1:0] first;
+    logic [WORD_INDEX_W-1:0] index;
+    first = mask & ~clear_first(mask);
+    index = '0;
+    for (int word = 0; word < CHUNK_WORDS; word++) begin
+      if (first[word]) begin
+        index = index | WORD_INDEX_W'(word);
+      end
+    end
+    return index;
+  endfunction
+
   // ===========================================================================
   // Declarations
   // ===========================================================================
@@ -92,15 +112,18 @@ module hf_push_level
   // Record reads
   logic                       stage1_valid_q;
   logic                       stage2_valid_q;
+  logic                       stage3_valid_q;
   logic     [    CHUNK_W-1:0] stage1_chunk_q;
   logic     [    CHUNK_W-1:0] stage2_chunk_q;
+  logic     [    CHUNK_W-1:0] stage3_chunk_q;
   logic     [  PATH_BITS-1:0] stage1_path_q;
   logic     [  PATH_BITS-1:0] stage2_path_q;
-  logic                       stage3_valid_q;
-  logic     [    QUEUE_W-1:0] stage3_data_q;
+  logic     [  PATH_BITS-1:0] stage3_path_q;
+  logic                       stage4_valid_q;
+  logic     [    QUEUE_W-1:0] stage4_data_q;
   logic                       record_push;
   logic     [    QUEUE_W-1:0] record_push_data;
-  logic     [            1:0] in_flight;
+  logic     [            2:0] in_flight;
   logic                       record_hold;
   logic                       record_write;
   hf_meta_t                   record_data;
@@ -117,16 +140,17 @@ module hf_push_level
   logic                       frame_valid_q;
   logic     [    CHUNK_W-1:0] frame_chunk_q;
   logic     [  PATH_BITS-1:0] frame_path_q;
-  logic     [CHUNK_WORDS-1:0] frame_mask_q;
+  logic     [CHUNK_WORDS-1:0] frame_rest_q;
+  logic     [ WORD_IDX_W-1:0] frame_word_q;
+  logic                       frame_left_q;
+  logic                       frame_last_q;
   logic                       frame_push_q;
   logic                       frame_solo_q;
   logic                       solo_go_q;
   logic                       solo_go;
   logic     [CHILD_CNT_W-1:0] out_q;
-  logic     [ WORD_IDX_W-1:0] frame_word;
-  logic     [CHUNK_WORDS-1:0] frame_first;
-  logic     [CHUNK_WORDS-1:0] frame_rest;
-  logic                       words_left;
+  logic     [CHUNK_WORDS-1:0] queue_rest;
+  logic     [CHUNK_WORDS-1:0] next_rest;
   logic                       last_issue;
   logic                       solo_done;
   logic                       frame_load;
@@ -150,29 +174,38 @@ module hf_push_level
   // Record reads
   // ===========================================================================
 
-  assign in_flight = 2'(stage1_valid_q) + 2'(stage2_valid_q) + 2'(stage3_valid_q);
+  assign in_flight = 3'(stage1_valid_q) + 3'(stage2_valid_q) + 3'(stage3_valid_q) +
+      3'(stage4_valid_q);
 
   // Each read in flight keeps a place in the chunk queue
   assign take_ready_o = !record_hold && (32'(queue_free) >= 32'(in_flight) + 1);
 
-  assign meta_rd_o = take_i;
-  assign meta_rd_id_o = take_chunk_i;
+  // The record read leaves from the first stage's register, one cycle after
+  // the take, so that no path from the take decision reaches the allocator
+  assign meta_rd_o = stage1_valid_q;
+  assign meta_rd_id_o = stage1_chunk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
       stage2_valid_q <= 1'b0;
+      stage3_valid_q <= 1'b0;
       stage1_chunk_q <= '0;
       stage2_chunk_q <= '0;
+      stage3_chunk_q <= '0;
       stage1_path_q  <= '0;
       stage2_path_q  <= '0;
+      stage3_path_q  <= '0;
     end else begin
       stage1_valid_q <= take_i;
       stage2_valid_q <= stage1_valid_q;
+      stage3_valid_q <= stage2_valid_q;
       stage1_chunk_q <= take_chunk_i;
       stage2_chunk_q <= stage1_chunk_q;
+      stage3_chunk_q <= stage2_chunk_q;
       stage1_path_q  <= take_path_i[63-:PATH_BITS];
       stage2_path_q  <= stage1_path_q;
+      stage3_path_q  <= stage2_path_q;
     end
   end
 
@@ -181,27 +214,27 @@ module hf_push_level
   always_comb begin
     logic [CHUNK_WORDS-1:0] mask;
     mask = HAS_CHILDREN ? meta_rd_data_i.inherit_mask : '0;
-    record_push = stage2_valid_q && (meta_rd_double_i || (mask != '0));
+    record_push = stage3_valid_q && (meta_rd_double_i || (mask != '0));
     if (meta_rd_double_i) begin
       mask = '1;
     end
-    record_push_data = {stage2_chunk_q, stage2_path_q, mask, meta_rd_double_i};
+    record_push_data = {stage3_chunk_q, stage3_path_q, mask, meta_rd_double_i};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage3_valid_q <= 1'b0;
-      stage3_data_q  <= '0;
+      stage4_valid_q <= 1'b0;
+      stage4_data_q  <= '0;
     end else begin
-      stage3_valid_q <= record_push;
+      stage4_valid_q <= record_push;
       if (record_push) begin
-        stage3_data_q <= record_push_data;
+        stage4_data_q <= record_push_data;
       end
     end
   end
 
-  assign queue_push      = stage3_valid_q;
-  assign queue_push_data = stage3_data_q;
+  assign queue_push      = stage4_valid_q;
+  assign queue_push_data = stage4_data_q;
 
   hf_push_fifo #(
       .WIDTH(QUEUE_W),
@@ -226,34 +259,25 @@ module hf_push_level
   // are its own, and the next chunk waits for its record write.
   assign {queue_chunk, queue_path, queue_mask, queue_bad} = queue_data;
 
-  // Lowest word left, as a one-hot vector and its index, and the mask once
-  // it is read. Each bit of the index is an OR of one-hot bits, so no
-  // priority chain runs through the 64 words.
-  assign frame_rest = frame_mask_q & (frame_mask_q - 1'b1);
-  assign frame_first = frame_mask_q & ~frame_rest;
+  // The frame keeps the mask of the words left after its next read, the
+  // index of that read and two flags, all worked out when the frame is
+  // loaded or a read is granted. The grant then only selects the next set,
+  // and no compare over the mask lies between the grant and the record port.
+  assign queue_rest = clear_first(queue_mask);
+  assign next_rest = clear_first(frame_rest_q);
 
-  always_comb begin
-    frame_word = '0;
-    for (int word = 0; word < CHUNK_WORDS; word++) begin
-      if (frame_first[word]) begin
-        frame_word = frame_word | WORD_IDX_W'(word);
-      end
-    end
-  end
-
-  assign words_left = (frame_mask_q != '0);
   assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
 
-  assign rd_valid_o = frame_valid_q && words_left && (out_q < CHILD_CNT_W'(CHILD_DEPTH)) &&
+  assign rd_valid_o = frame_valid_q && frame_left_q && (out_q < CHILD_CNT_W'(CHILD_DEPTH)) &&
       (!frame_push_q || child_room) && (!frame_solo_q || solo_go);
   assign rd_chunk_o = frame_chunk_q;
-  assign rd_word_o = frame_word;
+  assign rd_word_o = frame_word_q;
 
-  assign last_issue = rd_gnt_i && (frame_rest == '0);
+  assign last_issue = rd_gnt_i && frame_last_q;
   assign child_alloc = rd_gnt_i && frame_push_q;
 
   // The chunk queue feeds the frame behind the last read of a plain chunk
-  assign solo_done = frame_valid_q && frame_solo_q && !words_left && (out_q == '0);
+  assign solo_done = frame_valid_q && frame_solo_q && !frame_left_q && (out_q == '0);
   assign frame_load = queue_valid && (!frame_valid_q || (last_issue && !frame_solo_q));
   assign queue_pop = frame_load;
 
@@ -262,7 +286,10 @@ module hf_push_level
       frame_valid_q <= 1'b0;
       frame_chunk_q <= '0;
       frame_path_q  <= '0;
-      frame_mask_q  <= '0;
+      frame_rest_q  <= '0;
+      frame_word_q  <= '0;
+      frame_left_q  <= 1'b0;
+      frame_last_q  <= 1'b1;
       frame_push_q  <= 1'b0;
       frame_solo_q  <= 1'b0;
       solo_go_q     <= 1'b0;
@@ -272,7 +299,10 @@ module hf_push_level
       solo_go_q <= solo_go;
 
       if (rd_gnt_i) begin
-        frame_mask_q <= frame_rest;
+        frame_rest_q <= next_rest;
+        frame_word_q <= first_word(frame_rest_q);
+        frame_left_q <= !frame_last_q;
+        frame_last_q <= (next_rest == '0);
       end
 
       if (last_issue && !frame_solo_q) begin
@@ -288,7 +318,10 @@ module hf_push_level
         frame_valid_q <= 1'b1;
         frame_chunk_q <= queue_chunk;
         frame_path_q  <= queue_path;
-        frame_mask_q  <= queue_mask;
+        frame_rest_q  <= queue_rest;
+        frame_word_q  <= first_word(queue_mask);
+        frame_left_q  <= (queue_mask != '0);
+        frame_last_q  <= (queue_rest == '0);
         frame_push_q  <= HAS_CHILDREN;
         frame_solo_q  <= queue_bad;
         solo_go_q     <= 1'b0;
@@ -296,7 +329,10 @@ module hf_push_level
         frame_valid_q <= 1'b1;
         frame_chunk_q <= rebuild_chunk_i;
         frame_path_q  <= rebuild_path_i[63-:PATH_BITS];
-        frame_mask_q  <= '1;
+        frame_rest_q  <= clear_first('1);
+        frame_word_q  <= '0;
+        frame_left_q  <= 1'b1;
+        frame_last_q  <= (CHUNK_WORDS == 1);
         frame_push_q  <= 1'b0;
         frame_solo_q  <= 1'b1;
         solo_go_q     <= 1'b0;
@@ -346,7 +382,7 @@ module hf_push_level
   // New record reads stop once the rebuilt record is due, and it is written
   // in a cycle without a write-back
   assign record_hold    = solo_done;
-  assign record_req_o   = solo_done && !stage1_valid_q && !stage2_valid_q;
+  assign record_req_o   = solo_done && !stage1_valid_q && !stage2_valid_q && !stage3_valid_q;
   assign record_write   = record_req_o && record_gnt_i;
 
   assign meta_wr_o      = record_write;
@@ -370,7 +406,7 @@ module hf_push_level
         .rst_ni       (rst_ni),
         .alloc_i      (child_alloc),
         .alloc_chunk_i(frame_chunk_q),
-        .alloc_path_i (64'({frame_path_q, frame_word}) << (64 - PATH_BITS - WORD_IDX_W)),
+        .alloc_path_i (64'({frame_path_q, frame_word_q}) << (64 - PATH_BITS - WORD_IDX_W)),
         .room_o       (child_room),
         .used_o       (child_used),
         .fill_i       (child_fill),
@@ -397,8 +433,8 @@ module hf_push_level
 
   assign rsp_chunk_o = solo_go_q ? frame_chunk_q : fill_chunk;
 
-  assign idle_o = !stage1_valid_q && !stage2_valid_q && !stage3_valid_q && !queue_valid && !frame_valid_q && (out_q == '0) &&
-      frontier_idle;
+  assign idle_o = !stage1_valid_q && !stage2_valid_q && !stage3_valid_q && !stage4_valid_q &&
+      !queue_valid && !frame_valid_q && (out_q == '0) && frontier_idle;
 
   // ===========================================================================
   // Assertions
@@ -408,14 +444,16 @@ module hf_push_level
   /* verilator lint_off SYNCASYNCNET */
 
   `HF_ASSERT_STATIC(a_level_range, (LEVEL >= 1) && (LEVEL < NUM_LEVELS))
-  `HF_ASSERT(a_meta_answered, stage2_valid_q |-> meta_rd_valid_i)
+  `HF_ASSERT(a_meta_answered, stage3_valid_q |-> meta_rd_valid_i)
   `HF_ASSERT(a_take_ready, take_i |-> take_ready_o)
   `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
   `HF_ASSERT(a_queue_reserved, queue_push |-> (queue_free != '0) || queue_pop)
-  `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage2_valid_q)
+  `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage3_valid_q)
   `HF_ASSERT(a_rebuild_idle, rebuild_i |-> (idle_o && !take_i))
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
-  `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word) < CHUNK_WORDS))
+  `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word_q) < CHUNK_WORDS))
+  `HF_ASSERT(a_frame_last, frame_last_q == (frame_rest_q == '0))
+  `HF_ASSERT(a_frame_left_rest, !frame_left_q |-> frame_last_q)
   `HF_ASSERT(a_rsp_word_range, rsp_i |-> (32'(rsp_word_i) < CHUNK_WORDS))
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
   `HF_ASSERT(a_out_bound, out_q <= CHILD_CNT_W'(CHILD_DEPTH))
