@@ -565,9 +565,11 @@ A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
 read, the children of its inheriting pivots are pushed as usual, the counts and
 mask are rebuilt, and every word is marked dirty. The record is then rewritten
-with its header copy clear, in a cycle without a record read, and the error is
-reported. The push continues, because the command can no longer fail. A
-rebuild requested by the planner is made in the same way, with no push.
+with its header copy clear and the error is reported. The write is decided in
+a cycle with no record read of the level in flight and leaves from a register
+in the next cycle, while the frame still holds the chunk and the counts. The
+push continues, because the command can no longer fail. A rebuild requested
+by the planner is made in the same way, with no push.
 
 A push never changes a pivot, and every header it writes carries the one new
 route, so a lookup in flight reads either the old or the new route from the
@@ -757,11 +759,6 @@ record read and write requests  planner back, through 700 ps     900 ps     reco
 of the back                     the record unit, to                         first and are answered two cycles
                                 chunk allocators                            later, which the back's record
                                                                             pipeline counts on
-rebuilt record write of the     push engine, through  700 ps     900 ps     the write must fall in a cycle in
-push engine                     the record unit, to                         which the level has no record read in
-                                chunk allocators                            flight, which the engine checks from
-                                                                            its own stages in the cycle of the
-                                                                            write
 seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the

@@ -126,6 +126,7 @@ module hf_push_level
   logic     [            2:0] in_flight;
   logic                       record_hold;
   logic                       record_write;
+  logic                       record_write_q;
   hf_meta_t                   record_data;
 
   // Chunk queue
@@ -381,11 +382,22 @@ module hf_push_level
 
   // New record reads stop once the rebuilt record is due, and it is written
   // in a cycle without a write-back
-  assign record_hold    = solo_done;
-  assign record_req_o   = solo_done && !stage1_valid_q && !stage2_valid_q && !stage3_valid_q;
-  assign record_write   = record_req_o && record_gnt_i;
+  assign record_hold  = solo_done;
+  assign record_req_o = solo_done && !stage1_valid_q && !stage2_valid_q && !stage3_valid_q;
+  assign record_write = record_req_o && record_gnt_i;
 
-  assign meta_wr_o      = record_write;
+  // The write leaves in the next cycle from a register. The frame and the
+  // rebuilt counts still hold the record then, because the frame is empty
+  // and no response or rebuild can arrive until the write has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_write_q <= 1'b0;
+    end else begin
+      record_write_q <= record_write;
+    end
+  end
+
+  assign meta_wr_o      = record_write_q;
   assign meta_wr_id_o   = frame_chunk_q;
   assign meta_wr_data_o = record_data;
 
@@ -434,7 +446,7 @@ module hf_push_level
   assign rsp_chunk_o = solo_go_q ? frame_chunk_q : fill_chunk;
 
   assign idle_o = !stage1_valid_q && !stage2_valid_q && !stage3_valid_q && !stage4_valid_q &&
-      !queue_valid && !frame_valid_q && (out_q == '0) && frontier_idle;
+      !record_write_q && !queue_valid && !frame_valid_q && (out_q == '0) && frontier_idle;
 
   // ===========================================================================
   // Assertions
@@ -449,6 +461,8 @@ module hf_push_level
   `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
   `HF_ASSERT(a_queue_reserved, queue_push |-> (queue_free != '0) || queue_pop)
   `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage3_valid_q)
+  `HF_ASSERT(a_record_held, record_write |=> $stable(frame_chunk_q) && $stable(record_data))
+  `HF_ASSERT(a_record_no_read, record_write |=> !meta_rd_o)
   `HF_ASSERT(a_rebuild_idle, rebuild_i |-> (idle_o && !take_i))
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
   `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word_q) < CHUNK_WORDS))
