@@ -231,7 +231,10 @@ Commands arrive as four 64-bit beats through the AXI4 window and wait in a
 512-entry FIFO built on single-port macros, written once per command. The
 planner takes one when initialization is done and the completion FIFO has
 room for every command in flight. Each command gets a sequence number and
-completes exactly once, in sequence order.
+completes exactly once, in sequence order. Three head slots hold the next
+commands read from the RAM. The planner's take arrives late in the cycle, so
+the slots and the FIFO level are formed for both outcomes of a pop from
+registers, and the take only selects between them.
 
 The 256-entry completion FIFO is built on two single-port RAM banks, with
 even positions in one and odd positions in the other, so a push and a read
@@ -763,6 +766,10 @@ seed push, seed room, header    planner emitter and   600 ps     600 ps     a ch
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the
                                                                             emitter's pushes
+command take (``cmd_ready``)    planner front to      900 ps     700 ps     a command is taken in the cycle the
+                                command FIFO                                FIFO offers it, so one command a cycle
+                                                                            can enter the planner, and the FIFO
+                                                                            forms both outcomes of the pop ahead
 command take, sweep pop         planner back to       600 ps     1,000 ps   the back takes the next command in the
                                 planner front and                           cycle the current one ends, and a sweep
                                 level-16 scheduler                          word in the cycle the emitter frees

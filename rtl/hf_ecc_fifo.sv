@@ -53,6 +53,8 @@ module hf_ecc_fifo
   logic                    bypass;
   logic                    ram_write;
   logic                    pop;
+  logic [ LEVEL_WIDTH-1:0] level_kept;
+  logic [ LEVEL_WIDTH-1:0] level_taken;
 
   logic                    head_valid;
   logic [SLOT_COUNT_W-1:0] slot_count;
@@ -62,6 +64,11 @@ module hf_ecc_fifo
   assign bypass = BYPASS && push_i && (stored_q == '0) && !read_q &&
       (slot_count < SLOT_COUNT_W'(SLOTS));
   assign ram_write = push_i && !bypass;
+
+  // The level for either outcome of a pop is formed from the registers and
+  // the push, and the late pop only selects one
+  assign level_kept = push_i ? level_q + 1'b1 : level_q;
+  assign level_taken = push_i ? level_q : level_q - 1'b1;
 
   // On a single-port RAM the write always wins the port
   assign read_issue = (TWO_PORT || !ram_write) && (stored_q != '0) &&
@@ -84,7 +91,7 @@ module hf_ecc_fifo
         read_addr_q <= rd_addr_q;
       end
       stored_q <= stored_q + LEVEL_WIDTH'(ram_write) - LEVEL_WIDTH'(read_issue);
-      level_q  <= level_q + LEVEL_WIDTH'(push_i) - LEVEL_WIDTH'(pop);
+      level_q  <= pop ? level_taken : level_kept;
       read_q   <= read_issue;
     end
   end

@@ -38,35 +38,40 @@ module hf_fifo_head
   logic [SLOTS-1:0] slot_valid_q;
   logic [SLOTS-1:0] slot_valid_d;
   logic [SLOTS-1:0] slot_kept;
-  logic [SLOTS-1:0] slot_fill;
+  logic [SLOTS-1:0] hold_valid;
+  logic [SLOTS-1:0] hold_fill;
+  logic [SLOTS-1:0] pop_valid;
+  logic [SLOTS-1:0] pop_fill;
   logic [WIDTH-1:0] slot_q       [SLOTS];
   logic [WIDTH-1:0] slot_d       [SLOTS];
+  logic [WIDTH-1:0] hold_d       [SLOTS];
+  logic [WIDTH-1:0] pop_d        [SLOTS];
 
-  assign count_o   = SLOT_COUNT_W'($countones(slot_valid_q));
+  assign count_o = SLOT_COUNT_W'($countones(slot_valid_q));
 
   // Slot 0 is the head. A pop shifts the slots down, and a fill takes the
-  // lowest free slot after the shift.
-  assign slot_kept = pop_i ? (slot_valid_q >> 1) : slot_valid_q;
-  assign slot_fill = ((slot_kept << 1) | SLOTS'(1)) & ~slot_kept;
+  // lowest free slot after the shift. The next slots are formed for both
+  // outcomes from the registers and the fill, and the pop only selects
+  // between them, because it arrives late in the cycle.
+  assign hold_valid = slot_valid_q;
+  assign pop_valid = slot_valid_q >> 1;
+  assign hold_fill = fill_i ? (((hold_valid << 1) | SLOTS'(1)) & ~hold_valid) : '0;
+  assign pop_fill = fill_i ? (((pop_valid << 1) | SLOTS'(1)) & ~pop_valid) : '0;
+  assign slot_kept = pop_i ? pop_valid : hold_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (pop_i && i + 1 < SLOTS) begin
-        slot_d[i] = slot_q[i+1];
+      hold_d[i] = hold_fill[i] ? fill_data_i : slot_q[i];
+      if (pop_fill[i]) begin
+        pop_d[i] = fill_data_i;
+      end else if (i + 1 < SLOTS) begin
+        pop_d[i] = slot_q[i+1];
       end else begin
-        slot_d[i] = slot_q[i];
+        pop_d[i] = slot_q[i];
       end
+      slot_d[i] = pop_i ? pop_d[i] : hold_d[i];
     end
-
-    slot_valid_d = slot_kept;
-    if (fill_i) begin
-      slot_valid_d = slot_kept | slot_fill;
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (slot_fill[i]) begin
-          slot_d[i] = fill_data_i;
-        end
-      end
-    end
+    slot_valid_d = pop_i ? (pop_valid | pop_fill) : (hold_valid | hold_fill);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
