@@ -231,7 +231,10 @@ Commands arrive as four 64-bit beats through the AXI4 window and wait in a
 512-entry FIFO built on single-port macros, written once per command. The
 planner takes one when initialization is done and the completion FIFO has
 room for every command in flight. Each command gets a sequence number and
-completes exactly once, in sequence order.
+completes exactly once, in sequence order. Three head slots hold the next
+commands read from the RAM. The planner's take arrives late in the cycle, so
+the slots and the FIFO level are formed for both outcomes of a pop from
+registers, and the take only selects between them.
 
 The 256-entry completion FIFO is built on two single-port RAM banks, with
 even positions in one and odd positions in the other, so a push and a read
@@ -246,7 +249,12 @@ are still in the read stages follows them through those stages, because a
 trip through the RAM could leave the head slots empty. Records enter the RAM
 only while the slots and read stages are full or the RAM already holds
 records. A record read back uncorrectable is reported with its bank (the low
-position bit) and row.
+position bit) and row. A register read of the completion data pops the FIFO
+one cycle after the read is accepted, from a register of the register port,
+so the read address reaches no counter of the FIFO. The next read is
+accepted only after the response has left, so it always finds the new head.
+The free count that the planner reads and the completion interrupt follow
+the pop one cycle later than the read.
 
 Planner
 -------
@@ -561,14 +569,15 @@ inheriting-pivot mask is not empty. It then reads the words named by the mask,
 one per cycle. Each word read reserves an entry in the level's frontier buffer
 (``hf_push_frontier``), and the response fills the entry with the word's
 inheriting pivots. The unit of the next level takes these children one per
-cycle, issuing the child's header write and its record read in the same cycle.
+cycle, issuing the child's header write in the same cycle and its record read
+in the next one.
 The buffers of the engine are listed below.
 
 =================== ======================== ==================================
 Buffer              Entries                  Contents
 =================== ======================== ==================================
 Seed queue          32                       seed chunk and its entry index
-Record pipeline     3 per level              chunks whose record read is in
+Record pipeline     4 per level              chunks whose record read is in
                                              flight or whose record is
                                              registered
 Chunk queue         4 per level              chunks with words left to read
@@ -578,11 +587,12 @@ Header write buffer 2                        level and chunk of each header
                                              write
 =================== ======================== ==================================
 
-Record reads are pipelined, one per cycle and level, with the answer two
-cycles after the read and in order, so a chunk with no inheriting pivots costs
-one cycle. The answer is registered before it reaches the chunk queue, and a
-record read is started only while the queue has a place for every chunk in
-the pipeline. A push writes no record, so the record port of a level is left to
+Record reads are pipelined, one per cycle and level, and in order, so a chunk
+with no inheriting pivots costs one cycle. A record read leaves the engine
+from a register in the cycle after its chunk is taken, and its answer comes
+two cycles later. The answer is registered before it reaches the chunk queue,
+and a chunk is taken only while the queue has a place for every chunk in the
+pipeline. A push writes no record, so the record port of a level is left to
 reads. The header writes of all levels together leave the engine at up to one
 per cycle. Reads and header writes go to the deepest level first. Every word
 read has its frontier entry reserved, so the engine always accepts its
@@ -596,13 +606,23 @@ registered on entry in the same way. An entry is held for the read latency,
 which includes the two registers, and then one cycle per child. The engine has priority on the read port and tags
 its responses with the level and the word.
 
+The word reads of a chunk are issued from a frame that holds the chunk, the
+mask of the words left after its next read, the index of that read, and two
+flags (a word is left, the next read is the last). These are formed from the
+queue's mask when the frame is loaded and from the held mask when a read is
+granted. The grant then only selects between prepared values, and no compare
+over the 64-bit mask lies between the grant and the next frame, or between
+the frame and the record port.
+
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
 read, the children of its inheriting pivots are pushed as usual, the counts and
 mask are rebuilt, and every word is marked dirty. The record is then rewritten
-with its header copy clear, in a cycle without a record read, and the error is
-reported. The push continues, because the command can no longer fail. A
-rebuild requested by the planner is made in the same way, with no push.
+with its header copy clear and the error is reported. The write is decided in
+a cycle with no record read of the level in flight and leaves from a register
+in the next cycle, while the frame still holds the chunk and the counts. The
+push continues, because the command can no longer fail. A rebuild requested
+by the planner is made in the same way, with no push.
 
 A push never changes a pivot, and every header it writes carries the one new
 route, so a lookup in flight reads either the old or the new route from the
@@ -789,14 +809,18 @@ read valid, request and ready   planner walk and      700 ps     900 ps     a re
 response pop                    planner back and      600 ps     700 ps     a response is popped in the cycle it is
                                 push engine to read                         offered, so the shared stream moves one
                                 port                                        response per cycle
-record read and write requests  planner back and      700 ps     900 ps     record reads take the metadata port
-                                push engine, through                        first and are answered two cycles
-                                the record unit, to                         later, which the record pipelines of
-                                chunk allocators                            the back and the engine count on
+record read and write requests  planner back, through 700 ps     900 ps     record reads take the metadata port
+of the back                     the record unit, to                         first and are answered two cycles
+                                chunk allocators                            later, which the back's record
+                                                                            pipeline counts on
 seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the
                                                                             emitter's pushes
+command take (``cmd_ready``)    planner front to      900 ps     700 ps     a command is taken in the cycle the
+                                command FIFO                                FIFO offers it, so one command a cycle
+                                                                            can enter the planner, and the FIFO
+                                                                            forms both outcomes of the pop ahead
 command take, sweep pop         planner back to       600 ps     1,000 ps   the back takes the next command in the
                                 planner front and                           cycle the current one ends, and a sweep
                                 level-16 scheduler                          word in the cycle the emitter frees
