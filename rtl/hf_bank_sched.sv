@@ -103,11 +103,14 @@ module hf_bank_sched
   } read_kind_e;
 
   // The source is kept encoded and one-hot, so that next cycle's choice
-  // starts from single bits
+  // starts from single bits. A speculative read was taken from the port's next
+  // offer while the head belonged to another array, and is granted only once
+  // the port offers it as its head.
   typedef struct packed {
     logic               valid;
     req_e               src;
     logic [NUM_REQ-1:0] hot;
+    logic               spec;
     logic [BANK_W-1:0]  bank;
     logic [ROW_W-1:0]   row;
     logic               we;
@@ -164,15 +167,26 @@ module hf_bank_sched
   // Grant
   // ===========================================================================
 
-  // Candidates were chosen last cycle. The second one never shares a bank
-  // with the first, so one compare against the lookup bank each is enough.
-  cand_t cand_q[2];
-  logic  use0;
-  logic  use1;
-  cand_t grant;
+  // Candidates were chosen last cycle. The second one shares a bank with the
+  // first only behind a speculative read, so one compare against the lookup
+  // bank each is enough. The head's array comes from a register of the port.
+  cand_t       cand_q    [2];
+  logic  [1:0] cand_live;
+  logic        rd_mine;
+  logic        use0;
+  logic        use1;
+  cand_t       grant;
 
-  assign use0 = cand_q[0].valid && !(lk_req_i && (lk_bank_i == cand_q[0].bank));
-  assign use1 = !use0 && cand_q[1].valid && !(lk_req_i && (lk_bank_i == cand_q[1].bank));
+  assign rd_mine = rd_valid_i && (rd_req_i.array == ARRAY);
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      cand_live[k] = cand_q[k].valid && (!cand_q[k].spec || rd_mine);
+    end
+  end
+
+  assign use0 = cand_live[0] && !(lk_req_i && (lk_bank_i == cand_q[0].bank));
+  assign use1 = !use0 && cand_live[1] && !(lk_req_i && (lk_bank_i == cand_q[1].bank));
 
   always_comb begin
     grant       = use0 ? cand_q[0] : cand_q[1];
@@ -358,7 +372,7 @@ module hf_bank_sched
     req_wdata                = '0;
 
     req_base[REQ_RMW_WRITE]  = rmw_q.busy && rmw_q.ready;
-    req_base[REQ_READ]       = rd_valid_i && (rd_req_i.array == ARRAY);
+    req_base[REQ_READ]       = rd_mine;
     req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
     req_base[REQ_CLEAN]      = clean_i.req;
     req_base[REQ_SCRUB]      = scrub_i.req;
@@ -396,13 +410,22 @@ module hf_bank_sched
   // the planner read offers the planner's next read in its place, so reads
   // can be granted on consecutive cycles. The read valids and the queue
   // head's eligibility come from registers of their units.
+  //
+  // While the head belongs to another array, every outcome takes the next
+  // read as a speculative candidate, because this scheduler cannot see that
+  // array's grant in time. The speculative read waits on the port's head in
+  // the cycle it is used, and the second candidate is then the best other
+  // request in any bank, so a head that stays put costs no other request its
+  // cycle.
   localparam int unsigned NUM_HYP = 3;
 
   logic                                 next_mine;
+  logic                                 next_spec;
   logic [NUM_HYP-1:0][1:0][NUM_REQ-1:0] hyp_pick;
   logic [NUM_HYP-1:0]                   hyp_read_next;
 
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
+  assign next_spec = next_mine && rd_valid_i && !rd_mine;
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
     logic                             taken_valid;
@@ -416,6 +439,8 @@ module hf_bank_sched
     logic [REQ_CODES-1:0]             avail;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
     logic [   BANK_W-1:0]             first_bank;
+    logic                             first_spec;
+    logic [  NUM_REQ-1:0]             second;
     logic [  NUM_REQ-1:0]             ahead;
 
     always_comb begin
@@ -454,6 +479,11 @@ module hf_bank_sched
           hyp_read_next[h] = 1'b1;
         end
       end
+      if (next_spec) begin
+        avail[REQ_READ]  = 1'b1;
+        bank[REQ_READ]   = rd_next_req_i.bank;
+        hyp_read_next[h] = 1'b1;
+      end
 
       // Hold writes to the word under read-modify-write, and further RMW reads
       if (rmw_busy) begin
@@ -466,8 +496,9 @@ module hf_bank_sched
         avail[REQ_SCRUB] = 1'b0;
       end
 
-      // First: highest priority. Second: highest priority in another bank.
-      // Both are one-hot picks, so no request table is read by index.
+      // First: highest priority. Second: highest priority in another bank,
+      // or in any bank behind a speculative read. Both are one-hot picks, so
+      // no request table is read by index.
       hyp_pick[h] = '0;
       first_bank = '0;
       ahead = '0;
@@ -478,10 +509,12 @@ module hf_bank_sched
           first_bank = bank[r];
         end
       end
+      first_spec = next_spec && hyp_pick[h][0][REQ_READ];
       ahead = '0;
       for (int r = 0; r < NUM_REQ; r++) begin
-        hyp_pick[h][1][r] = avail[r] && (bank[r] != first_bank) && (ahead == '0);
-        ahead[r] = avail[r] && (bank[r] != first_bank);
+        second[r] = avail[r] && !hyp_pick[h][0][r] && (first_spec || (bank[r] != first_bank));
+        hyp_pick[h][1][r] = second[r] && (ahead == '0);
+        ahead[r] = second[r];
       end
     end
   end
@@ -523,6 +556,7 @@ module hf_bank_sched
       cand_d[k].valid = (pick[k] != '0);
       cand_d[k].src   = req_e'(src);
       cand_d[k].hot   = pick[k];
+      cand_d[k].spec  = pick[k][REQ_READ] && next_spec;
       cand_d[k].bank  = bank;
       cand_d[k].row   = row;
       cand_d[k].we    = we;
@@ -552,8 +586,17 @@ module hf_bank_sched
   `HF_ASSERT_STATIC(a_rows_fit, ROW_BITS <= ROW_W)
 
   `HF_ASSERT(a_bank_free, (up_acc_o.req && lk_req_i) |-> (up_acc_o.bank != lk_bank_i))
-  `HF_ASSERT(a_cands_apart,
-             (cand_q[0].valid && cand_q[1].valid) |-> (cand_q[0].bank != cand_q[1].bank))
+  `HF_ASSERT(
+      a_cands_apart,
+      (cand_q[0].valid && cand_q[1].valid && !cand_q[0].spec) |-> (cand_q[0].bank != cand_q[1].bank))
+  `HF_ASSERT(a_spec_read0, cand_q[0].spec |-> cand_q[0].hot[REQ_READ] && !cand_q[1].spec)
+  `HF_ASSERT(a_spec_read1, cand_q[1].spec |-> cand_q[1].hot[REQ_READ])
+  `HF_ASSERT(a_spec_behind, ((cand_q[0].spec || cand_q[1].spec) && !rd_mine) |-> !rd_gnt_o)
+  `HF_ASSERT(a_spec_granted, (grant.valid && grant.spec) |-> rd_mine)
+  for (genvar k = 0; k < 2; k++) begin : g_cand_sva
+    `HF_ASSERT(a_spec_is_head,
+               (cand_q[k].valid && cand_q[k].spec && rd_mine) |-> (rd_req_i.bank == cand_q[k].bank && rd_req_i.row == cand_q[k].row))
+  end
   `HF_ASSERT(a_rd_latency, rd_gnt_o |-> ##3 rd_rsp_valid_o)
   `HF_ASSERT(a_rd_held,
              (rd_valid_i && rd_req_i.array == ARRAY && !rd_gnt_o) |=> (rd_valid_i && $stable

@@ -409,8 +409,8 @@ module tb_array;
   } cmd_log_t;
 
   op_log_t ops[$];
-  cmd_log_t cmds[NUM_COMMANDS + 8];
-  hf_cpl_t expected_cpl[NUM_COMMANDS + 8];
+  cmd_log_t cmds[NUM_COMMANDS + 64];
+  hf_cpl_t expected_cpl[NUM_COMMANDS + 64];
 
   // Queue contents as the testbench expects them, by op index
   int unsigned level_fifo[$];
@@ -786,7 +786,7 @@ module tb_array;
         expect_true(cpl_push, "completion pushed without done");
         expect_true(done_seq == SEQ_W'(expect_done), $sformatf(
                     "completion for %0d, expected %0d", done_seq, expect_done));
-        if (expect_done < NUM_COMMANDS + 8) begin
+        if (expect_done < NUM_COMMANDS + 64) begin
           cmds[expect_done].done_time = longint'(cycle);
           expect_true(cpl == expected_cpl[expect_done], "completion record");
           expect_true(cmds[expect_done].ended, "completion before the end");
@@ -1031,15 +1031,20 @@ module tb_array;
   endtask
 
   // A stream of planner reads offered as the planner read port does: the
-  // head until its grant, and the read behind it as the next read
+  // head until its grant, and the read behind it as the next read. A mixed
+  // stream takes the arrays in turn, or at random.
   task automatic planner_read_stream(hf_array_e array, int unsigned count,
-                                     output int unsigned cycles);
+                                     output int unsigned cycles, input int unsigned mix = 0);
     hf_rd_req_t stream[$];
     for (int i = 0; i < count; i++) begin
       hf_rd_req_t req;
-      req.array = array;
+      case (mix)
+        1: req.array = ARR_ID[i%NUM_ARR];
+        2: req.array = ARR_ID[$urandom_range(NUM_ARR-1)];
+        default: req.array = array;
+      endcase
       req.bank  = BANK_W'(i % NUM_BANKS);
-      req.row   = ROW_W'($urandom_range(array_rows(array) - 1));
+      req.row   = ROW_W'($urandom_range(array_rows(req.array) - 1));
       stream.push_back(req);
     end
     cycles = 0;
@@ -1058,7 +1063,7 @@ module tb_array;
 
   // Back-to-back planner reads: one grant per cycle with the banks free,
   // correct data in grant order under random lookups
-  task automatic read_stream_cases();
+  task automatic read_stream_cases(ref int unsigned seq);
     int unsigned cycles;
     for (int a = 0; a < NUM_ARR; a++) begin
       lookup_mode = 0;
@@ -1075,6 +1080,47 @@ module tb_array;
     end
     lookup_mode = 0;
     wait_quiet();
+
+    // Reads of the arrays in turn: each array takes its read from the next
+    // offer while another array holds the head, so the grants follow each
+    // other as for one array
+    planner_read_stream(ENT, 96, cycles, 1);
+    $display("tb_array: 96 streamed reads of the arrays in turn in %0d cycles", cycles);
+    expect_true(cycles <= 96 + 1, $sformatf(
+                "96 reads of the arrays in turn took %0d cycles with free banks", cycles));
+    lookup_mode = 1;
+    planner_read_stream(ENT, 256, cycles, 1);
+    $display("tb_array: 256 streamed reads of the arrays in turn under lookups in %0d cycles",
+             cycles);
+    expect_true(cycles <= 256 + 256 / 4, $sformatf(
+                "256 reads of the arrays in turn took %0d cycles under lookups", cycles));
+    lookup_mode = 0;
+    wait_quiet();
+
+    // Random arrays beside queued commands, under random lookups and then
+    // with the entry array's bank hammered, so a head waits while the read
+    // behind it is held for another array
+    for (int mode = 1; mode <= 2; mode++) begin
+      lookup_mode = mode;
+      background_on = 1'b1;
+      fork
+        begin
+          for (int c = 0; c < 24; c++) begin
+            run_command(seq, $urandom_range(99) < 8);
+            seq++;
+          end
+          flush_deferred();
+        end
+        begin
+          planner_read_stream(ENT, 192, cycles, 2);
+          $display("tb_array: 192 streamed reads of random arrays beside commands (lookups %0d) in %0d cycles",
+                   mode, cycles);
+        end
+      join
+      background_on = 1'b0;
+      lookup_mode = 0;
+      wait_quiet();
+    end
   endtask
 
   // Random planner reads in the background
@@ -1450,7 +1496,7 @@ module tb_array;
 
     late_pass_case(seq);
 
-    read_stream_cases();
+    read_stream_cases(seq);
 
     // Error correction cases
     lookup_mode = 1;
