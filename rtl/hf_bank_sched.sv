@@ -111,6 +111,7 @@ module hf_bank_sched
     req_e               src;
     logic [NUM_REQ-1:0] hot;
     logic               spec;
+    logic               rmw_read;
     logic [BANK_W-1:0]  bank;
     logic [ROW_W-1:0]   row;
     logic               we;
@@ -319,28 +320,47 @@ module hf_bank_sched
     end
   end
 
+  // The read half starts only with no read-modify-write busy, and the write
+  // half ends one whose read has returned, so neither meets a read return.
+  // The grant outcomes are applied last, from flags the candidates carry,
+  // so the lookup bank drives only the final select of each field.
+  logic rmw_start;
+  logic rmw_finish;
+  rmw_t rmw_read;
+
+  assign rmw_start = (use0 && cand_q[0].rmw_read) || (use1 && cand_q[1].rmw_read);
+  assign rmw_finish = (use0 && cand_q[0].hot[REQ_RMW_WRITE]) ||
+      (use1 && cand_q[1].hot[REQ_RMW_WRITE]);
+
+  always_comb begin
+    rmw_read = rmw_q;
+    if (scrub_clean) begin
+      rmw_read.busy = 1'b0;
+    end else if (scrub_rewrite) begin
+      rmw_read.ready = 1'b1;
+      rmw_read.wdata = clean_code_i;
+    end else if (rmw_read_done) begin
+      rmw_read.ready = 1'b1;
+      rmw_read.wdata = double3_q ? (merge_code_i ^ POISON) : merge_code_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rmw_q <= '0;
     end else begin
-      if (grant.valid && !grant.we && (grant.src != REQ_READ)) begin
+      rmw_q <= rmw_read;
+      if (rmw_finish) begin
+        rmw_q.busy  <= 1'b0;
+        rmw_q.ready <= 1'b0;
+        rmw_q.is_op <= 1'b0;
+      end
+      if (rmw_start) begin
         rmw_q.busy  <= 1'b1;
         rmw_q.ready <= 1'b0;
         rmw_q.is_op <= (grant.src == REQ_OP);
         rmw_q.bank  <= grant.bank;
         rmw_q.row   <= grant.row;
-      end else if (grant.valid && (grant.src == REQ_RMW_WRITE)) begin
-        rmw_q.busy  <= 1'b0;
-        rmw_q.ready <= 1'b0;
-        rmw_q.is_op <= 1'b0;
-      end else if (scrub_clean) begin
-        rmw_q.busy <= 1'b0;
-      end else if (scrub_rewrite) begin
-        rmw_q.ready <= 1'b1;
-        rmw_q.wdata <= clean_code_i;
-      end else if (rmw_read_done) begin
-        rmw_q.ready <= 1'b1;
-        rmw_q.wdata <= double3_q ? (merge_code_i ^ POISON) : merge_code_i;
       end
     end
   end
@@ -553,14 +573,15 @@ module hf_bank_sched
         we    = we | (pick[k][r] && req_we[r]);
         wdata = wdata | (pick[k][r] ? req_wdata[r] : '0);
       end
-      cand_d[k].valid = (pick[k] != '0);
-      cand_d[k].src   = req_e'(src);
-      cand_d[k].hot   = pick[k];
-      cand_d[k].spec  = pick[k][REQ_READ] && next_spec;
-      cand_d[k].bank  = bank;
-      cand_d[k].row   = row;
-      cand_d[k].we    = we;
-      cand_d[k].wdata = wdata;
+      cand_d[k].valid    = (pick[k] != '0);
+      cand_d[k].src      = req_e'(src);
+      cand_d[k].hot      = pick[k];
+      cand_d[k].spec     = pick[k][REQ_READ] && next_spec;
+      cand_d[k].rmw_read = (pick[k] != '0) && !pick[k][REQ_READ] && !we;
+      cand_d[k].bank     = bank;
+      cand_d[k].row      = row;
+      cand_d[k].we       = we;
+      cand_d[k].wdata    = wdata;
       if (pick[k][REQ_READ] && read_next) begin
         cand_d[k].bank = rd_next_req_i.bank;
         cand_d[k].row  = rd_next_req_i.row;
@@ -593,6 +614,9 @@ module hf_bank_sched
   `HF_ASSERT(a_spec_read1, cand_q[1].spec |-> cand_q[1].hot[REQ_READ])
   `HF_ASSERT(a_spec_behind, ((cand_q[0].spec || cand_q[1].spec) && !rd_mine) |-> !rd_gnt_o)
   `HF_ASSERT(a_spec_granted, (grant.valid && grant.spec) |-> rd_mine)
+  `HF_ASSERT(
+      a_rmw_flags,
+      grant.valid |-> ((rmw_start == grant.rmw_read) && (grant.rmw_read == (!grant.we && grant.src != REQ_READ)) && (rmw_finish == (grant.src == REQ_RMW_WRITE))))
   for (genvar k = 0; k < 2; k++) begin : g_cand_sva
     `HF_ASSERT(a_spec_is_head,
                (cand_q[k].valid && cand_q[k].spec && rd_mine) |-> (rd_req_i.bank == cand_q[k].bank && rd_req_i.row == cand_q[k].row))
