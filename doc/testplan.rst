@@ -494,16 +494,18 @@ Measurement                      Test                              Limit        
 ``default_route_change``         ``meas_default_change``           20,000 cycles   Delete, add and modify of /0 over
                                                                                    496 level-24 and 240 level-32
                                                                                    chunks
-``change1_route``                ``meas_change_short.full``        none            Modify, delete down to /0 and add
-                                                                                   of a /1 over a /8 and 1,024
+``change1_route``                ``meas_change_short``             none            Modify, delete down to /0 and add
+                                                                                   of a /1 over a /8 and 64
                                                                                    inheriting level-24 chunks, worst
                                                                                    of three, a quarter of the
                                                                                    uniform lookups moved under the
-                                                                                   /8 (long list)
-``change8_route_short``          ``meas_change_short.full``        20,000 cycles   Modify, delete down to the /1 and
+                                                                                   /8 (``.full``: 1,024 chunks, long
+                                                                                   list)
+``change8_route_short``          ``meas_change_short``             20,000 cycles   Modify, delete down to the /1 and
                                                                                    add of the /8 of that run, over
-                                                                                   256 level-24 and 3,584 level-32
-                                                                                   chunks (long list)
+                                                                                   120 level-24 and 240 level-32
+                                                                                   chunks (``.full``: 256 and 3,584
+                                                                                   chunks, long list)
 ``change8_route``                ``meas_change8``                  20,000 cycles   Modify, delete down to /0 and add
                                                                                    of a /8, worst of six, over 120
                                                                                    inheriting level-24 and 240
