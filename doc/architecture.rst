@@ -323,9 +323,10 @@ commands walking side by side and their reads interleaved on the read port.
 Each walk has at most one read in flight, its next read is offered to the
 read port in the cycle the word it follows arrives, and its words are kept
 in the command's slot. A walk read waiting for the port whose array is that
-of the front's last read is offered first, ahead of a new one, because the
-schedulers grant reads of one array on consecutive cycles but reads of
-different arrays only every other cycle. A readback of a root header is not
+of the front's last read is offered first, ahead of a new one. This order
+once let reads of one array follow each other on consecutive cycles, and the
+schedulers now grant reads of different arrays on consecutive cycles as well
+(Bank scheduler). A readback of a root header is not
 walked ahead, because the root headers are registers that neither the hazard
 check nor the records cover. The back plans one command at a time, oldest first. It checks,
 commits and queues the writes of a walked command from the words the front
@@ -367,14 +368,15 @@ Eight slots and six walks raise the two bounds to about 8.2 and 7.5 cycles.
 With eight slots and six walks alone the same test gave 15.08 cycles. The
 read port was then offered a read in every cycle but granted 0.47 reads per
 cycle. A scheduler registers its candidates, so it grants a read one cycle
-after the read is offered, and only the scheduler that has just granted a
-read takes the port's next read as its following candidate. Consecutive
-reads of different arrays therefore go out one every other cycle, and the
-seven reads of a /64 modify take at least 14 cycles of the port. With the
-front offering a waiting read of its last read's array first, a third of
-the grants follow a grant of the same array and the port grants 0.56 reads
-per cycle. The figures of the final design, traced in the same test, are
-given below.
+after the read is offered, and at that time only the scheduler that had just
+granted a read took the port's next read as its following candidate.
+Consecutive reads of different arrays therefore went out one every other
+cycle, and the seven reads of a /64 modify took at least 14 cycles of the
+port. With the front offering a waiting read of its last read's array first,
+a third of the grants followed a grant of the same array and the port
+granted 0.56 reads per cycle. Every scheduler now also takes the next read
+while another array holds the head (Bank scheduler). The figures below were
+traced in the same test before that change.
 
 =========================================== =========== =====================
 Step                                        Cycles      Notes
@@ -391,7 +393,8 @@ Command to command                          12.6
 The back, at 11.3 cycles per command, and the slots, at 99.8 / 8 = 12.5
 cycles, now bound the rate together. Registering the emitter's loads later
 added one cycle to the back, and the same test then gave 12.89 cycles per
-command. Each slot keeps the eight words and
+command. With the schedulers taking the next read for another array's head
+it gives 11.34 cycles per command (``make test``). Each slot keeps the eight words and
 eight read records of its walk, so a push is compared with up to 56 records
 of the seven younger commands. What restarts is unchanged. A stale command
 is walked again by the back alone, as are the commands that are not walked
@@ -790,23 +793,68 @@ Bank scheduler
 --------------
 
 Each array has one scheduler and one update access per cycle, which never
-uses the bank of the lookup in that cycle. The scheduler registers two
-candidates each cycle, the best request and the best request in another
-bank, and grants the first unless the lookup takes its bank, so the lookup
-access only drives two 3-bit compares. The planner's read offers and the
-queue head's eligibility arrive from registers of their units, so the lookup
-is the only late input. Next cycle's candidates are worked out for each grant
-outcome of this cycle as one-hot picks of the requests, and the outcome
-selects one set at the end. When it grants a planner read, it
-takes the planner's next read as the following candidate, so reads to one
-array are not limited to one every two cycles. The level-16 entry array also
-carries the sweep described under the planner. The update access goes, in order
+uses the bank of the lookup in that cycle. The update access goes, in order
 of priority, to the initialization sweep, the write half of a
 read-modify-write, a planner read, the oldest eligible queued operation, a
 cleaning write and a scrub read. A partial entry word is written by
 read-modify-write, one in flight per array, with later writes to that word
 held. A read-modify-write that meets an uncorrectable word writes it back
-still failing and reports it, so lookups keep returning ERROR.
+still failing and reports it, so lookups keep returning ERROR. The level-16
+entry array also carries the sweep described under the planner.
+
+The scheduler registers two candidates each cycle, the best request and the
+best request in another bank, and grants the first unless the lookup takes
+its bank, so the lookup access only drives two 3-bit compares. The planner's
+read offers and the queue head's eligibility arrive from registers of their
+units, so the lookup is the only late input. Next cycle's candidates are
+worked out for each grant outcome of this cycle (none, first, second) as
+one-hot picks of the requests, and the outcome selects one set at the end.
+Each candidate also carries a flag, set when it is chosen, that tells
+whether it starts a read-modify-write. The read-modify-write register takes
+its grant outcome from these flags after every other update, so the lookup
+bank drives only the final select of its fields.
+
+The planner's read port offers its head read and the read behind it (the
+next read), both from flops, and keeps the head until a scheduler grants it.
+The candidates take planner reads as follows.
+
+=================================== ============================================
+Port state in the choosing cycle    Read candidate for the next cycle
+=================================== ============================================
+head in this array, granted         the next read, when it is in this array
+head in this array, not granted     the head
+head in another array               the next read, when it is in this array,
+                                    as a speculative read
+=================================== ============================================
+
+A scheduler cannot see in time whether another array grants the head,
+because that grant depends on the other array's lookup bank in the same
+cycle. It therefore loads the next read in every outcome and grants it only
+in a cycle in which the port offers it as the head, which it sees from the
+port's registered head. Behind a speculative read the second candidate is
+the best other request in any bank, so a head that stays in place (its bank
+taken by a lookup) costs the other requests of this array nothing. Reads of
+any arrays, and queued operations between them, are therefore granted in
+consecutive free bank cycles, and each granted read or head leaves the port
+or its queue in the cycle of its grant.
+
+A queued operation becomes a candidate only in the cycle after its queue
+shows it as the head, so after a pop the next head of the same queue waits
+one cycle, and one array performs queued operations at most every other
+cycle. A read or a cleaning write can use the cycle in between.
+
+The read grant rates below were measured by the array unit bench
+(``make test``, ``unit_array``) on the entry, header and next-hop arrays,
+with the read port's offers driven as the port drives them.
+
+==================================== ========================= ==========
+Reads                                Lookups                   Cycles
+==================================== ========================= ==========
+64 reads of one array                none                      65
+96 reads of the three arrays in turn none                      97
+256 reads of the three arrays in     random, in 60% of cycles  279
+turn                                 per array
+==================================== ========================= ==========
 
 Errors and scrubbing
 ====================
