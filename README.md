@@ -94,17 +94,18 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
-| /24 insert with a new level-24 chunk | 400 cycles | 48 cycles | `make test` (`meas_insert24`) |
+| /24 insert with a new level-24 chunk | 400 cycles | 47 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 506 cycles | `make test` (`meas_insert24_hammer`) |
-| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,452 cycles | `make test` (`meas_default_change`) |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,444 cycles | `make test` (`meas_default_change`) |
 | The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,728 cycles | long list in the simulator (`meas_default_change.full`) |
-| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 688 cycles | `make test` (`meas_change8`) |
+| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 681 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,350 cycles | long list in the simulator (`meas_change8.full`) |
-| /1 change at full size, and a /8 change in the same run (no target for /1 to /15; the specification gives an expected time) | none; expected 33,997 and 7,418 cycles | 37,210 and 7,345 cycles | long list in the simulator (`meas_change_short.full`) |
-| Single-entry modify, IPv4 /24 | 16 cycles each | 8.37 cycles | `make test` (`meas_modify_rate_short`) |
-| Single-entry modify, IPv4 /32 | 16 cycles each | 8.43 cycles | `make test` (`meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.61, 9.88, 11.79 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.96, 12.53 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 32,526 and 690 cycles | `make test` (`meas_change_short`) |
+| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 37,292 and 7,346 cycles (the /1 delete and add 32,917 and 32,871) | long list in the simulator (`meas_change_short.full`) |
+| Single-entry modify, IPv4 /24 | 16 cycles each | 8.31 cycles | `make test` (`meas_modify_rate_short`) |
+| Single-entry modify, IPv4 /32 | 16 cycles each | 8.47 cycles | `make test` (`meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
