@@ -107,7 +107,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-3 safety run 182 s; 12 variants fail as expected | `make model` |
@@ -212,28 +212,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `planner_front` | -105.1 | 105 |
-| `planner_port` | -74.4 | 42 |
-| `allocators` | -38.8 | 10 |
-| `push_engine` | -15.5 | 2 |
-| `cpl_fifo` | -13.2 | 2 |
-| `cmd_window` | -7.8 | 2 |
-| `planner_plan` | -4.7 | 1 |
-| `sched_nexthop` | -2.4 | 13 |
-| `sequencer` | 13.8 | 0 |
-| `registers` | 25.3 | 0 |
-| `planner_meta` | 36.5 | 0 |
-| `write_queues` | 52.6 | 0 |
-| `scrubber` | 60.5 | 0 |
-| `sched_header` | 69.7 | 0 |
-| `sched_entry` | 72.8 | 0 |
-| `arrays` | 97.5 | 0 |
-| `planner_split` | 142.1 | 0 |
-| `sched_group` | 145.7 | 0 |
-| `lookup` | 149.9 | 0 |
-| `sched_bucket` | 156.8 | 0 |
-| `errlog` | 256.8 | 0 |
-| `outputs` | 757.3 | 0 |
+| `push_engine` | -120.8 | 216 |
+| `planner_plan` | -104.1 | 80 |
+| `planner_port` | -103.3 | 20 |
+| `sched_entry` | -65.8 | 19 |
+| `planner_front` | -31.5 | 7 |
+| `allocators` | -28.7 | 112 |
+| `planner_meta` | -22.4 | 6 |
+| `scrubber` | -19.4 | 2 |
+| `write_queues` | -7.6 | 5 |
+| `arrays` | 31.0 | 0 |
+| `planner_split` | 49.8 | 0 |
+| `cpl_fifo` | 64.8 | 0 |
+| `registers` | 80.2 | 0 |
+| `cmd_window` | 86.5 | 0 |
+| `sched_header` | 91.9 | 0 |
+| `sched_group` | 96.8 | 0 |
+| `sequencer` | 126.9 | 0 |
+| `sched_bucket` | 127.3 | 0 |
+| `lookup` | 131.7 | 0 |
+| `sched_nexthop` | 209.6 | 0 |
+| `errlog` | 270.0 | 0 |
+| `outputs` | 725.9 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 Tests that fail, targets missed and features not yet built are listed, each
