@@ -94,19 +94,26 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
-| /24 insert with a new level-24 chunk | 400 cycles | 50 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
-| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,452 cycles | `make test` (`meas_default_change`) |
+| /24 insert with a new level-24 chunk | 400 cycles | 47 cycles | `make test` (`meas_insert24`) |
+| The same, one bank of every level hammered | 1,200 cycles | 506 cycles | `make test` (`meas_insert24_hammer`) |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,444 cycles | `make test` (`meas_default_change`) |
 | The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,728 cycles | long list in the simulator (`meas_default_change.full`) |
-| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 688 cycles | `make test` (`meas_change8`) |
+| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 681 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,350 cycles | long list in the simulator (`meas_change8.full`) |
 | /1 change at full size, and a /8 change in the same run (no target for /1 to /15; the specification gives an expected time) | none; expected 33,997 and 7,418 cycles | 37,210 and 7,345 cycles | long list in the simulator (`meas_change_short.full`) |
 | Single-entry modify, IPv4 /24 | 16 cycles each | 8.51 cycles | `make test` (`meas_modify_rate_short`) |
 | Single-entry modify, IPv4 /32 | 16 cycles each | 8.43 cycles | `make test` (`meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.92, 10.28, 12.45 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 13.32, 12.78 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 32,526 and 690 cycles | `make test` (`meas_change_short`) |
+| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 37,292 and 7,346 cycles (the /1 delete and add 32,917 and 32,871) | long list in the simulator (`meas_change_short.full`) |
+| Single-entry modify, IPv4 /24 | 16 cycles each | 8.31 cycles | `make test` (`meas_modify_rate_short`) |
+| Single-entry modify, IPv4 /32 | 16 cycles each | 8.47 cycles | `make test` (`meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 534 s on one verifier thread, past the limit (known issues, `model.pipe_time`); 12 variants fail as expected | `make model` |
@@ -157,7 +164,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
 | `hf_array`, level-56 entries (8 macros) | 4,417 | 57.1 / 54.3 | 324.6 / 19.5 |
-| `hf_bank_sched`, level-16 entries | 2,374 | 159.1 / 22.3 | 358.5 / 4.0 |
+| `hf_bank_sched`, level-16 entries | 2,407 | 146.9 / 27.0 | 346.1 / 3.6 |
 | `hf_write_queue` | 17,305 | 71.1 / 32.8 | 314.1 / 25.9 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
@@ -211,28 +218,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `planner_front` | -105.1 | 105 |
-| `planner_port` | -74.4 | 42 |
-| `allocators` | -38.8 | 10 |
-| `push_engine` | -15.5 | 2 |
-| `cpl_fifo` | -13.2 | 2 |
-| `cmd_window` | -7.8 | 2 |
-| `planner_plan` | -4.7 | 1 |
-| `sched_nexthop` | -2.4 | 13 |
-| `sequencer` | 13.8 | 0 |
-| `registers` | 25.3 | 0 |
-| `planner_meta` | 36.5 | 0 |
-| `write_queues` | 52.6 | 0 |
-| `scrubber` | 60.5 | 0 |
-| `sched_header` | 69.7 | 0 |
-| `sched_entry` | 72.8 | 0 |
-| `arrays` | 97.5 | 0 |
-| `planner_split` | 142.1 | 0 |
-| `sched_group` | 145.7 | 0 |
-| `lookup` | 149.9 | 0 |
-| `sched_bucket` | 156.8 | 0 |
-| `errlog` | 256.8 | 0 |
-| `outputs` | 757.3 | 0 |
+| `push_engine` | -120.8 | 216 |
+| `planner_plan` | -104.1 | 80 |
+| `planner_port` | -103.3 | 20 |
+| `sched_entry` | -65.8 | 19 |
+| `planner_front` | -31.5 | 7 |
+| `allocators` | -28.7 | 112 |
+| `planner_meta` | -22.4 | 6 |
+| `scrubber` | -19.4 | 2 |
+| `write_queues` | -7.6 | 5 |
+| `arrays` | 31.0 | 0 |
+| `planner_split` | 49.8 | 0 |
+| `cpl_fifo` | 64.8 | 0 |
+| `registers` | 80.2 | 0 |
+| `cmd_window` | 86.5 | 0 |
+| `sched_header` | 91.9 | 0 |
+| `sched_group` | 96.8 | 0 |
+| `sequencer` | 126.9 | 0 |
+| `sched_bucket` | 127.3 | 0 |
+| `lookup` | 131.7 | 0 |
+| `sched_nexthop` | 209.6 | 0 |
+| `errlog` | 270.0 | 0 |
+| `outputs` | 725.9 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 Tests that fail, targets missed and features not yet built are listed, each
