@@ -562,7 +562,9 @@ flags (a word is left, the next read is the last). These are formed from the
 queue's mask when the frame is loaded and from the held mask when a read is
 granted. The grant then only selects between prepared values, and no compare
 over the 64-bit mask lies between the grant and the next frame, or between
-the frame and the record port.
+the frame and the record port. The lowest word of a mask is found by a prefix
+OR in six steps rather than by subtracting one, which would be built as a
+borrow chain through the 64 words.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are

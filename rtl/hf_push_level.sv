@@ -85,9 +85,21 @@ module hf_push_level
     end
   endfunction
 
+  // Words of a mask that have a set word below them, by a prefix OR in
+  // log2(CHUNK_WORDS) steps. A subtract of one is built as a borrow chain
+  // through all the words, which does not fit in the cycle.
+  function automatic logic [CHUNK_WORDS-1:0] set_below(logic [CHUNK_WORDS-1:0] mask);
+    logic [CHUNK_WORDS-1:0] prefix;
+    prefix = mask;
+    for (int shift = 1; shift < CHUNK_WORDS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix << 1;
+  endfunction
+
   // Mask with its lowest word cleared
   function automatic logic [CHUNK_WORDS-1:0] clear_first(logic [CHUNK_WORDS-1:0] mask);
-    return mask & (mask - 1'b1);
+    return mask & set_below(mask);
   endfunction
 
   // Index of the lowest word of a mask. Each bit of the index is an OR of
@@ -95,7 +107,7 @@ module hf_push_level
   function automatic logic [WORD_INDEX_W-1:0] first_word(logic [CHUNK_WORDS-1:0] mask);
     logic [ CHUNK_WORDS-1:0] first;
     logic [WORD_INDEX_W-1:0] index;
-    first = mask & ~clear_first(mask);
+    first = mask & ~set_below(mask);
     index = '0;
     for (int word = 0; word < CHUNK_WORDS; word++) begin
       if (first[word]) begin
