@@ -178,9 +178,9 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
 | `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
 | `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
-| `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
+| `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
-| `hf_planner_port` | 4,844 | 92.3 / 45.1 | 327.7 / 8.1 |
+| `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
 | `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
