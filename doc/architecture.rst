@@ -774,8 +774,10 @@ response (``rsp_o`` to          head register,                              cycl
                                 port's slots                                each of the seven reads of a /64 walk
 stale mark of the command that  planner emitter's     1,000 ps   600 ps     a push in the cycle the back takes a
 the back takes                  push through the                            command must mark it stale, because
-(``next_stale_o``)              planner front to the                        the back decides from the front's
-                                plan back                                   words only after every older write
+(``next_stale_o``, and          planner front to the                        the back decides from the front's
+``next_replay_o``)              plan back and the                           words only after every older write,
+                                read port's replay                          and the port replays the front's
+                                count                                       words only for a command not stale
 write-queue push and operation  planner emitter to    600 ps     1,000 ps   the emitter pushes against the full flag
                                 write queues                                of the same cycle, so a queue keeps no
                                                                             place for an operation in flight

@@ -106,7 +106,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.92, 10.28, 12.45 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 13.32, 12.78 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,963 cells (140,848 registers); worst setup slack -103.9 ps, 647 endpoints failing in 5 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 534 s on one verifier thread, past the limit (known issues, `model.pipe_time`); 12 variants fail as expected | `make model` |
@@ -211,28 +211,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `planner_front` | -105.1 | 105 |
-| `planner_port` | -74.4 | 42 |
-| `allocators` | -38.8 | 10 |
-| `push_engine` | -15.5 | 2 |
-| `cpl_fifo` | -13.2 | 2 |
-| `cmd_window` | -7.8 | 2 |
-| `planner_plan` | -4.7 | 1 |
-| `sched_nexthop` | -2.4 | 13 |
-| `sequencer` | 13.8 | 0 |
-| `registers` | 25.3 | 0 |
-| `planner_meta` | 36.5 | 0 |
-| `write_queues` | 52.6 | 0 |
-| `scrubber` | 60.5 | 0 |
-| `sched_header` | 69.7 | 0 |
-| `sched_entry` | 72.8 | 0 |
-| `arrays` | 97.5 | 0 |
-| `planner_split` | 142.1 | 0 |
-| `sched_group` | 145.7 | 0 |
-| `lookup` | 149.9 | 0 |
-| `sched_bucket` | 156.8 | 0 |
-| `errlog` | 256.8 | 0 |
-| `outputs` | 757.3 | 0 |
+| `planner_port` | -103.9 | 6 |
+| `allocators` | -103.1 | 547 |
+| `planner_plan` | -58.3 | 84 |
+| `planner_meta` | -3.8 | 1 |
+| `sched_entry` | -2.4 | 9 |
+| `push_engine` | 0.1 | 0 |
+| `planner_split` | 0.7 | 0 |
+| `cpl_fifo` | 3.5 | 0 |
+| `sequencer` | 10.0 | 0 |
+| `planner_front` | 19.9 | 0 |
+| `cmd_window` | 24.7 | 0 |
+| `write_queues` | 28.7 | 0 |
+| `scrubber` | 44.9 | 0 |
+| `sched_group` | 57.6 | 0 |
+| `sched_header` | 67.9 | 0 |
+| `arrays` | 84.5 | 0 |
+| `registers` | 110.7 | 0 |
+| `lookup` | 128.1 | 0 |
+| `sched_bucket` | 129.0 | 0 |
+| `errlog` | 165.3 | 0 |
+| `sched_nexthop` | 221.2 | 0 |
+| `outputs` | 775.4 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 Tests that fail, targets missed and features not yet built are listed, each
