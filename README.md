@@ -113,6 +113,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,963 cells (140,848 registers); worst setup slack -103.9 ps, 647 endpoints failing in 5 of 23 path groups (missed, table below) | `make synth` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
@@ -185,9 +186,9 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
 | `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
 | `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
-| `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
+| `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
-| `hf_planner_port` | 4,844 | 92.3 / 45.1 | 327.7 / 8.1 |
+| `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
 | `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
@@ -218,6 +219,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
+| `planner_port` | -103.9 | 6 |
+| `allocators` | -103.1 | 547 |
+| `planner_plan` | -58.3 | 84 |
+| `planner_meta` | -3.8 | 1 |
+| `sched_entry` | -2.4 | 9 |
+| `push_engine` | 0.1 | 0 |
+| `planner_split` | 0.7 | 0 |
+| `cpl_fifo` | 3.5 | 0 |
+| `sequencer` | 10.0 | 0 |
+| `planner_front` | 19.9 | 0 |
+| `cmd_window` | 24.7 | 0 |
+| `write_queues` | 28.7 | 0 |
+| `scrubber` | 44.9 | 0 |
+| `sched_group` | 57.6 | 0 |
+| `sched_header` | 67.9 | 0 |
+| `arrays` | 84.5 | 0 |
+| `registers` | 110.7 | 0 |
+| `lookup` | 128.1 | 0 |
+| `sched_bucket` | 129.0 | 0 |
+| `errlog` | 165.3 | 0 |
+| `sched_nexthop` | 221.2 | 0 |
+| `outputs` | 775.4 | 0 |
 | `push_engine` | -120.8 | 216 |
 | `planner_plan` | -104.1 | 80 |
 | `planner_port` | -103.3 | 20 |
