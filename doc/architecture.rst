@@ -824,16 +824,33 @@ to the walk or a later report.
 
 The scrubber watches each array's scrub read-modify-write (the word, its scrub
 report and the chunk's free bit) to tell when a word is repaired or found
-clean. At that point every held report of the word is marked stale, because
-its read came first. A stale lookup or command-read report of a repaired word
-is dropped at once, and so are such reports that arrive in the two cycles
-after the write. Lookup and update reads report two or three cycles after
-their read, and no read of the bank takes place in the cycle of the write, so
-this window separates reads before the write from reads after it exactly.
-After the repair or clean read, the repair entry and the last logged record
-filter only stale reports, for 64 cycles, so a new upset of the word is logged
-and repaired at once. A live double-bit error is left in place, so its record
-keeps filtering and the word is logged once.
+clean. It also watches each array's command and cleaning writes, from the
+scheduler's done and cleaning grant with the write-queue head and cleaning
+address of the same cycle, and registers them, so a write is seen in the
+cycle after it, like the end of a repair. The write half of a command's
+read-modify-write whose read reported a double-bit error is left out, because
+it writes the word back still failing. The scrubber marks that read by the
+update port's report, which comes before the write half, and one
+read-modify-write is in flight per array.
+
+Each of these events marks every held report of the word stale, because its
+read came first. Reports of the word that arrive in the two cycles after a
+write are marked stale as well. Lookup and update reads report two or three cycles
+after their read, and no read of the bank takes place in the cycle of the
+write, so this window separates reads before the write from reads after it
+exactly. A stale lookup or command-read report of a repaired word is dropped
+at once. A stale report of a rewritten word is kept, because its upset may
+not have been logged, and it is passed to the filter without a repair. A
+report that is not stale and matches a stale held report of its reader takes
+the holding register.
+
+An event of its word moves a repair entry to its hold and starts the hold of
+the last logged record. During the hold both filter only stale reports, for
+64 cycles, so a new upset of the word is logged and repaired at once. A
+repair entry that was already loaded into the array's scrub request when its
+word was rewritten still runs, and its read reports like a walk read. A live
+double-bit error is left in place, so its record keeps filtering and the word
+is logged once.
 
 The scrubber also walks every word of every array at the rate set in
 ``SCRUB_RATE``, bank first and then row, with one walk position per array.

@@ -615,39 +615,68 @@ later report of its word, so an error is logged even when a command rewrites
 its word before the record is written.
 
 Two reports match when they name the same array, bank, row and kind (single
-or double). A report is dropped in the following cases.
+or double). Whether a report of a word belongs to an upset that has already
+been logged, or to a new upset, follows from the writes and scrub reads of
+the word. Three events end the upsets that a word holds:
+
+* the scrubber's repair write (the correcting write-back of a single-bit
+  error, or the clean-pattern rewrite of a free chunk's word),
+* a rewrite, which is any other write of the word: a command's write of the
+  whole word, the write half of a command's read-modify-write, or a cleaning
+  write of a reclaimed chunk,
+* a scrub read that finds the word clean.
+
+The write-back of a read-modify-write whose read found a double-bit error in
+a live word leaves the word failing, so it is no end event, whether the
+read-modify-write is the scrubber's or a command's. No read of
+a bank takes place in the cycle in which an update writes it, so every read
+of a word comes before or after each of these events. A report from a read
+that took place after an end event of its word is a new upset with respect
+to every record and repair that came before that event.
+
+A report is dropped in the following cases.
 
 * It matches a report of the same reader that is still waiting to be
-  logged.
-* It is a single-bit report that matches a queued repair of its word whose
-  write has not taken place.
-* It matches the last logged record while that record filters.
+  logged, and no end event of the word lies between their reads.
+* It is a single-bit report that matches a queued repair of its word, and
+  its read took place before the start of the repair's hold.
+* It matches the last logged record, and its read took place before the
+  start of the record's hold.
 * It is a lookup or command-read report from a read that took place before
-  the scrubber's repair write of its word (the correcting write-back of a
-  single-bit error, or the clean-pattern rewrite of a free chunk's word),
-  whatever its kind. The report that queued the repair, or the scrubber's
-  own report of the repair read, logs that upset.
+  the scrubber's repair write of its word, whatever its kind. The report that
+  queued the repair, or the scrubber's own report of the repair read, logs
+  that upset.
 
-The last logged record filters every matching report until its word is
-repaired or a scrub read finds the word clean, which shows that a command has
-rewritten it. From then on, and for 64 cycles, it filters only reports from
-reads that took place before that write or scrub read. A queued repair does
-the same for single-bit reports. A report from a read after the repair write
-or the clean scrub read is therefore a new upset. It is logged and counted
-once, and a repair is queued for it, even within 64 cycles of the previous
-repair of the word.
+The hold of the last logged record starts at the first end event of its word
+that follows the read of the logged report, and lasts 64 cycles. Until then
+the record filters every matching report. During the hold it filters only
+reports from reads that took place before the event, and after the hold it
+filters nothing. A queued repair has a hold of its own, started in the same
+way by the first end event that follows the read of the report that queued
+it. A report from a read after that event is therefore a new upset. It is
+logged and counted once, and a repair is queued for it, even within 64 cycles
+of the previous repair or rewrite of the word.
+
+A rewrite ends the queued repair of its word in the same way as the repair
+write. The repair is not issued after the rewrite, except when it was
+already waiting for its bank at the rewrite. It then still reads and writes
+back the word, and its read reports like any scrub read, so a new upset that
+it finds is logged and counted with source 2. A new upset that a lookup or
+command read finds first is logged from that report, and a repair is queued
+for it as for any new upset.
 
 Up to four single-bit repairs are queued at a time, and each stays queued
-until 64 cycles after the repair write or clean scrub read of its word. A
-single-bit report that finds the queue full is logged and counted without a
-repair. Its word is repaired by a later report that finds room or by the
+until the end of its hold. A single-bit report that finds the queue full is
+logged and counted without a repair. Its word is repaired by a later report that finds room or by the
 scrub walk, and that later report is logged again unless it matches the last
 logged record.
 
 A double-bit error in a live word is written back unchanged and is never
 repaired, so it is logged once and not again on each scrub pass while it is
 the last logged record. When another error is logged in between, the
-persistent error is logged again at its next report.
+persistent error is logged again at its next report. A rewrite of the word
+starts the record's hold like any end event, so a double-bit error that
+appears in the rewritten word is a new upset.
 
 Every reader of a memory passes its reports through one holding register of
 the scrubber, and the holding registers are served in turn. The readers are
@@ -657,6 +686,10 @@ reader's register taken by a report that does not match is counted in
 ``ERR_OVFL`` and is not logged. When the new report comes from a scrub read
 or a read-modify-write and the waiting one from a lookup or a command read,
 the new report takes the register and the waiting one is counted instead.
+When an end event of the word lies between the reads of a waiting report and
+a new matching one, the new report takes the register and the waiting one is
+dropped without a count. The waiting report is then usually a repeat of a
+logged upset. When it was not, the word is logged once for both upsets.
 ``ERR_SINGLE`` and ``ERR_DOUBLE`` count every report that the rules pass,
 whether or not the log has room for its record.
 
