@@ -18,6 +18,13 @@ module hf_scrubber
     input  logic         [NUM_SCHED-1:0] scrub_gnt_i,
     input  hf_bank_acc_t                 scrub_rmw_i [NUM_SCHED],
     input  logic         [NUM_SCHED-1:0] scrub_free_i,
+    input  logic         [NUM_SCHED-1:0] op_done_i,
+    // Only the word of a queue head is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_wq_op_t                    op_i        [   NUM_WQ],
+    input  hf_bank_acc_t                 clean_i     [NUM_SCHED],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [NUM_SCHED-1:0] clean_gnt_i,
     output logic                         log_push_o,
     output hf_err_rpt_t                  log_o,
     output logic                         single_inc_o,
@@ -79,6 +86,16 @@ module hf_scrubber
       return GROUP_ROWS;
     end
     return BUCKET_ROWS;
+  endfunction
+
+  // Write queue that feeds a scheduler
+  function automatic int unsigned sched_queue(int unsigned sched);
+    if (sched < NUM_LEVELS) begin
+      return sched;
+    end else if (sched < SCHED_NH) begin
+      return sched - NUM_LEVELS + 1;
+    end
+    return WQ_SHARED;
   endfunction
 
   // An array of fewer words than banks leaves its upper banks unused
@@ -193,24 +210,79 @@ module hf_scrubber
   end
 
   // ===========================================================================
+  // Command and cleaning write watch
+  // ===========================================================================
+
+  // A command or cleaning write of a word ends its upsets like a repair
+  // write, and is seen in the cycle after it. Reports that arrive in that
+  // cycle and the next still come from reads before the write. The write half
+  // of a command's read-modify-write that found a double-bit error puts the
+  // word back failing, so it is left out. Its read reports before the write
+  // half, and one read-modify-write is in flight per array.
+  word_event_t written_q     [NUM_SCHED];
+  word_event_t written_late_q[NUM_SCHED];
+  word_event_t poisoned_q    [NUM_SCHED];
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_write
+    localparam int unsigned QUEUE = sched_queue(s);
+    logic update_double;
+    logic poisoned;
+    logic op_write;
+
+    assign update_double = err_i[ERR_SCHED+s].valid && (err_i[ERR_SCHED+s].source == SRC_UPDATE) &&
+        err_i[ERR_SCHED+s].double;
+    assign poisoned = poisoned_q[s].valid && (op_i[QUEUE].bank == poisoned_q[s].bank) &&
+        (op_i[QUEUE].row == poisoned_q[s].row);
+    assign op_write = op_done_i[s] && !poisoned;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q[s]      <= '0;
+        written_late_q[s] <= '0;
+        poisoned_q[s]     <= '0;
+      end else begin
+        written_q[s] <= '{
+            valid: op_write || clean_gnt_i[s],
+            bank: clean_gnt_i[s] ? clean_i[s].bank : op_i[QUEUE].bank,
+            row: clean_gnt_i[s] ? clean_i[s].row : op_i[QUEUE].row
+        };
+        written_late_q[s] <= written_q[s];
+
+        if (op_done_i[s]) begin
+          poisoned_q[s].valid <= 1'b0;
+        end
+        if (update_double) begin
+          poisoned_q[s] <= '{
+              valid: 1'b1,
+              bank: err_i[ERR_SCHED+s].bank,
+              row: err_i[ERR_SCHED+s].row
+          };
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Report holders, one per reader
   // ===========================================================================
 
-  // A holder marks its report stale when the word is repaired or found clean
-  // while the report waits, as the read came before that. A stale lookup or
-  // command-read report of a repaired word is dropped at once. Arrivals up to
-  // one cycle after the end of a repair still come from earlier reads.
+  // A holder marks its report stale when the word is repaired, rewritten or
+  // found clean while the report waits, as the read came before that. A stale
+  // lookup or command-read report of a repaired word is dropped at once.
+  // Arrivals up to one cycle after the end of a repair or a write still come
+  // from earlier reads.
   typedef struct packed {
     hf_err_rpt_t report;
     logic        stale;
   } held_t;
 
-  held_t               held_q      [NUM_ERR];
-  held_t               held_d      [NUM_ERR];
+  held_t               held_q       [NUM_ERR];
+  held_t               held_d       [NUM_ERR];
   logic  [NUM_ERR-1:0] held_valid;
   logic  [NUM_ERR-1:0] held_stale;
   logic  [NUM_ERR-1:0] held_drop;
   logic  [NUM_ERR-1:0] arrive_drop;
+  logic  [NUM_ERR-1:0] arrive_stale;
   logic  [NUM_ERR-1:0] grant;
   logic  [NUM_ERR-1:0] lost_d;
 
@@ -219,12 +291,17 @@ module hf_scrubber
 
     if (SLOT.repairable) begin : g_repairable
       logic held_word;
+      logic held_written;
       logic arrive_now;
       logic arrive_late;
 
       assign held_word = (held_q[s].report.bank == rmw_q[SLOT.sched].bank) &&
           (held_q[s].report.row == rmw_q[SLOT.sched].row);
-      assign held_stale[s] = held_q[s].stale || (held_word && ev_rewrite[SLOT.sched]);
+      assign held_written = written_q[SLOT.sched].valid &&
+          (held_q[s].report.bank == written_q[SLOT.sched].bank) &&
+          (held_q[s].report.row == written_q[SLOT.sched].row);
+      assign held_stale[s] = held_q[s].stale || (held_word && ev_rewrite[SLOT.sched]) ||
+          held_written;
       assign held_drop[s] = held_word && ev_repair[SLOT.sched] && droppable(held_q[s].report);
 
       assign arrive_now = ev_repair[SLOT.sched] && (err_i[s].bank == rmw_q[SLOT.sched].bank) &&
@@ -233,10 +310,16 @@ module hf_scrubber
           (err_i[s].bank == repaired_q[SLOT.sched].bank) &&
           (err_i[s].row == repaired_q[SLOT.sched].row);
       assign arrive_drop[s] = err_i[s].valid && droppable(err_i[s]) && (arrive_now || arrive_late);
+      assign arrive_stale[s] = (written_q[SLOT.sched].valid &&
+                                (err_i[s].bank == written_q[SLOT.sched].bank) &&
+                                (err_i[s].row == written_q[SLOT.sched].row)) ||
+          (written_late_q[SLOT.sched].valid && (err_i[s].bank == written_late_q[SLOT.sched].bank) &&
+           (err_i[s].row == written_late_q[SLOT.sched].row));
     end else begin : g_any
-      assign held_stale[s]  = held_q[s].stale;
-      assign held_drop[s]   = 1'b0;
-      assign arrive_drop[s] = 1'b0;
+      assign held_stale[s]   = held_q[s].stale;
+      assign held_drop[s]    = 1'b0;
+      assign arrive_drop[s]  = 1'b0;
+      assign arrive_stale[s] = 1'b0;
     end
 
     assign held_valid[s] = held_q[s].report.valid;
@@ -244,7 +327,9 @@ module hf_scrubber
 
   // A new report takes a free holder, or one freed by this cycle's grant. A
   // busy holder keeps its report unless the new one may not be dropped and the
-  // held one may. The report that loses is counted.
+  // held one may. The report that loses is counted. A matching report from a
+  // read after the held word's rewrite or repair takes the holder from the
+  // stale one without a count, so that a new upset is not taken for a repeat.
   always_comb begin
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       logic busy;
@@ -258,12 +343,14 @@ module hf_scrubber
       // A report of the word and kind already held is a repeat of it
       if (err_i[s].valid && !arrive_drop[s]) begin
         if (!busy) begin
-          held_d[s] = '{report: err_i[s], stale: 1'b0};
+          held_d[s] = '{report: err_i[s], stale: arrive_stale[s]};
         end else if (!same_kind(err_i[s], held_q[s].report)) begin
           lost_d[s] = 1'b1;
           if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
-            held_d[s] = '{report: err_i[s], stale: 1'b0};
+            held_d[s] = '{report: err_i[s], stale: arrive_stale[s]};
           end
+        end else if (held_stale[s] && !arrive_stale[s]) begin
+          held_d[s] = '{report: err_i[s], stale: 1'b0};
         end
       end
     end
@@ -396,15 +483,21 @@ module hf_scrubber
 
   assign cand_target = target_of(cand_q.array);
 
-  // The candidate's word at the end of a scrub read-modify-write of its array
+  // The candidate's word at the end of a scrub read-modify-write of its
+  // array, or under a command or cleaning write
   always_comb begin
     cand_word_repaired  = 1'b0;
     cand_word_rewritten = 1'b0;
     for (int unsigned s = 0; s < NUM_SCHED; s++) begin
-      if (cand_target.repairable && (cand_target.sched == SCHED_W'(s)) &&
-          (rmw_q[s].bank == cand_q.bank) && (rmw_q[s].row == cand_q.row)) begin
-        cand_word_repaired  = ev_repair[s];
-        cand_word_rewritten = ev_rewrite[s];
+      if (cand_target.repairable && (cand_target.sched == SCHED_W'(s))) begin
+        if ((rmw_q[s].bank == cand_q.bank) && (rmw_q[s].row == cand_q.row)) begin
+          cand_word_repaired  = ev_repair[s];
+          cand_word_rewritten = ev_rewrite[s];
+        end
+        if (written_q[s].valid && (written_q[s].bank == cand_q.bank) &&
+            (written_q[s].row == cand_q.row)) begin
+          cand_word_rewritten = 1'b1;
+        end
       end
     end
   end
@@ -478,7 +571,9 @@ module hf_scrubber
       logic last_word;
       last_word = last_log_q.valid && last_target.repairable && (last_target.sched == SCHED_W'(s)) &&
           (rmw_q[s].bank == last_log_q.bank) && (rmw_q[s].row == last_log_q.row);
-      last_rewritten[s] = ev_rewrite[s] && last_word;
+      last_rewritten[s] = (ev_rewrite[s] && last_word) || (last_log_q.valid &&
+          last_target.repairable && (last_target.sched == SCHED_W'(s)) && written_q[s].valid &&
+          (written_q[s].bank == last_log_q.bank) && (written_q[s].row == last_log_q.row));
       last_kept[s] = rmw_end[s] && rmw_error_q[s] && !rmw_repair_q[s] && last_word;
     end
   end
@@ -648,9 +743,10 @@ module hf_scrubber
   // Repair queue
   // ===========================================================================
 
-  // A repair or a clean read of its word, by its own read-modify-write or by
-  // the walk, moves an entry to the hold, where it filters only stale
-  // reports. An issued repair whose read finds a live double-bit error ends.
+  // A repair, a clean read of its word by its own read-modify-write or by the
+  // walk, or a command or cleaning write moves an entry to the hold, where it
+  // filters only stale reports. A repair loaded into its scrub request still
+  // runs. An issued repair whose read finds a live double-bit error ends.
   logic [REPAIR_DEPTH-1:0] entry_rewritten;
   logic [REPAIR_DEPTH-1:0] entry_end;
 
@@ -664,6 +760,10 @@ module hf_scrubber
             (rmw_q[s].row == repair_q[e].row)) begin
           entry_rewritten[e] = ev_rewrite[s];
           entry_end[e] = rmw_end[s];
+        end
+        if ((repair_q[e].sched == SCHED_W'(s)) && written_q[s].valid &&
+            (written_q[s].bank == repair_q[e].bank) && (written_q[s].row == repair_q[e].row)) begin
+          entry_rewritten[e] = 1'b1;
         end
       end
     end
@@ -766,8 +866,17 @@ module hf_scrubber
   `HF_ASSERT(a_repeat_double_kept, (|last_kept) && last_filter && !take |=> last_filter)
   `HF_ASSERT(a_repeat_one_watch, $onehot0(last_rewritten | last_kept))
 
-  // One open repair per word, beside any held ones
+  // Writes seen by the watch
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_write_sva
+    `HF_ASSERT(a_one_write, !(op_done_i[s] && clean_gnt_i[s]))
+    `HF_ASSERT(a_poisoned_word, op_done_i[s] && poisoned_q[s].valid |-> g_write[s].poisoned)
+  end
+
+  // One open repair per word, beside any held ones, and no command write of
+  // an issued one's word, which the scheduler holds
   for (genvar e = 0; e < REPAIR_DEPTH; e++) begin : g_entry_sva
+    `HF_ASSERT(a_issued_not_written,
+               !(repair_q[e].state == ENTRY_ISSUED && entry_rewritten[e] && !entry_end[e]))
     for (genvar f = e + 1; f < REPAIR_DEPTH; f++) begin : g_pair
       `HF_ASSERT(a_repair_unique,
                  !(repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&

@@ -26,6 +26,10 @@ module tb_scrubber;
   logic         [        NUM_SCHED-1:0] scrub_gnt;
   hf_bank_acc_t                         scrub_rmw  [NUM_SCHED];
   logic         [        NUM_SCHED-1:0] scrub_free;
+  logic         [        NUM_SCHED-1:0] op_done;
+  hf_wq_op_t                            op         [   NUM_WQ];
+  hf_bank_acc_t                         clean      [NUM_SCHED];
+  logic         [        NUM_SCHED-1:0] clean_gnt;
   logic                                 log_push;
   hf_err_rpt_t                          log_rec;
   logic                                 single_inc;
@@ -42,6 +46,10 @@ module tb_scrubber;
       .scrub_gnt_i (scrub_gnt),
       .scrub_rmw_i (scrub_rmw),
       .scrub_free_i(scrub_free),
+      .op_done_i   (op_done),
+      .op_i        (op),
+      .clean_i     (clean),
+      .clean_gnt_i (clean_gnt),
       .log_push_o  (log_push),
       .log_o       (log_rec),
       .single_inc_o(single_inc),
@@ -408,6 +416,7 @@ module tb_scrubber;
   // ===========================================================================
 
   localparam int unsigned REPEAT_SCHED = 2;
+  localparam int unsigned REPEAT_QUEUE = 2;
   localparam hf_array_e REPEAT_ARRAY = ARR_ENT_L32;
   localparam int unsigned REPEAT_HOLD = 64;
 
@@ -429,8 +438,12 @@ module tb_scrubber;
   bit          hammer_on = 1'b0;
   int          upset_at = -1;
 
+  // Cycle of the last command or cleaning write of the hammered word
+  int          write_at = -1;
+
   function automatic bit read_sees_upset(int read_cycle);
     if (upset_at < 0 || read_cycle < upset_at) return 1'b0;
+    if (write_at >= upset_at && read_cycle >= write_at) return 1'b0;
     return !(repair_write_at >= upset_at && read_cycle >= repair_write_at);
   endfunction
 
@@ -449,12 +462,44 @@ module tb_scrubber;
 
   // Fillers keep every other reader's holder busy with one report each, so a
   // report of the lookup or scrub reader waits most of an arbiter round
-  bit fill_on = 1'b0;
+  bit          fill_on = 1'b0;
+
+  // A write asked for by the test is driven in the next hammer cycle, as the
+  // scheduler's done or cleaning grant with the word on the queue head or
+  // cleaning request. It removes the upset unless it puts a failing word back.
+  bit          write_wanted = 1'b0;
+  bit          write_clean;
+  bit          write_keeps;
+  int unsigned write_bank;
+  int unsigned write_row;
+
+  task automatic drive_write();
+    op_done   = '0;
+    clean_gnt = '0;
+    if (write_wanted) begin
+      if (write_clean) begin
+        clean_gnt[REPEAT_SCHED] = 1'b1;
+        clean[REPEAT_SCHED] = '{req: 1'b1, bank: BANK_W'(write_bank), row: ROW_W'(write_row)};
+      end else begin
+        op_done[REPEAT_SCHED]  = 1'b1;
+        op[REPEAT_QUEUE].array = REPEAT_ARRAY;
+        op[REPEAT_QUEUE].bank  = BANK_W'(write_bank);
+        op[REPEAT_QUEUE].row   = ROW_W'(write_row);
+        op[REPEAT_QUEUE].data  = WORD_DATA_W'($urandom);
+      end
+      if (!write_keeps) begin
+        word_state.delete(word_key(REPEAT_SCHED, write_bank, write_row));
+        if (write_bank == hammer_bank && write_row == hammer_row) write_at = cycle;
+      end
+      write_wanted = 1'b0;
+    end
+  endtask
 
   task automatic hammer_cycles(int unsigned cycles);
     repeat (cycles) begin
       @(negedge clk);
       clear_reports();
+      drive_write();
       if (hammer_on && read_sees_upset(cycle - 3)) err[ERR_LK_ENT+REPEAT_SCHED] = hammer_report();
       if (fill_on) begin
         for (int s = 0; s < NUM_ERR; s++) begin
@@ -593,6 +638,7 @@ module tb_scrubber;
     rmw_exclusive = 1'b1;
     auto_grant    = 1'b1;
     upset_at      = -1;
+    write_at      = -1;
   endtask
 
   // A second upset of a word inside the 64 cycles after its repair write is
@@ -728,6 +774,111 @@ module tb_scrubber;
   endtask
 
   // ===========================================================================
+  // Rewrites of words with a record or a queued repair
+  // ===========================================================================
+
+  task automatic request_write(int unsigned bank, int unsigned row, bit cleaning = 1'b0,
+                               bit keeps = 1'b0);
+    write_wanted = 1'b1;
+    write_clean  = cleaning;
+    write_keeps  = keeps;
+    write_bank   = bank;
+    write_row    = row;
+  endtask
+
+  // A command rewrites a hammered word while its logged upset waits for its
+  // repair, first with the repair loaded into the scrub request and then with
+  // it queued behind another word's. The rewrite ends the upset, reports of
+  // reads before it are repeats, and a new upset of the rewritten word is
+  // logged, counted and repaired once.
+  task automatic test_queued_rewrite();
+    restart();
+    auto_grant = 1'b0;
+    hammer_on  = 1'b1;
+
+    // Loaded repair
+    start_upset(5, 9, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: first upset logged", count_word(5, 9), 1);
+    request_write(5, 9);
+    hammer_cycles(30);
+    check("queued rewrite: reads before the rewrite not logged", count_word(5, 9), 1);
+    start_upset(5, 9, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: new upset under a loaded repair logged", count_word(5, 9), 2);
+    check("queued rewrite: new upset under a loaded repair counted", singles, 2);
+    auto_grant = 1'b1;
+    wait_repair_write("queued rewrite: loaded repair");
+    hammer_cycles(2 * REPEAT_HOLD);
+    check("queued rewrite: loaded repair logs nothing more", count_word(5, 9), 2);
+    check("queued rewrite: word repaired", state_of(REPEAT_SCHED, 5, 9), WORD_CLEAN);
+
+    // Repair queued behind the loaded repair of another word
+    reset_counts();
+    logged_at.delete();
+    auto_grant = 1'b0;
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 7, 11);
+    word_state[word_key(REPEAT_SCHED, 7, 11)] = WORD_SINGLE;
+    hammer_cycles(10);
+    start_upset(6, 10, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: pending repair's upset logged", count_word(6, 10), 1);
+    request_write(6, 10);
+    hammer_cycles(30);
+    start_upset(6, 10, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: new upset under a pending repair logged", count_word(6, 10), 2);
+    check("queued rewrite: singles under a pending repair", singles, 3);
+    auto_grant = 1'b1;
+    hammer_cycles(3 * REPEAT_HOLD);
+    check("queued rewrite: pending case logs nothing more", count_word(6, 10), 2);
+    check("queued rewrite: other word logged once", count_word(7, 11), 1);
+    check("queued rewrite: rewritten word repaired", state_of(REPEAT_SCHED, 6, 10), WORD_CLEAN);
+    check("queued rewrite: other word repaired", state_of(REPEAT_SCHED, 7, 11), WORD_CLEAN);
+    check("queued rewrite: nothing lost", overflows, 0);
+    hammer_on = 1'b0;
+    upset_at  = -1;
+    hammer_cycles(10);
+  endtask
+
+  // A live double-bit error stays the last record until a rewrite. The
+  // write-back of a command's read-modify-write that found it is no rewrite,
+  // and a cleaning write is one, so a new double-bit error after it is logged.
+  task automatic test_double_rewrite();
+    restart();
+    hammer_on = 1'b1;
+    start_upset(3, 12, 1'b1, WORD_DOUBLE_LIVE);
+    hammer_cycles(30);
+    check("double rewrite: live error logged", count_word(3, 12, 1), 1);
+
+    // A command's read-modify-write reports the error and writes it back failing
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_SCHED+REPEAT_SCHED] = report(SRC_UPDATE, 1'b1, REPEAT_ARRAY, 3, 12);
+    hammer_cycles(2);
+    request_write(3, 12, 1'b0, 1'b1);
+    hammer_cycles(2 * REPEAT_HOLD);
+    check("double rewrite: failing write-back keeps the record", count_word(3, 12, 1), 1);
+
+    // A cleaning write replaces the word, and a new double-bit error is logged
+    request_write(3, 12, 1'b1);
+    hammer_cycles(20);
+    check("double rewrite: reads before the rewrite not logged", count_word(3, 12, 1), 1);
+    start_upset(3, 12, 1'b1, WORD_DOUBLE_LIVE);
+    hammer_cycles(30);
+    check("double rewrite: new error after a rewrite logged", count_word(3, 12, 1), 2);
+    check("double rewrite: double count", doubles, 2);
+    check("double rewrite: nothing lost", overflows, 0);
+    hammer_on = 1'b0;
+    upset_at  = -1;
+    word_state.delete();
+    hammer_cycles(10);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -737,6 +888,10 @@ module tb_scrubber;
     scrub_gnt  = '0;
     scrub_free = '0;
     foreach (scrub_rmw[s]) scrub_rmw[s] = '0;
+    foreach (op[q]) op[q] = '0;
+    foreach (clean[s]) clean[s] = '0;
+    op_done   = '0;
+    clean_gnt = '0;
     foreach (waited[s]) waited[s] = 0;
     clear_reports();
     repeat (3) @(negedge clk);
@@ -753,6 +908,8 @@ module tb_scrubber;
     test_hold_window();
     test_stale_held();
     test_rewrite_wait();
+    test_queued_rewrite();
+    test_double_rewrite();
 
     if (errors == 0 && checks > 20) begin
       $display("tb_scrubber: %0d checks", checks);
