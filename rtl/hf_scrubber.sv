@@ -43,6 +43,11 @@ module hf_scrubber
   localparam int unsigned REPEAT_HOLD = 64;
   localparam int unsigned HOLD_W = $clog2(REPEAT_HOLD);
 
+  // Events are ordered by the cycle they are seen in, modulo 256. A held
+  // report waits at most one arbiter round and a hold lasts REPEAT_HOLD
+  // cycles, so two compared stamps are always less than 128 cycles apart.
+  localparam int unsigned STAMP_W = 8;
+
   // ===========================================================================
   // Array classes
   // ===========================================================================
@@ -148,11 +153,28 @@ module hf_scrubber
   function automatic logic droppable(hf_err_rpt_t report);
     return report.source inside {SRC_LOOKUP, SRC_PLANNER};
   endfunction
+
+  // Stamp a is not later than stamp b
+  function automatic logic not_later(logic [STAMP_W-1:0] a, logic [STAMP_W-1:0] b);
+    logic [STAMP_W-1:0] gap;
+    gap = b - a;
+    return !gap[STAMP_W-1];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Scrub read-modify-write watch
   // ===========================================================================
+
+  logic [STAMP_W-1:0] stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + STAMP_W'(1);
+    end
+  end
 
   // Each array holds one scrub read-modify-write at a time and shows its word
   // until the write-back, or until the read finds the word clean. The scrub
@@ -172,6 +194,7 @@ module hf_scrubber
   logic         [NUM_SCHED-1:0] rmw_end;
   logic         [NUM_SCHED-1:0] scrub_report;
   logic         [NUM_SCHED-1:0] ev_repair;
+  logic         [NUM_SCHED-1:0] ev_clean;
   logic         [NUM_SCHED-1:0] ev_rewrite;
   word_event_t                  repaired_q   [NUM_SCHED];
 
@@ -182,7 +205,8 @@ module hf_scrubber
 
     // A repair, or a clean read that shows a rewrite since the upset
     assign ev_repair[s] = rmw_end[s] && rmw_repair_q[s];
-    assign ev_rewrite[s] = rmw_end[s] && (rmw_repair_q[s] || !rmw_error_q[s]);
+    assign ev_clean[s] = rmw_end[s] && !rmw_error_q[s];
+    assign ev_rewrite[s] = ev_repair[s] || ev_clean[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -270,10 +294,14 @@ module hf_scrubber
   // found clean while the report waits, as the read came before that. A stale
   // lookup or command-read report of a repaired word is dropped at once.
   // Arrivals up to one cycle after the end of a repair or a write still come
-  // from earlier reads.
+  // from earlier reads. A clean read ends three cycles after its read, so a
+  // report that arrived in the cycle before comes from a later read and is
+  // not marked. A stale report keeps the stamp of the first event after it.
   typedef struct packed {
-    hf_err_rpt_t report;
-    logic        stale;
+    hf_err_rpt_t        report;
+    logic               stale;
+    logic               recent;
+    logic [STAMP_W-1:0] event_stamp;
   } held_t;
 
   held_t               held_q       [NUM_ERR];
@@ -283,6 +311,8 @@ module hf_scrubber
   logic  [NUM_ERR-1:0] held_drop;
   logic  [NUM_ERR-1:0] arrive_drop;
   logic  [NUM_ERR-1:0] arrive_stale;
+  logic  [STAMP_W-1:0] arrive_stamp [NUM_ERR];
+  logic  [STAMP_W-1:0] held_stamp   [NUM_ERR];
   logic  [NUM_ERR-1:0] grant;
   logic  [NUM_ERR-1:0] lost_d;
 
@@ -292,6 +322,7 @@ module hf_scrubber
     if (SLOT.repairable) begin : g_repairable
       logic held_word;
       logic held_written;
+      logic arrive_late_write;
       logic arrive_now;
       logic arrive_late;
 
@@ -300,8 +331,8 @@ module hf_scrubber
       assign held_written = written_q[SLOT.sched].valid &&
           (held_q[s].report.bank == written_q[SLOT.sched].bank) &&
           (held_q[s].report.row == written_q[SLOT.sched].row);
-      assign held_stale[s] = held_q[s].stale || (held_word && ev_rewrite[SLOT.sched]) ||
-          held_written;
+      assign held_stale[s] = held_q[s].stale || held_written || (held_word && (ev_repair[SLOT.sched] ||
+          (ev_clean[SLOT.sched] && !held_q[s].recent)));
       assign held_drop[s] = held_word && ev_repair[SLOT.sched] && droppable(held_q[s].report);
 
       assign arrive_now = ev_repair[SLOT.sched] && (err_i[s].bank == rmw_q[SLOT.sched].bank) &&
@@ -313,16 +344,21 @@ module hf_scrubber
       assign arrive_stale[s] = (written_q[SLOT.sched].valid &&
                                 (err_i[s].bank == written_q[SLOT.sched].bank) &&
                                 (err_i[s].row == written_q[SLOT.sched].row)) ||
-          (written_late_q[SLOT.sched].valid && (err_i[s].bank == written_late_q[SLOT.sched].bank) &&
-           (err_i[s].row == written_late_q[SLOT.sched].row));
+          arrive_late_write;
+      assign arrive_late_write = written_late_q[SLOT.sched].valid &&
+          (err_i[s].bank == written_late_q[SLOT.sched].bank) &&
+          (err_i[s].row == written_late_q[SLOT.sched].row);
+      assign arrive_stamp[s] = arrive_late_write ? stamp_q - STAMP_W'(1) : stamp_q;
     end else begin : g_any
       assign held_stale[s]   = held_q[s].stale;
       assign held_drop[s]    = 1'b0;
       assign arrive_drop[s]  = 1'b0;
       assign arrive_stale[s] = 1'b0;
+      assign arrive_stamp[s] = stamp_q;
     end
 
     assign held_valid[s] = held_q[s].report.valid;
+    assign held_stamp[s] = held_q[s].stale ? held_q[s].event_stamp : stamp_q;
   end
 
   // A new report takes a free holder, or one freed by this cycle's grant. A
@@ -333,24 +369,36 @@ module hf_scrubber
   always_comb begin
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       logic busy;
-      held_d[s]       = held_q[s];
-      held_d[s].stale = held_stale[s];
-      lost_d[s]       = 1'b0;
-      busy            = held_valid[s] && !grant[s] && !held_drop[s];
+      held_d[s]             = held_q[s];
+      held_d[s].stale       = held_stale[s];
+      held_d[s].recent      = 1'b0;
+      held_d[s].event_stamp = held_stamp[s];
+      lost_d[s]             = 1'b0;
+      busy                  = held_valid[s] && !grant[s] && !held_drop[s];
       if (grant[s] || held_drop[s]) begin
         held_d[s].report.valid = 1'b0;
       end
       // A report of the word and kind already held is a repeat of it
       if (err_i[s].valid && !arrive_drop[s]) begin
         if (!busy) begin
-          held_d[s] = '{report: err_i[s], stale: arrive_stale[s]};
+          held_d[s] = '{
+              report: err_i[s],
+              stale: arrive_stale[s],
+              recent: 1'b1,
+              event_stamp: arrive_stamp[s]
+          };
         end else if (!same_kind(err_i[s], held_q[s].report)) begin
           lost_d[s] = 1'b1;
           if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
-            held_d[s] = '{report: err_i[s], stale: arrive_stale[s]};
+            held_d[s] = '{
+                report: err_i[s],
+                stale: arrive_stale[s],
+                recent: 1'b1,
+                event_stamp: arrive_stamp[s]
+            };
           end
         end else if (held_stale[s] && !arrive_stale[s]) begin
-          held_d[s] = '{report: err_i[s], stale: 1'b0};
+          held_d[s] = '{report: err_i[s], stale: 1'b0, recent: 1'b1, event_stamp: stamp_q};
         end
       end
     end
@@ -404,37 +452,43 @@ module hf_scrubber
 
   // One-hot select, so no index reaches past the last holder. A report
   // dropped in the cycle of its grant goes no further.
-  hf_err_rpt_t picked;
-  logic        picked_stale;
-  logic        picked_drop;
+  hf_err_rpt_t               picked;
+  logic                      picked_stale;
+  logic                      picked_drop;
+  logic        [STAMP_W-1:0] picked_stamp;
 
   always_comb begin
     picked       = '0;
     picked_stale = 1'b0;
     picked_drop  = 1'b0;
+    picked_stamp = '0;
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       if (grant[s]) begin
-        picked = picked | held_q[s].report;
+        picked       = picked | held_q[s].report;
+        picked_stamp = picked_stamp | held_stamp[s];
       end
     end
     picked_stale = |(grant & held_stale);
     picked_drop  = |(grant & held_drop);
   end
 
-  hf_err_rpt_t cand_q;
-  logic        cand_stale_q;
+  hf_err_rpt_t               cand_q;
+  logic                      cand_stale_q;
+  logic        [STAMP_W-1:0] cand_stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q       <= '0;
       cand_q       <= '0;
       cand_stale_q <= 1'b0;
+      cand_stamp_q <= '0;
     end else begin
       if (pick_valid) begin
         last_q       <= pick;
         cand_q       <= picked;
         cand_q.valid <= !picked_drop;
         cand_stale_q <= picked_stale;
+        cand_stamp_q <= picked_stamp;
       end else begin
         cand_q.valid <= 1'b0;
       end
@@ -460,11 +514,13 @@ module hf_scrubber
     logic [BANK_W-1:0]  bank;
     logic [ROW_W-1:0]   row;
     logic [HOLD_W-1:0]  timer;
+    logic [STAMP_W-1:0] event_stamp;
   } repair_t;
 
   repair_t                        repair_q            [REPAIR_DEPTH];
   hf_err_rpt_t                    last_log_q;
   logic                           last_hold_q;
+  logic        [     STAMP_W-1:0] last_stamp_q;
   logic        [      HOLD_W-1:0] last_timer_q;
 
   logic        [REPAIR_DEPTH-1:0] repair_hit;
@@ -480,6 +536,7 @@ module hf_scrubber
   logic                           cand_word_repaired;
   logic                           cand_word_rewritten;
   logic                           cand_stale;
+  logic        [     STAMP_W-1:0] cand_stamp;
 
   assign cand_target = target_of(cand_q.array);
 
@@ -503,13 +560,16 @@ module hf_scrubber
   end
 
   assign cand_stale = cand_stale_q || cand_word_rewritten;
+  assign cand_stamp = cand_stale_q ? cand_stamp_q : stamp_q;
 
-  // A held repair filters only reports of reads before its write
+  // A held repair filters only reports of reads before the event that
+  // started its hold
   always_comb begin
     for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
       repair_hit[e] = (repair_q[e].state != ENTRY_FREE) && !cand_q.double &&
           (repair_q[e].array == cand_q.array) && (repair_q[e].bank == cand_q.bank) &&
-          (repair_q[e].row == cand_q.row) && ((repair_q[e].state != ENTRY_HELD) || cand_stale);
+          (repair_q[e].row == cand_q.row) && ((repair_q[e].state != ENTRY_HELD) ||
+          (cand_stale && not_later(cand_stamp, repair_q[e].event_stamp)));
       repair_free[e] = (repair_q[e].state == ENTRY_FREE);
     end
     free_slot = '0;
@@ -520,10 +580,13 @@ module hf_scrubber
     end
   end
 
-  // After a repair or a clean read the last record filters stale reports only
+  // In its hold the last record filters only reports of reads before the
+  // event that started it
   assign last_hit = last_log_q.valid && same_kind(
       cand_q, last_log_q
-  ) && (!last_hold_q || cand_stale);
+  ) && (!last_hold_q || (cand_stale && not_later(
+      cand_stamp, last_stamp_q
+  )));
   assign duplicate = (|repair_hit) || last_hit || (cand_word_repaired && droppable(cand_q));
 
   // Scrub reads write the correction back themselves
@@ -558,7 +621,8 @@ module hf_scrubber
 
   // The end is seen in the cycle after the repair write, so the hold counts
   // from REPEAT_HOLD - 2 and the record filters stale reports until the 64th
-  // cycle after the write.
+  // cycle after the write. Later events of the word leave the hold as it is,
+  // because reports of reads after its start are new upsets.
   target_t                 last_target;
   logic    [NUM_SCHED-1:0] last_rewritten;
   logic    [NUM_SCHED-1:0] last_kept;
@@ -586,13 +650,16 @@ module hf_scrubber
       last_log_q   <= '0;
       last_hold_q  <= 1'b0;
       last_timer_q <= '0;
+      last_stamp_q <= '0;
     end else if (take) begin
       last_log_q   <= cand_q;
       last_hold_q  <= cand_stale;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
-    end else if (|last_rewritten) begin
+      last_stamp_q <= cand_stamp;
+    end else if ((|last_rewritten) && !last_hold_q) begin
       last_hold_q  <= 1'b1;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
+      last_stamp_q <= stamp_q;
     end else if (last_hold_q && (last_timer_q != '0)) begin
       last_timer_q <= last_timer_q - HOLD_W'(1);
     end else if (last_hold_q) begin
@@ -776,9 +843,11 @@ module hf_scrubber
       end
     end else begin
       for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
-        if (repair_q[e].state != ENTRY_FREE && entry_rewritten[e]) begin
-          repair_q[e].state <= ENTRY_HELD;
-          repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
+        if (repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
+            entry_rewritten[e]) begin
+          repair_q[e].state       <= ENTRY_HELD;
+          repair_q[e].timer       <= HOLD_W'(REPEAT_HOLD - 2);
+          repair_q[e].event_stamp <= stamp_q;
         end else begin
           case (repair_q[e].state)
             ENTRY_PENDING: begin
@@ -811,7 +880,8 @@ module hf_scrubber
                     sched: cand_target.sched,
                     bank: cand_q.bank,
                     row: cand_q.row,
-                    timer: '0
+                    timer: '0,
+                    event_stamp: '0
                 };
               end
             end
@@ -856,10 +926,11 @@ module hf_scrubber
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
 
-  // Repeated reports: after a repair or a clean read of its word the last
-  // record filters stale reports only, for 64 cycles after the write, and a
-  // live double-bit error left in place does not end its filter
-  `HF_ASSERT(a_repeat_hold_starts, (|last_rewritten) && !take |=> last_hold_q && !last_filter)
+  // Repeated reports: after a repair, rewrite or clean read of its word the
+  // last record filters stale reports only, for 64 cycles after the first
+  // such event, and a live double-bit error left in place does not end its
+  // filter
+  `HF_ASSERT(a_repeat_hold_starts, (|last_rewritten) && !take |=> !last_filter)
   `HF_ASSERT(
       a_repeat_hold_ends,
       (|last_rewritten) && !take ##1 (!take && !(|last_rewritten)) [* REPEAT_HOLD - 1] |=> !last_log_q.valid)

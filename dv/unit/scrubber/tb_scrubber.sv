@@ -879,6 +879,102 @@ module tb_scrubber;
   endtask
 
   // ===========================================================================
+  // Reports between two end events of a word
+  // ===========================================================================
+
+  // A record's hold filters only reports of reads before the event that
+  // started it. A report of a read after that event is a new upset, even when
+  // a later event of the word comes while the report waits in its holder.
+  task automatic test_event_order();
+    int unsigned reads;
+    int unsigned waited_cycles;
+    int          second_read;
+
+    // A lookup report of a read after the repair write waits, with every
+    // other holder busy, until a command rewrites the word
+    restart();
+    hammer_on = 1'b1;
+    start_upset(2, 20, 1'b0);
+    wait_repair_write("event order: first upset");
+    hammer_on = 1'b0;
+    fill_on   = 1'b1;
+    hammer_cycles(4);
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 2, 20);
+    word_state[word_key(REPEAT_SCHED, 2, 20)] = WORD_SINGLE;
+    for (int s = 0; s < NUM_ERR; s++) begin
+      if (s != ERR_LK_ENT + REPEAT_SCHED && s != ERR_SCHED + REPEAT_SCHED)
+        err[s] = report(SRC_UPDATE, 1'b1, ARR_CMD_FIFO, s % NUM_BANKS, 1000 + s);
+    end
+    request_write(2, 20);
+    hammer_cycles(3 * NUM_ERR);
+    fill_on = 1'b0;
+    hammer_cycles(REPEAT_HOLD);
+    check("event order: upset between repair and rewrite logged", count_word(2, 20), 2);
+    check("event order: upset between repair and rewrite counted", singles, 2);
+
+    // The walk finds a new upset of a word just repaired, and its report waits
+    // past the walk's own write-back
+    restart();
+    hammer_on = 1'b1;
+    start_upset(0, 0, 1'b0);
+    wait_repair_write("event order: repaired word");
+    hammer_on = 1'b0;
+    word_state[word_key(REPEAT_SCHED, 0, 0)] = WORD_SINGLE;
+    fill_on = 1'b1;
+    reads = granted[REPEAT_SCHED].size();
+    waited_cycles = 0;
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      hammer_cycles(1);
+      waited_cycles++;
+    end
+    scrub_rate = '0;
+    hammer_cycles(3 * NUM_ERR);
+    fill_on = 1'b0;
+    hammer_cycles(REPEAT_HOLD);
+    check("event order: walk read of the word",
+          granted[REPEAT_SCHED].size() > reads &&
+          granted[REPEAT_SCHED][reads].bank == 0 && granted[REPEAT_SCHED][reads].row == 0,
+          1);
+    check("event order: walk's new upset repaired", state_of(REPEAT_SCHED, 0, 0), WORD_CLEAN);
+    check("event order: walk's new upset logged", count_word(0, 0), 2);
+    check("event order: walk's new upset counted", singles, 2);
+
+    // A double-bit record ends at a clean scrub read, and a lookup read in the
+    // next cycle, reported two cycles later, finds a new error
+    restart();
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
+    hammer_cycles(10);
+    check("event order: double-bit record logged", count_word(0, 0, 1), 1);
+    reads = granted[REPEAT_SCHED].size();
+    waited_cycles = 0;
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      @(negedge clk);
+      clear_reports();
+      waited_cycles++;
+    end
+    scrub_rate  = '0;
+    second_read = cycle;
+    repeat (2) begin
+      @(negedge clk);
+      clear_reports();
+    end
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
+    hammer_cycles(20);
+    check("event order: clean walk read of the word",
+          granted[REPEAT_SCHED].size() > reads && granted[REPEAT_SCHED][reads].row == 0 &&
+          granted[REPEAT_SCHED][reads].bank == 0 && second_read > 0,
+          1);
+    check("event order: error read just after a clean scrub read logged", count_word(0, 0, 1), 2);
+    check("event order: nothing lost", overflows, 0);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -910,6 +1006,7 @@ module tb_scrubber;
     test_rewrite_wait();
     test_queued_rewrite();
     test_double_rewrite();
+    test_event_order();
 
     if (errors == 0 && checks > 20) begin
       $display("tb_scrubber: %0d checks", checks);
