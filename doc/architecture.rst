@@ -835,20 +835,29 @@ read-modify-write is in flight per array.
 
 Each of these events marks every held report of the word stale, because its
 read came first. Reports of the word that arrive in the two cycles after a
-write are marked stale as well. Lookup and update reads report two or three cycles
-after their read, and no read of the bank takes place in the cycle of the
-write, so this window separates reads before the write from reads after it
-exactly. A stale lookup or command-read report of a repaired word is dropped
+write are marked stale as well. Lookup and update reads report two or three
+cycles after their read, and no read of the bank takes place in the cycle of
+the write, so this window separates reads before the write from reads after
+it exactly. A clean scrub read is seen four cycles after its read, so a
+report that arrived in the cycle before comes from a later read and is left
+unmarked. A stale lookup or command-read report of a repaired word is dropped
 at once. A stale report of a rewritten word is kept, because its upset may
 not have been logged, and it is passed to the filter without a repair. A
 report that is not stale and matches a stale held report of its reader takes
 the holding register.
 
-An event of its word moves a repair entry to its hold and starts the hold of
-the last logged record. During the hold both filter only stale reports, for
-64 cycles, so a new upset of the word is logged and repaired at once. A
-repair entry that was already loaded into the array's scrub request when its
-word was rewritten still runs, and its read reports like a walk read. A live
+The first event of its word moves a repair entry to its hold and starts the
+hold of the last logged record, for 64 cycles, and later events leave the
+hold as it is. Events are ordered by an 8-bit stamp of the cycle in which
+they are seen. A stale report keeps the stamp of the first event after its
+read, and each hold the stamp of the event that started it. During its hold a
+repair entry or the last record filters a report only when the report's stamp
+is not later than its own, so a report from a read between two events of the
+word is a new upset, and a new upset of the word is logged and repaired at
+once. A report waits at most one round of the arbiter and a hold lasts 64
+cycles, so compared stamps are always less than 128 cycles apart. A repair
+entry that was already loaded into the array's scrub request when its word
+was rewritten still runs, and its read reports like a walk read. A live
 double-bit error is left in place, so its record keeps filtering and the word
 is logged once.
 
