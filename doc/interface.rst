@@ -617,7 +617,8 @@ its word before the record is written.
 Two reports match when they name the same array, bank, row and kind (single
 or double). Whether a report of a word belongs to an upset that has already
 been logged, or to a new upset, follows from the writes and scrub reads of
-the word. Three events end the upsets that a word holds:
+the word. Three events end the upsets that a word of a lookup-visible array
+(an entry, header, next-hop, group or bucket array) holds:
 
 * the scrubber's repair write (the correcting write-back of a single-bit
   error, or the clean-pattern rewrite of a free chunk's word),
@@ -677,6 +678,12 @@ the last logged record. When another error is logged in between, the
 persistent error is logged again at its next report. A rewrite of the word
 starts the record's hold like any end event, so a double-bit error that
 appears in the rewritten word is a new upset.
+
+The scrubber sees no writes of the free lists and metadata arrays, so a record
+of one of their words filters every matching report until another record is
+logged. The command and completion FIFOs read each stored record once, so
+every report of a FIFO word is a new upset and is never dropped as a match of
+the last logged record.
 
 Every reader of a memory passes its reports through one holding register of
 the scrubber, and the holding registers are served in turn. The readers are
