@@ -526,6 +526,7 @@ module hf_scrubber
   logic        [REPAIR_DEPTH-1:0] repair_hit;
   logic        [REPAIR_DEPTH-1:0] repair_free;
   logic                           last_hit;
+  logic                           fifo_word;
   logic                           duplicate;
   logic                           wants_repair;
   logic                           queue_full;
@@ -581,8 +582,10 @@ module hf_scrubber
   end
 
   // In its hold the last record filters only reports of reads before the
-  // event that started it
-  assign last_hit = last_log_q.valid && same_kind(
+  // event that started it. A FIFO reads each record once, so its reports are
+  // never repeats.
+  assign fifo_word = (cand_q.array == ARR_CMD_FIFO) || (cand_q.array == ARR_CPL_FIFO);
+  assign last_hit = last_log_q.valid && !fifo_word && same_kind(
       cand_q, last_log_q
   ) && (!last_hold_q || (cand_stale && not_later(
       cand_stamp, last_stamp_q

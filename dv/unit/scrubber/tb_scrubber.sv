@@ -64,6 +64,12 @@ module tb_scrubber;
   int unsigned errors = 0;
   int unsigned checks = 0;
 
+`ifdef HF_SCRUB_OPEN
+  localparam int unsigned MIN_CHECKS = 1;
+`else
+  localparam int unsigned MIN_CHECKS = 21;
+`endif
+
   task automatic check(string what, longint got, longint want);
     checks++;
     if (got != want) begin
@@ -975,6 +981,48 @@ module tb_scrubber;
   endtask
 
   // ===========================================================================
+  // Words that the write watch does not see
+  // ===========================================================================
+
+  // A FIFO reads each record once, so two reports of one FIFO slot are two
+  // upsets, even with no other record in between
+  task automatic test_fifo_repeat();
+    int unsigned found;
+    restart();
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      clear_reports();
+      drive_write();
+      err[ERR_CPL_FIFO] = report(SRC_UPDATE, 1'b0, ARR_CPL_FIFO, 1, 3);
+      hammer_cycles(100);
+    end
+    found = 0;
+    foreach (logged[i]) if (logged[i].array == ARR_CPL_FIFO && logged[i].row == 3) found++;
+    check("fifo: two upsets of one slot logged", found, 2);
+    check("fifo: two upsets of one slot counted", singles, 2);
+  endtask
+
+  // The planner's own report of a double-bit word read by a command comes
+  // later than the update port's report of the same read. A rewrite of the
+  // word between the two starts the hold of the record, and the planner's
+  // report, from a read before it, is a repeat.
+  task automatic test_planner_late();
+    restart();
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_SCHED+REPEAT_SCHED] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    request_write(4, 44);
+    hammer_cycles(6);
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_PLANNER] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    hammer_cycles(20);
+    check("open: planner's late report of a rewritten word filtered", count_word(4, 44, 1), 1);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -995,6 +1043,11 @@ module tb_scrubber;
     repeat (2) @(negedge clk);
     init_done = 1'b1;
 
+    // The open cases run on their own, because they fail on the current
+    // design and are listed with their reasons
+`ifdef HF_SCRUB_OPEN
+    test_planner_late();
+`else
     test_hammer();
     test_burst();
     test_overflow();
@@ -1007,8 +1060,10 @@ module tb_scrubber;
     test_queued_rewrite();
     test_double_rewrite();
     test_event_order();
+    test_fifo_repeat();
+`endif
 
-    if (errors == 0 && checks > 20) begin
+    if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("tb_scrubber: %0d checks", checks);
       $display("PASS");
     end else begin

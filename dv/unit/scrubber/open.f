@@ -1,0 +1,2 @@
++define+HF_SCRUB_OPEN
+tb_scrubber.sv
