@@ -859,7 +859,10 @@ cycles, so compared stamps are always less than 128 cycles apart. A repair
 entry that was already loaded into the array's scrub request when its word
 was rewritten still runs, and its read reports like a walk read. A live
 double-bit error is left in place, so its record keeps filtering and the word
-is logged once.
+is logged once. The FIFOs read each stored record once, so their reports are
+never compared with the last record. The scrubber sees no writes of the free
+lists and metadata arrays, and their records filter until another record is
+logged.
 
 The scrubber also walks every word of every array at the rate set in
 ``SCRUB_RATE``, bank first and then row, with one walk position per array.
