@@ -723,10 +723,16 @@ module hf_scrubber
 
       request_d[s] = request_q[s];
       idle = !request_q[s].valid || scrub_gnt_i[s];
+      // An entry held since its request was loaded can be freed and taken by
+      // another array's repair before the request is granted, so the grant
+      // issues the entry only while it still names this request's word
       if (request_q[s].valid && scrub_gnt_i[s]) begin
         request_d[s].valid = 1'b0;
         if (request_q[s].repair) begin
-          entry_granted[request_q[s].entry] = 1'b1;
+          entry_granted[request_q[s].entry] = entry_granted[request_q[s].entry] ||
+              ((repair_q[request_q[s].entry].sched == SCHED_W'(s)) &&
+               (repair_q[request_q[s].entry].bank == request_q[s].bank) &&
+               (repair_q[request_q[s].entry].row == request_q[s].row));
         end else begin
           walk_granted[s] = 1'b1;
         end

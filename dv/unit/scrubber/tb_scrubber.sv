@@ -101,6 +101,7 @@ module tb_scrubber;
   int unsigned  overflows = 0;
   hf_bank_acc_t granted              [NUM_SCHED] [$];
   bit           auto_grant = 1'b1;
+  bit           grant_hold           [NUM_SCHED];
   bit           rmw_exclusive = 1'b0;
   int unsigned  grant_delay = 0;
   int unsigned  waited               [NUM_SCHED];
@@ -124,7 +125,8 @@ module tb_scrubber;
     for (int s = 0; s < NUM_SCHED; s++) begin
       scrub_gnt[s] <= 1'b0;
       // As in the scheduler, no scrub read while one is between read and write
-      if (scrub[s].req && auto_grant && !scrub_gnt[s] && !(rmw_exclusive && scrub_rmw[s].req)) begin
+      if (scrub[s].req && auto_grant && !grant_hold[s] && !scrub_gnt[s] &&
+          !(rmw_exclusive && scrub_rmw[s].req)) begin
         if (waited[s] >= grant_delay) begin
           scrub_gnt[s] <= 1'b1;
           waited[s] = 0;
@@ -422,7 +424,7 @@ module tb_scrubber;
   // ===========================================================================
 
   localparam int unsigned REPEAT_SCHED = 2;
-  localparam int unsigned REPEAT_QUEUE = 2;
+  localparam int unsigned OTHER_SCHED = 3;
   localparam hf_array_e REPEAT_ARRAY = ARR_ENT_L32;
   localparam int unsigned REPEAT_HOLD = 64;
 
@@ -474,6 +476,7 @@ module tb_scrubber;
   // scheduler's done or cleaning grant with the word on the queue head or
   // cleaning request. It removes the upset unless it puts a failing word back.
   bit          write_wanted = 1'b0;
+  int unsigned write_sched;
   bit          write_clean;
   bit          write_keeps;
   int unsigned write_bank;
@@ -483,19 +486,21 @@ module tb_scrubber;
     op_done   = '0;
     clean_gnt = '0;
     if (write_wanted) begin
+      // Entry arrays only, whose queue has the array's own index
       if (write_clean) begin
-        clean_gnt[REPEAT_SCHED] = 1'b1;
-        clean[REPEAT_SCHED] = '{req: 1'b1, bank: BANK_W'(write_bank), row: ROW_W'(write_row)};
+        clean_gnt[write_sched] = 1'b1;
+        clean[write_sched] = '{req: 1'b1, bank: BANK_W'(write_bank), row: ROW_W'(write_row)};
       end else begin
-        op_done[REPEAT_SCHED]  = 1'b1;
-        op[REPEAT_QUEUE].array = REPEAT_ARRAY;
-        op[REPEAT_QUEUE].bank  = BANK_W'(write_bank);
-        op[REPEAT_QUEUE].row   = ROW_W'(write_row);
-        op[REPEAT_QUEUE].data  = WORD_DATA_W'($urandom);
+        op_done[write_sched]  = 1'b1;
+        op[write_sched].array = array_of(write_sched);
+        op[write_sched].bank  = BANK_W'(write_bank);
+        op[write_sched].row   = ROW_W'(write_row);
+        op[write_sched].data  = WORD_DATA_W'($urandom);
       end
       if (!write_keeps) begin
-        word_state.delete(word_key(REPEAT_SCHED, write_bank, write_row));
-        if (write_bank == hammer_bank && write_row == hammer_row) write_at = cycle;
+        word_state.delete(word_key(write_sched, write_bank, write_row));
+        if (write_sched == REPEAT_SCHED && write_bank == hammer_bank && write_row == hammer_row)
+          write_at = cycle;
       end
       write_wanted = 1'b0;
     end
@@ -645,6 +650,7 @@ module tb_scrubber;
     auto_grant    = 1'b1;
     upset_at      = -1;
     write_at      = -1;
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
   endtask
 
   // A second upset of a word inside the 64 cycles after its repair write is
@@ -784,8 +790,9 @@ module tb_scrubber;
   // ===========================================================================
 
   task automatic request_write(int unsigned bank, int unsigned row, bit cleaning = 1'b0,
-                               bit keeps = 1'b0);
+                               bit keeps = 1'b0, int unsigned sched = REPEAT_SCHED);
     write_wanted = 1'b1;
+    write_sched  = sched;
     write_clean  = cleaning;
     write_keeps  = keeps;
     write_bank   = bank;
@@ -980,6 +987,40 @@ module tb_scrubber;
     check("event order: nothing lost", overflows, 0);
   endtask
 
+  // A repair loaded into its array's scrub request loses its entry to a
+  // rewrite, and the entry, free after its hold, is taken by a repair of
+  // another array that waits for its bank. The first request's grant must not
+  // issue the entry, which a_issued_not_written checks at the other word's
+  // rewrite.
+  task automatic test_entry_reuse();
+    restart();
+    foreach (grant_hold[s]) grant_hold[s] = 1'b1;
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 1, 5);
+    word_state[word_key(REPEAT_SCHED, 1, 5)] = WORD_SINGLE;
+    hammer_cycles(10);
+    request_write(1, 5);
+    hammer_cycles(REPEAT_HOLD + 10);
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_LK_ENT+OTHER_SCHED] = report(SRC_LOOKUP, 1'b0, array_of(OTHER_SCHED), 2, 6);
+    word_state[word_key(OTHER_SCHED, 2, 6)] = WORD_SINGLE;
+    hammer_cycles(10);
+    grant_hold[REPEAT_SCHED] = 1'b0;
+    hammer_cycles(20);
+    check("entry reuse: held request granted", granted[REPEAT_SCHED].size(), 1);
+    request_write(2, 6, 1'b0, 1'b0, OTHER_SCHED);
+    hammer_cycles(10);
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
+    hammer_cycles(3 * REPEAT_HOLD);
+    check("entry reuse: records", logged.size(), 2);
+    check("entry reuse: single count", singles, 2);
+    check("entry reuse: other word's request still granted", granted[OTHER_SCHED].size(), 1);
+  endtask
+
   // ===========================================================================
   // Words that the write watch does not see
   // ===========================================================================
@@ -1037,6 +1078,7 @@ module tb_scrubber;
     op_done   = '0;
     clean_gnt = '0;
     foreach (waited[s]) waited[s] = 0;
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
     clear_reports();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1060,6 +1102,7 @@ module tb_scrubber;
     test_queued_rewrite();
     test_double_rewrite();
     test_event_order();
+    test_entry_reuse();
     test_fifo_repeat();
 `endif
 
