@@ -623,15 +623,16 @@ the word. Three events end the upsets that a word of a lookup-visible array
 * the scrubber's repair write (the correcting write-back of a single-bit
   error, or the clean-pattern rewrite of a free chunk's word),
 * a rewrite, which is any other write of the word: a command's write of the
-  whole word, the write half of a command's read-modify-write, or a cleaning
-  write of a reclaimed chunk,
+  whole word (route, header, next-hop, group and bucket writes alike), the
+  write half of a command's read-modify-write, or a cleaning write of a
+  reclaimed chunk,
 * a scrub read that finds the word clean.
 
 The write-back of a read-modify-write whose read found a double-bit error in
 a live word leaves the word failing, so it is no end event, whether the
-read-modify-write is the scrubber's or a command's. No read of
-a bank takes place in the cycle in which an update writes it, so every read
-of a word comes before or after each of these events. A report from a read
+read-modify-write is the scrubber's or a command's. No read of a bank takes
+place in the cycle in which an update writes it, so every read of a word
+comes before or after each of these events. A report from a read
 that took place after an end event of its word is a new upset with respect
 to every record and repair that came before that event.
 
@@ -668,9 +669,9 @@ for it as for any new upset.
 
 Up to four single-bit repairs are queued at a time, and each stays queued
 until the end of its hold. A single-bit report that finds the queue full is
-logged and counted without a repair. Its word is repaired by a later report that finds room or by the
-scrub walk, and that later report is logged again unless it matches the last
-logged record.
+logged and counted without a repair. Its word is repaired by a later report
+that finds room or by the scrub walk, and that later report is logged again
+unless it matches the last logged record.
 
 A double-bit error in a live word is written back unchanged and is never
 repaired, so it is logged once and not again on each scrub pass while it is
