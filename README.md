@@ -172,7 +172,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
 | `hf_chunk_alloc`, level 24 | 12,827 | 186.8 / 51.5 | 601.4 / 18.0 |
 | `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
-| `hf_scrubber` | 20,416 | 261.6 / 28.4 | 640.8 / 29.3 |
+| `hf_scrubber` | 31,327 | 206.3 / 31.4 | 629.0 / 27.8 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
 | `hf_csr` (two single-port RAM macros) | 6,119 | 353.3 / 20.1 | 681.5 / 22.7 |
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
