@@ -18,6 +18,13 @@ module hf_scrubber
     input  logic         [NUM_SCHED-1:0] scrub_gnt_i,
     input  hf_bank_acc_t                 scrub_rmw_i [NUM_SCHED],
     input  logic         [NUM_SCHED-1:0] scrub_free_i,
+    input  logic         [NUM_SCHED-1:0] op_done_i,
+    // Only the word of a queue head is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_wq_op_t                    op_i        [   NUM_WQ],
+    input  hf_bank_acc_t                 clean_i     [NUM_SCHED],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [NUM_SCHED-1:0] clean_gnt_i,
     output logic                         log_push_o,
     output hf_err_rpt_t                  log_o,
     output logic                         single_inc_o,
@@ -35,6 +42,11 @@ module hf_scrubber
   // of the report arbiter.
   localparam int unsigned REPEAT_HOLD = 64;
   localparam int unsigned HOLD_W = $clog2(REPEAT_HOLD);
+
+  // Events are ordered by the cycle they are seen in, modulo 256. A held
+  // report waits at most one arbiter round and a hold lasts REPEAT_HOLD
+  // cycles, so two compared stamps are always less than 128 cycles apart.
+  localparam int unsigned STAMP_W = 8;
 
   // ===========================================================================
   // Array classes
@@ -79,6 +91,16 @@ module hf_scrubber
       return GROUP_ROWS;
     end
     return BUCKET_ROWS;
+  endfunction
+
+  // Write queue that feeds a scheduler
+  function automatic int unsigned sched_queue(int unsigned sched);
+    if (sched < NUM_LEVELS) begin
+      return sched;
+    end else if (sched < SCHED_NH) begin
+      return sched - NUM_LEVELS + 1;
+    end
+    return WQ_SHARED;
   endfunction
 
   // An array of fewer words than banks leaves its upper banks unused
@@ -131,11 +153,28 @@ module hf_scrubber
   function automatic logic droppable(hf_err_rpt_t report);
     return report.source inside {SRC_LOOKUP, SRC_PLANNER};
   endfunction
+
+  // Stamp a is not later than stamp b
+  function automatic logic not_later(logic [STAMP_W-1:0] a, logic [STAMP_W-1:0] b);
+    logic [STAMP_W-1:0] gap;
+    gap = b - a;
+    return !gap[STAMP_W-1];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Scrub read-modify-write watch
   // ===========================================================================
+
+  logic [STAMP_W-1:0] stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + STAMP_W'(1);
+    end
+  end
 
   // Each array holds one scrub read-modify-write at a time and shows its word
   // until the write-back, or until the read finds the word clean. The scrub
@@ -155,6 +194,7 @@ module hf_scrubber
   logic         [NUM_SCHED-1:0] rmw_end;
   logic         [NUM_SCHED-1:0] scrub_report;
   logic         [NUM_SCHED-1:0] ev_repair;
+  logic         [NUM_SCHED-1:0] ev_clean;
   logic         [NUM_SCHED-1:0] ev_rewrite;
   word_event_t                  repaired_q   [NUM_SCHED];
 
@@ -165,7 +205,8 @@ module hf_scrubber
 
     // A repair, or a clean read that shows a rewrite since the upset
     assign ev_repair[s] = rmw_end[s] && rmw_repair_q[s];
-    assign ev_rewrite[s] = rmw_end[s] && (rmw_repair_q[s] || !rmw_error_q[s]);
+    assign ev_clean[s] = rmw_end[s] && !rmw_error_q[s];
+    assign ev_rewrite[s] = ev_repair[s] || ev_clean[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -193,24 +234,85 @@ module hf_scrubber
   end
 
   // ===========================================================================
+  // Command and cleaning write watch
+  // ===========================================================================
+
+  // A command or cleaning write of a word ends its upsets like a repair
+  // write, and is seen in the cycle after it. Reports that arrive in that
+  // cycle and the next still come from reads before the write. The write half
+  // of a command's read-modify-write that found a double-bit error puts the
+  // word back failing, so it is left out. Its read reports before the write
+  // half, and one read-modify-write is in flight per array.
+  word_event_t written_q     [NUM_SCHED];
+  word_event_t written_late_q[NUM_SCHED];
+  word_event_t poisoned_q    [NUM_SCHED];
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_write
+    localparam int unsigned QUEUE = sched_queue(s);
+    logic update_double;
+    logic poisoned;
+    logic op_write;
+
+    assign update_double = err_i[ERR_SCHED+s].valid && (err_i[ERR_SCHED+s].source == SRC_UPDATE) &&
+        err_i[ERR_SCHED+s].double;
+    assign poisoned = poisoned_q[s].valid && (op_i[QUEUE].bank == poisoned_q[s].bank) &&
+        (op_i[QUEUE].row == poisoned_q[s].row);
+    assign op_write = op_done_i[s] && !poisoned;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q[s]      <= '0;
+        written_late_q[s] <= '0;
+        poisoned_q[s]     <= '0;
+      end else begin
+        written_q[s] <= '{
+            valid: op_write || clean_gnt_i[s],
+            bank: clean_gnt_i[s] ? clean_i[s].bank : op_i[QUEUE].bank,
+            row: clean_gnt_i[s] ? clean_i[s].row : op_i[QUEUE].row
+        };
+        written_late_q[s] <= written_q[s];
+
+        if (op_done_i[s]) begin
+          poisoned_q[s].valid <= 1'b0;
+        end
+        if (update_double) begin
+          poisoned_q[s] <= '{
+              valid: 1'b1,
+              bank: err_i[ERR_SCHED+s].bank,
+              row: err_i[ERR_SCHED+s].row
+          };
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Report holders, one per reader
   // ===========================================================================
 
-  // A holder marks its report stale when the word is repaired or found clean
-  // while the report waits, as the read came before that. A stale lookup or
-  // command-read report of a repaired word is dropped at once. Arrivals up to
-  // one cycle after the end of a repair still come from earlier reads.
+  // A holder marks its report stale when the word is repaired, rewritten or
+  // found clean while the report waits, as the read came before that. A stale
+  // lookup or command-read report of a repaired word is dropped at once.
+  // Arrivals up to one cycle after the end of a repair or a write still come
+  // from earlier reads. A clean read ends three cycles after its read, so a
+  // report that arrived in the cycle before comes from a later read and is
+  // not marked. A stale report keeps the stamp of the first event after it.
   typedef struct packed {
-    hf_err_rpt_t report;
-    logic        stale;
+    hf_err_rpt_t        report;
+    logic               stale;
+    logic               recent;
+    logic [STAMP_W-1:0] event_stamp;
   } held_t;
 
-  held_t               held_q      [NUM_ERR];
-  held_t               held_d      [NUM_ERR];
+  held_t               held_q       [NUM_ERR];
+  held_t               held_d       [NUM_ERR];
   logic  [NUM_ERR-1:0] held_valid;
   logic  [NUM_ERR-1:0] held_stale;
   logic  [NUM_ERR-1:0] held_drop;
   logic  [NUM_ERR-1:0] arrive_drop;
+  logic  [NUM_ERR-1:0] arrive_stale;
+  logic  [STAMP_W-1:0] arrive_stamp [NUM_ERR];
+  logic  [STAMP_W-1:0] held_stamp   [NUM_ERR];
   logic  [NUM_ERR-1:0] grant;
   logic  [NUM_ERR-1:0] lost_d;
 
@@ -219,12 +321,18 @@ module hf_scrubber
 
     if (SLOT.repairable) begin : g_repairable
       logic held_word;
+      logic held_written;
+      logic arrive_late_write;
       logic arrive_now;
       logic arrive_late;
 
       assign held_word = (held_q[s].report.bank == rmw_q[SLOT.sched].bank) &&
           (held_q[s].report.row == rmw_q[SLOT.sched].row);
-      assign held_stale[s] = held_q[s].stale || (held_word && ev_rewrite[SLOT.sched]);
+      assign held_written = written_q[SLOT.sched].valid &&
+          (held_q[s].report.bank == written_q[SLOT.sched].bank) &&
+          (held_q[s].report.row == written_q[SLOT.sched].row);
+      assign held_stale[s] = held_q[s].stale || held_written || (held_word && (ev_repair[SLOT.sched] ||
+          (ev_clean[SLOT.sched] && !held_q[s].recent)));
       assign held_drop[s] = held_word && ev_repair[SLOT.sched] && droppable(held_q[s].report);
 
       assign arrive_now = ev_repair[SLOT.sched] && (err_i[s].bank == rmw_q[SLOT.sched].bank) &&
@@ -233,37 +341,64 @@ module hf_scrubber
           (err_i[s].bank == repaired_q[SLOT.sched].bank) &&
           (err_i[s].row == repaired_q[SLOT.sched].row);
       assign arrive_drop[s] = err_i[s].valid && droppable(err_i[s]) && (arrive_now || arrive_late);
+      assign arrive_stale[s] = (written_q[SLOT.sched].valid &&
+                                (err_i[s].bank == written_q[SLOT.sched].bank) &&
+                                (err_i[s].row == written_q[SLOT.sched].row)) ||
+          arrive_late_write;
+      assign arrive_late_write = written_late_q[SLOT.sched].valid &&
+          (err_i[s].bank == written_late_q[SLOT.sched].bank) &&
+          (err_i[s].row == written_late_q[SLOT.sched].row);
+      assign arrive_stamp[s] = arrive_late_write ? stamp_q - STAMP_W'(1) : stamp_q;
     end else begin : g_any
-      assign held_stale[s]  = held_q[s].stale;
-      assign held_drop[s]   = 1'b0;
-      assign arrive_drop[s] = 1'b0;
+      assign held_stale[s]   = held_q[s].stale;
+      assign held_drop[s]    = 1'b0;
+      assign arrive_drop[s]  = 1'b0;
+      assign arrive_stale[s] = 1'b0;
+      assign arrive_stamp[s] = stamp_q;
     end
 
     assign held_valid[s] = held_q[s].report.valid;
+    assign held_stamp[s] = held_q[s].stale ? held_q[s].event_stamp : stamp_q;
   end
 
   // A new report takes a free holder, or one freed by this cycle's grant. A
   // busy holder keeps its report unless the new one may not be dropped and the
-  // held one may. The report that loses is counted.
+  // held one may. The report that loses is counted. A matching report from a
+  // read after the held word's rewrite or repair takes the holder from the
+  // stale one without a count, so that a new upset is not taken for a repeat.
   always_comb begin
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       logic busy;
-      held_d[s]       = held_q[s];
-      held_d[s].stale = held_stale[s];
-      lost_d[s]       = 1'b0;
-      busy            = held_valid[s] && !grant[s] && !held_drop[s];
+      held_d[s]             = held_q[s];
+      held_d[s].stale       = held_stale[s];
+      held_d[s].recent      = 1'b0;
+      held_d[s].event_stamp = held_stamp[s];
+      lost_d[s]             = 1'b0;
+      busy                  = held_valid[s] && !grant[s] && !held_drop[s];
       if (grant[s] || held_drop[s]) begin
         held_d[s].report.valid = 1'b0;
       end
       // A report of the word and kind already held is a repeat of it
       if (err_i[s].valid && !arrive_drop[s]) begin
         if (!busy) begin
-          held_d[s] = '{report: err_i[s], stale: 1'b0};
+          held_d[s] = '{
+              report: err_i[s],
+              stale: arrive_stale[s],
+              recent: 1'b1,
+              event_stamp: arrive_stamp[s]
+          };
         end else if (!same_kind(err_i[s], held_q[s].report)) begin
           lost_d[s] = 1'b1;
           if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
-            held_d[s] = '{report: err_i[s], stale: 1'b0};
+            held_d[s] = '{
+                report: err_i[s],
+                stale: arrive_stale[s],
+                recent: 1'b1,
+                event_stamp: arrive_stamp[s]
+            };
           end
+        end else if (held_stale[s] && !arrive_stale[s]) begin
+          held_d[s] = '{report: err_i[s], stale: 1'b0, recent: 1'b1, event_stamp: stamp_q};
         end
       end
     end
@@ -317,37 +452,43 @@ module hf_scrubber
 
   // One-hot select, so no index reaches past the last holder. A report
   // dropped in the cycle of its grant goes no further.
-  hf_err_rpt_t picked;
-  logic        picked_stale;
-  logic        picked_drop;
+  hf_err_rpt_t               picked;
+  logic                      picked_stale;
+  logic                      picked_drop;
+  logic        [STAMP_W-1:0] picked_stamp;
 
   always_comb begin
     picked       = '0;
     picked_stale = 1'b0;
     picked_drop  = 1'b0;
+    picked_stamp = '0;
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
       if (grant[s]) begin
-        picked = picked | held_q[s].report;
+        picked       = picked | held_q[s].report;
+        picked_stamp = picked_stamp | held_stamp[s];
       end
     end
     picked_stale = |(grant & held_stale);
     picked_drop  = |(grant & held_drop);
   end
 
-  hf_err_rpt_t cand_q;
-  logic        cand_stale_q;
+  hf_err_rpt_t               cand_q;
+  logic                      cand_stale_q;
+  logic        [STAMP_W-1:0] cand_stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q       <= '0;
       cand_q       <= '0;
       cand_stale_q <= 1'b0;
+      cand_stamp_q <= '0;
     end else begin
       if (pick_valid) begin
         last_q       <= pick;
         cand_q       <= picked;
         cand_q.valid <= !picked_drop;
         cand_stale_q <= picked_stale;
+        cand_stamp_q <= picked_stamp;
       end else begin
         cand_q.valid <= 1'b0;
       end
@@ -373,16 +514,19 @@ module hf_scrubber
     logic [BANK_W-1:0]  bank;
     logic [ROW_W-1:0]   row;
     logic [HOLD_W-1:0]  timer;
+    logic [STAMP_W-1:0] event_stamp;
   } repair_t;
 
   repair_t                        repair_q            [REPAIR_DEPTH];
   hf_err_rpt_t                    last_log_q;
   logic                           last_hold_q;
+  logic        [     STAMP_W-1:0] last_stamp_q;
   logic        [      HOLD_W-1:0] last_timer_q;
 
   logic        [REPAIR_DEPTH-1:0] repair_hit;
   logic        [REPAIR_DEPTH-1:0] repair_free;
   logic                           last_hit;
+  logic                           fifo_word;
   logic                           duplicate;
   logic                           wants_repair;
   logic                           queue_full;
@@ -393,30 +537,40 @@ module hf_scrubber
   logic                           cand_word_repaired;
   logic                           cand_word_rewritten;
   logic                           cand_stale;
+  logic        [     STAMP_W-1:0] cand_stamp;
 
   assign cand_target = target_of(cand_q.array);
 
-  // The candidate's word at the end of a scrub read-modify-write of its array
+  // The candidate's word at the end of a scrub read-modify-write of its
+  // array, or under a command or cleaning write
   always_comb begin
     cand_word_repaired  = 1'b0;
     cand_word_rewritten = 1'b0;
     for (int unsigned s = 0; s < NUM_SCHED; s++) begin
-      if (cand_target.repairable && (cand_target.sched == SCHED_W'(s)) &&
-          (rmw_q[s].bank == cand_q.bank) && (rmw_q[s].row == cand_q.row)) begin
-        cand_word_repaired  = ev_repair[s];
-        cand_word_rewritten = ev_rewrite[s];
+      if (cand_target.repairable && (cand_target.sched == SCHED_W'(s))) begin
+        if ((rmw_q[s].bank == cand_q.bank) && (rmw_q[s].row == cand_q.row)) begin
+          cand_word_repaired  = ev_repair[s];
+          cand_word_rewritten = ev_rewrite[s];
+        end
+        if (written_q[s].valid && (written_q[s].bank == cand_q.bank) &&
+            (written_q[s].row == cand_q.row)) begin
+          cand_word_rewritten = 1'b1;
+        end
       end
     end
   end
 
   assign cand_stale = cand_stale_q || cand_word_rewritten;
+  assign cand_stamp = cand_stale_q ? cand_stamp_q : stamp_q;
 
-  // A held repair filters only reports of reads before its write
+  // A held repair filters only reports of reads before the event that
+  // started its hold
   always_comb begin
     for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
       repair_hit[e] = (repair_q[e].state != ENTRY_FREE) && !cand_q.double &&
           (repair_q[e].array == cand_q.array) && (repair_q[e].bank == cand_q.bank) &&
-          (repair_q[e].row == cand_q.row) && ((repair_q[e].state != ENTRY_HELD) || cand_stale);
+          (repair_q[e].row == cand_q.row) && ((repair_q[e].state != ENTRY_HELD) ||
+          (cand_stale && not_later(cand_stamp, repair_q[e].event_stamp)));
       repair_free[e] = (repair_q[e].state == ENTRY_FREE);
     end
     free_slot = '0;
@@ -427,10 +581,15 @@ module hf_scrubber
     end
   end
 
-  // After a repair or a clean read the last record filters stale reports only
-  assign last_hit = last_log_q.valid && same_kind(
+  // In its hold the last record filters only reports of reads before the
+  // event that started it. A FIFO reads each record once, so its reports are
+  // never repeats.
+  assign fifo_word = (cand_q.array == ARR_CMD_FIFO) || (cand_q.array == ARR_CPL_FIFO);
+  assign last_hit = last_log_q.valid && !fifo_word && same_kind(
       cand_q, last_log_q
-  ) && (!last_hold_q || cand_stale);
+  ) && (!last_hold_q || (cand_stale && not_later(
+      cand_stamp, last_stamp_q
+  )));
   assign duplicate = (|repair_hit) || last_hit || (cand_word_repaired && droppable(cand_q));
 
   // Scrub reads write the correction back themselves
@@ -465,7 +624,8 @@ module hf_scrubber
 
   // The end is seen in the cycle after the repair write, so the hold counts
   // from REPEAT_HOLD - 2 and the record filters stale reports until the 64th
-  // cycle after the write.
+  // cycle after the write. Later events of the word leave the hold as it is,
+  // because reports of reads after its start are new upsets.
   target_t                 last_target;
   logic    [NUM_SCHED-1:0] last_rewritten;
   logic    [NUM_SCHED-1:0] last_kept;
@@ -478,7 +638,9 @@ module hf_scrubber
       logic last_word;
       last_word = last_log_q.valid && last_target.repairable && (last_target.sched == SCHED_W'(s)) &&
           (rmw_q[s].bank == last_log_q.bank) && (rmw_q[s].row == last_log_q.row);
-      last_rewritten[s] = ev_rewrite[s] && last_word;
+      last_rewritten[s] = (ev_rewrite[s] && last_word) || (last_log_q.valid &&
+          last_target.repairable && (last_target.sched == SCHED_W'(s)) && written_q[s].valid &&
+          (written_q[s].bank == last_log_q.bank) && (written_q[s].row == last_log_q.row));
       last_kept[s] = rmw_end[s] && rmw_error_q[s] && !rmw_repair_q[s] && last_word;
     end
   end
@@ -491,13 +653,16 @@ module hf_scrubber
       last_log_q   <= '0;
       last_hold_q  <= 1'b0;
       last_timer_q <= '0;
+      last_stamp_q <= '0;
     end else if (take) begin
       last_log_q   <= cand_q;
       last_hold_q  <= cand_stale;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
-    end else if (|last_rewritten) begin
+      last_stamp_q <= cand_stamp;
+    end else if ((|last_rewritten) && !last_hold_q) begin
       last_hold_q  <= 1'b1;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
+      last_stamp_q <= stamp_q;
     end else if (last_hold_q && (last_timer_q != '0)) begin
       last_timer_q <= last_timer_q - HOLD_W'(1);
     end else if (last_hold_q) begin
@@ -558,10 +723,16 @@ module hf_scrubber
 
       request_d[s] = request_q[s];
       idle = !request_q[s].valid || scrub_gnt_i[s];
+      // An entry held since its request was loaded can be freed and taken by
+      // another array's repair before the request is granted, so the grant
+      // issues the entry only while it still names this request's word
       if (request_q[s].valid && scrub_gnt_i[s]) begin
         request_d[s].valid = 1'b0;
         if (request_q[s].repair) begin
-          entry_granted[request_q[s].entry] = 1'b1;
+          entry_granted[request_q[s].entry] = entry_granted[request_q[s].entry] ||
+              ((repair_q[request_q[s].entry].sched == SCHED_W'(s)) &&
+               (repair_q[request_q[s].entry].bank == request_q[s].bank) &&
+               (repair_q[request_q[s].entry].row == request_q[s].row));
         end else begin
           walk_granted[s] = 1'b1;
         end
@@ -648,9 +819,10 @@ module hf_scrubber
   // Repair queue
   // ===========================================================================
 
-  // A repair or a clean read of its word, by its own read-modify-write or by
-  // the walk, moves an entry to the hold, where it filters only stale
-  // reports. An issued repair whose read finds a live double-bit error ends.
+  // A repair, a clean read of its word by its own read-modify-write or by the
+  // walk, or a command or cleaning write moves an entry to the hold, where it
+  // filters only stale reports. A repair loaded into its scrub request still
+  // runs. An issued repair whose read finds a live double-bit error ends.
   logic [REPAIR_DEPTH-1:0] entry_rewritten;
   logic [REPAIR_DEPTH-1:0] entry_end;
 
@@ -665,6 +837,10 @@ module hf_scrubber
           entry_rewritten[e] = ev_rewrite[s];
           entry_end[e] = rmw_end[s];
         end
+        if ((repair_q[e].sched == SCHED_W'(s)) && written_q[s].valid &&
+            (written_q[s].bank == repair_q[e].bank) && (written_q[s].row == repair_q[e].row)) begin
+          entry_rewritten[e] = 1'b1;
+        end
       end
     end
   end
@@ -676,9 +852,11 @@ module hf_scrubber
       end
     end else begin
       for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
-        if (repair_q[e].state != ENTRY_FREE && entry_rewritten[e]) begin
-          repair_q[e].state <= ENTRY_HELD;
-          repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
+        if (repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
+            entry_rewritten[e]) begin
+          repair_q[e].state       <= ENTRY_HELD;
+          repair_q[e].timer       <= HOLD_W'(REPEAT_HOLD - 2);
+          repair_q[e].event_stamp <= stamp_q;
         end else begin
           case (repair_q[e].state)
             ENTRY_PENDING: begin
@@ -711,7 +889,8 @@ module hf_scrubber
                     sched: cand_target.sched,
                     bank: cand_q.bank,
                     row: cand_q.row,
-                    timer: '0
+                    timer: '0,
+                    event_stamp: '0
                 };
               end
             end
@@ -756,18 +935,28 @@ module hf_scrubber
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
 
-  // Repeated reports: after a repair or a clean read of its word the last
-  // record filters stale reports only, for 64 cycles after the write, and a
-  // live double-bit error left in place does not end its filter
-  `HF_ASSERT(a_repeat_hold_starts, (|last_rewritten) && !take |=> last_hold_q && !last_filter)
+  // Repeated reports: after a repair, rewrite or clean read of its word the
+  // last record filters stale reports only, for 64 cycles after the first
+  // such event, and a live double-bit error left in place does not end its
+  // filter
+  `HF_ASSERT(a_repeat_hold_starts, (|last_rewritten) && !take |=> !last_filter)
   `HF_ASSERT(
       a_repeat_hold_ends,
       (|last_rewritten) && !take ##1 (!take && !(|last_rewritten)) [* REPEAT_HOLD - 1] |=> !last_log_q.valid)
   `HF_ASSERT(a_repeat_double_kept, (|last_kept) && last_filter && !take |=> last_filter)
   `HF_ASSERT(a_repeat_one_watch, $onehot0(last_rewritten | last_kept))
 
-  // One open repair per word, beside any held ones
+  // Writes seen by the watch
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_write_sva
+    `HF_ASSERT(a_one_write, !(op_done_i[s] && clean_gnt_i[s]))
+    `HF_ASSERT(a_poisoned_word, op_done_i[s] && poisoned_q[s].valid |-> g_write[s].poisoned)
+  end
+
+  // One open repair per word, beside any held ones, and no command write of
+  // an issued one's word, which the scheduler holds
   for (genvar e = 0; e < REPAIR_DEPTH; e++) begin : g_entry_sva
+    `HF_ASSERT(a_issued_not_written,
+               !(repair_q[e].state == ENTRY_ISSUED && entry_rewritten[e] && !entry_end[e]))
     for (genvar f = e + 1; f < REPAIR_DEPTH; f++) begin : g_pair
       `HF_ASSERT(a_repair_unique,
                  !(repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&

@@ -26,6 +26,10 @@ module tb_scrubber;
   logic         [        NUM_SCHED-1:0] scrub_gnt;
   hf_bank_acc_t                         scrub_rmw  [NUM_SCHED];
   logic         [        NUM_SCHED-1:0] scrub_free;
+  logic         [        NUM_SCHED-1:0] op_done;
+  hf_wq_op_t                            op         [   NUM_WQ];
+  hf_bank_acc_t                         clean      [NUM_SCHED];
+  logic         [        NUM_SCHED-1:0] clean_gnt;
   logic                                 log_push;
   hf_err_rpt_t                          log_rec;
   logic                                 single_inc;
@@ -42,6 +46,10 @@ module tb_scrubber;
       .scrub_gnt_i (scrub_gnt),
       .scrub_rmw_i (scrub_rmw),
       .scrub_free_i(scrub_free),
+      .op_done_i   (op_done),
+      .op_i        (op),
+      .clean_i     (clean),
+      .clean_gnt_i (clean_gnt),
       .log_push_o  (log_push),
       .log_o       (log_rec),
       .single_inc_o(single_inc),
@@ -55,6 +63,12 @@ module tb_scrubber;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
+
+`ifdef HF_SCRUB_OPEN
+  localparam int unsigned MIN_CHECKS = 1;
+`else
+  localparam int unsigned MIN_CHECKS = 21;
+`endif
 
   task automatic check(string what, longint got, longint want);
     checks++;
@@ -87,6 +101,7 @@ module tb_scrubber;
   int unsigned  overflows = 0;
   hf_bank_acc_t granted              [NUM_SCHED] [$];
   bit           auto_grant = 1'b1;
+  bit           grant_hold           [NUM_SCHED];
   bit           rmw_exclusive = 1'b0;
   int unsigned  grant_delay = 0;
   int unsigned  waited               [NUM_SCHED];
@@ -110,7 +125,8 @@ module tb_scrubber;
     for (int s = 0; s < NUM_SCHED; s++) begin
       scrub_gnt[s] <= 1'b0;
       // As in the scheduler, no scrub read while one is between read and write
-      if (scrub[s].req && auto_grant && !scrub_gnt[s] && !(rmw_exclusive && scrub_rmw[s].req)) begin
+      if (scrub[s].req && auto_grant && !grant_hold[s] && !scrub_gnt[s] &&
+          !(rmw_exclusive && scrub_rmw[s].req)) begin
         if (waited[s] >= grant_delay) begin
           scrub_gnt[s] <= 1'b1;
           waited[s] = 0;
@@ -408,6 +424,7 @@ module tb_scrubber;
   // ===========================================================================
 
   localparam int unsigned REPEAT_SCHED = 2;
+  localparam int unsigned OTHER_SCHED = 3;
   localparam hf_array_e REPEAT_ARRAY = ARR_ENT_L32;
   localparam int unsigned REPEAT_HOLD = 64;
 
@@ -429,8 +446,12 @@ module tb_scrubber;
   bit          hammer_on = 1'b0;
   int          upset_at = -1;
 
+  // Cycle of the last command or cleaning write of the hammered word
+  int          write_at = -1;
+
   function automatic bit read_sees_upset(int read_cycle);
     if (upset_at < 0 || read_cycle < upset_at) return 1'b0;
+    if (write_at >= upset_at && read_cycle >= write_at) return 1'b0;
     return !(repair_write_at >= upset_at && read_cycle >= repair_write_at);
   endfunction
 
@@ -449,12 +470,47 @@ module tb_scrubber;
 
   // Fillers keep every other reader's holder busy with one report each, so a
   // report of the lookup or scrub reader waits most of an arbiter round
-  bit fill_on = 1'b0;
+  bit          fill_on = 1'b0;
+
+  // A write asked for by the test is driven in the next hammer cycle, as the
+  // scheduler's done or cleaning grant with the word on the queue head or
+  // cleaning request. It removes the upset unless it puts a failing word back.
+  bit          write_wanted = 1'b0;
+  int unsigned write_sched;
+  bit          write_clean;
+  bit          write_keeps;
+  int unsigned write_bank;
+  int unsigned write_row;
+
+  task automatic drive_write();
+    op_done   = '0;
+    clean_gnt = '0;
+    if (write_wanted) begin
+      // Entry arrays only, whose queue has the array's own index
+      if (write_clean) begin
+        clean_gnt[write_sched] = 1'b1;
+        clean[write_sched] = '{req: 1'b1, bank: BANK_W'(write_bank), row: ROW_W'(write_row)};
+      end else begin
+        op_done[write_sched]  = 1'b1;
+        op[write_sched].array = array_of(write_sched);
+        op[write_sched].bank  = BANK_W'(write_bank);
+        op[write_sched].row   = ROW_W'(write_row);
+        op[write_sched].data  = WORD_DATA_W'($urandom);
+      end
+      if (!write_keeps) begin
+        word_state.delete(word_key(write_sched, write_bank, write_row));
+        if (write_sched == REPEAT_SCHED && write_bank == hammer_bank && write_row == hammer_row)
+          write_at = cycle;
+      end
+      write_wanted = 1'b0;
+    end
+  endtask
 
   task automatic hammer_cycles(int unsigned cycles);
     repeat (cycles) begin
       @(negedge clk);
       clear_reports();
+      drive_write();
       if (hammer_on && read_sees_upset(cycle - 3)) err[ERR_LK_ENT+REPEAT_SCHED] = hammer_report();
       if (fill_on) begin
         for (int s = 0; s < NUM_ERR; s++) begin
@@ -593,6 +649,8 @@ module tb_scrubber;
     rmw_exclusive = 1'b1;
     auto_grant    = 1'b1;
     upset_at      = -1;
+    write_at      = -1;
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
   endtask
 
   // A second upset of a word inside the 64 cycles after its repair write is
@@ -728,6 +786,284 @@ module tb_scrubber;
   endtask
 
   // ===========================================================================
+  // Rewrites of words with a record or a queued repair
+  // ===========================================================================
+
+  task automatic request_write(int unsigned bank, int unsigned row, bit cleaning = 1'b0,
+                               bit keeps = 1'b0, int unsigned sched = REPEAT_SCHED);
+    write_wanted = 1'b1;
+    write_sched  = sched;
+    write_clean  = cleaning;
+    write_keeps  = keeps;
+    write_bank   = bank;
+    write_row    = row;
+  endtask
+
+  // A command rewrites a hammered word while its logged upset waits for its
+  // repair, first with the repair loaded into the scrub request and then with
+  // it queued behind another word's. The rewrite ends the upset, reports of
+  // reads before it are repeats, and a new upset of the rewritten word is
+  // logged, counted and repaired once.
+  task automatic test_queued_rewrite();
+    restart();
+    auto_grant = 1'b0;
+    hammer_on  = 1'b1;
+
+    // Loaded repair
+    start_upset(5, 9, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: first upset logged", count_word(5, 9), 1);
+    request_write(5, 9);
+    hammer_cycles(30);
+    check("queued rewrite: reads before the rewrite not logged", count_word(5, 9), 1);
+    start_upset(5, 9, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: new upset under a loaded repair logged", count_word(5, 9), 2);
+    check("queued rewrite: new upset under a loaded repair counted", singles, 2);
+    auto_grant = 1'b1;
+    wait_repair_write("queued rewrite: loaded repair");
+    hammer_cycles(2 * REPEAT_HOLD);
+    check("queued rewrite: loaded repair logs nothing more", count_word(5, 9), 2);
+    check("queued rewrite: word repaired", state_of(REPEAT_SCHED, 5, 9), WORD_CLEAN);
+
+    // Repair queued behind the loaded repair of another word
+    reset_counts();
+    logged_at.delete();
+    auto_grant = 1'b0;
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 7, 11);
+    word_state[word_key(REPEAT_SCHED, 7, 11)] = WORD_SINGLE;
+    hammer_cycles(10);
+    start_upset(6, 10, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: pending repair's upset logged", count_word(6, 10), 1);
+    request_write(6, 10);
+    hammer_cycles(30);
+    start_upset(6, 10, 1'b0);
+    hammer_cycles(30);
+    check("queued rewrite: new upset under a pending repair logged", count_word(6, 10), 2);
+    check("queued rewrite: singles under a pending repair", singles, 3);
+    auto_grant = 1'b1;
+    hammer_cycles(3 * REPEAT_HOLD);
+    check("queued rewrite: pending case logs nothing more", count_word(6, 10), 2);
+    check("queued rewrite: other word logged once", count_word(7, 11), 1);
+    check("queued rewrite: rewritten word repaired", state_of(REPEAT_SCHED, 6, 10), WORD_CLEAN);
+    check("queued rewrite: other word repaired", state_of(REPEAT_SCHED, 7, 11), WORD_CLEAN);
+    check("queued rewrite: nothing lost", overflows, 0);
+    hammer_on = 1'b0;
+    upset_at  = -1;
+    hammer_cycles(10);
+  endtask
+
+  // A live double-bit error stays the last record until a rewrite. The
+  // write-back of a command's read-modify-write that found it is no rewrite,
+  // and a cleaning write is one, so a new double-bit error after it is logged.
+  task automatic test_double_rewrite();
+    restart();
+    hammer_on = 1'b1;
+    start_upset(3, 12, 1'b1, WORD_DOUBLE_LIVE);
+    hammer_cycles(30);
+    check("double rewrite: live error logged", count_word(3, 12, 1), 1);
+
+    // A command's read-modify-write reports the error and writes it back failing
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_SCHED+REPEAT_SCHED] = report(SRC_UPDATE, 1'b1, REPEAT_ARRAY, 3, 12);
+    hammer_cycles(2);
+    request_write(3, 12, 1'b0, 1'b1);
+    hammer_cycles(2 * REPEAT_HOLD);
+    check("double rewrite: failing write-back keeps the record", count_word(3, 12, 1), 1);
+
+    // A cleaning write replaces the word, and a new double-bit error is logged
+    request_write(3, 12, 1'b1);
+    hammer_cycles(20);
+    check("double rewrite: reads before the rewrite not logged", count_word(3, 12, 1), 1);
+    start_upset(3, 12, 1'b1, WORD_DOUBLE_LIVE);
+    hammer_cycles(30);
+    check("double rewrite: new error after a rewrite logged", count_word(3, 12, 1), 2);
+    check("double rewrite: double count", doubles, 2);
+    check("double rewrite: nothing lost", overflows, 0);
+    hammer_on = 1'b0;
+    upset_at  = -1;
+    word_state.delete();
+    hammer_cycles(10);
+  endtask
+
+  // ===========================================================================
+  // Reports between two end events of a word
+  // ===========================================================================
+
+  // A record's hold filters only reports of reads before the event that
+  // started it. A report of a read after that event is a new upset, even when
+  // a later event of the word comes while the report waits in its holder.
+  task automatic test_event_order();
+    int unsigned reads;
+    int unsigned waited_cycles;
+    int          second_read;
+
+    // A lookup report of a read after the repair write waits, with every
+    // other holder busy, until a command rewrites the word
+    restart();
+    hammer_on = 1'b1;
+    start_upset(2, 20, 1'b0);
+    wait_repair_write("event order: first upset");
+    hammer_on = 1'b0;
+    fill_on   = 1'b1;
+    hammer_cycles(4);
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 2, 20);
+    word_state[word_key(REPEAT_SCHED, 2, 20)] = WORD_SINGLE;
+    for (int s = 0; s < NUM_ERR; s++) begin
+      if (s != ERR_LK_ENT + REPEAT_SCHED && s != ERR_SCHED + REPEAT_SCHED)
+        err[s] = report(SRC_UPDATE, 1'b1, ARR_CMD_FIFO, s % NUM_BANKS, 1000 + s);
+    end
+    request_write(2, 20);
+    hammer_cycles(3 * NUM_ERR);
+    fill_on = 1'b0;
+    hammer_cycles(REPEAT_HOLD);
+    check("event order: upset between repair and rewrite logged", count_word(2, 20), 2);
+    check("event order: upset between repair and rewrite counted", singles, 2);
+
+    // The walk finds a new upset of a word just repaired, and its report waits
+    // past the walk's own write-back
+    restart();
+    hammer_on = 1'b1;
+    start_upset(0, 0, 1'b0);
+    wait_repair_write("event order: repaired word");
+    hammer_on = 1'b0;
+    word_state[word_key(REPEAT_SCHED, 0, 0)] = WORD_SINGLE;
+    fill_on = 1'b1;
+    reads = granted[REPEAT_SCHED].size();
+    waited_cycles = 0;
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      hammer_cycles(1);
+      waited_cycles++;
+    end
+    scrub_rate = '0;
+    hammer_cycles(3 * NUM_ERR);
+    fill_on = 1'b0;
+    hammer_cycles(REPEAT_HOLD);
+    check("event order: walk read of the word",
+          granted[REPEAT_SCHED].size() > reads &&
+          granted[REPEAT_SCHED][reads].bank == 0 && granted[REPEAT_SCHED][reads].row == 0,
+          1);
+    check("event order: walk's new upset repaired", state_of(REPEAT_SCHED, 0, 0), WORD_CLEAN);
+    check("event order: walk's new upset logged", count_word(0, 0), 2);
+    check("event order: walk's new upset counted", singles, 2);
+
+    // A double-bit record ends at a clean scrub read, and a lookup read in the
+    // next cycle, reported two cycles later, finds a new error
+    restart();
+    @(negedge clk);
+    clear_reports();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
+    hammer_cycles(10);
+    check("event order: double-bit record logged", count_word(0, 0, 1), 1);
+    reads = granted[REPEAT_SCHED].size();
+    waited_cycles = 0;
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      @(negedge clk);
+      clear_reports();
+      waited_cycles++;
+    end
+    scrub_rate  = '0;
+    second_read = cycle;
+    repeat (2) begin
+      @(negedge clk);
+      clear_reports();
+    end
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b1, REPEAT_ARRAY, 0, 0);
+    hammer_cycles(20);
+    check("event order: clean walk read of the word",
+          granted[REPEAT_SCHED].size() > reads && granted[REPEAT_SCHED][reads].row == 0 &&
+          granted[REPEAT_SCHED][reads].bank == 0 && second_read > 0,
+          1);
+    check("event order: error read just after a clean scrub read logged", count_word(0, 0, 1), 2);
+    check("event order: nothing lost", overflows, 0);
+  endtask
+
+  // A repair loaded into its array's scrub request loses its entry to a
+  // rewrite, and the entry, free after its hold, is taken by a repair of
+  // another array that waits for its bank. The first request's grant must not
+  // issue the entry, which a_issued_not_written checks at the other word's
+  // rewrite.
+  task automatic test_entry_reuse();
+    restart();
+    foreach (grant_hold[s]) grant_hold[s] = 1'b1;
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_LK_ENT+REPEAT_SCHED] = report(SRC_LOOKUP, 1'b0, REPEAT_ARRAY, 1, 5);
+    word_state[word_key(REPEAT_SCHED, 1, 5)] = WORD_SINGLE;
+    hammer_cycles(10);
+    request_write(1, 5);
+    hammer_cycles(REPEAT_HOLD + 10);
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_LK_ENT+OTHER_SCHED] = report(SRC_LOOKUP, 1'b0, array_of(OTHER_SCHED), 2, 6);
+    word_state[word_key(OTHER_SCHED, 2, 6)] = WORD_SINGLE;
+    hammer_cycles(10);
+    grant_hold[REPEAT_SCHED] = 1'b0;
+    hammer_cycles(20);
+    check("entry reuse: held request granted", granted[REPEAT_SCHED].size(), 1);
+    request_write(2, 6, 1'b0, 1'b0, OTHER_SCHED);
+    hammer_cycles(10);
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
+    hammer_cycles(3 * REPEAT_HOLD);
+    check("entry reuse: records", logged.size(), 2);
+    check("entry reuse: single count", singles, 2);
+    check("entry reuse: other word's request still granted", granted[OTHER_SCHED].size(), 1);
+  endtask
+
+  // ===========================================================================
+  // Words that the write watch does not see
+  // ===========================================================================
+
+  // A FIFO reads each record once, so two reports of one FIFO slot are two
+  // upsets, even with no other record in between
+  task automatic test_fifo_repeat();
+    int unsigned found;
+    restart();
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      clear_reports();
+      drive_write();
+      err[ERR_CPL_FIFO] = report(SRC_UPDATE, 1'b0, ARR_CPL_FIFO, 1, 3);
+      hammer_cycles(100);
+    end
+    found = 0;
+    foreach (logged[i]) if (logged[i].array == ARR_CPL_FIFO && logged[i].row == 3) found++;
+    check("fifo: two upsets of one slot logged", found, 2);
+    check("fifo: two upsets of one slot counted", singles, 2);
+  endtask
+
+  // The planner's own report of a double-bit word read by a command comes
+  // later than the update port's report of the same read. A rewrite of the
+  // word between the two starts the hold of the record, and the planner's
+  // report, from a read before it, is a repeat.
+  task automatic test_planner_late();
+    restart();
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_SCHED+REPEAT_SCHED] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    request_write(4, 44);
+    hammer_cycles(6);
+    @(negedge clk);
+    clear_reports();
+    drive_write();
+    err[ERR_PLANNER] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    hammer_cycles(20);
+    check("open: planner's late report of a rewritten word filtered", count_word(4, 44, 1), 1);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -737,13 +1073,23 @@ module tb_scrubber;
     scrub_gnt  = '0;
     scrub_free = '0;
     foreach (scrub_rmw[s]) scrub_rmw[s] = '0;
+    foreach (op[q]) op[q] = '0;
+    foreach (clean[s]) clean[s] = '0;
+    op_done   = '0;
+    clean_gnt = '0;
     foreach (waited[s]) waited[s] = 0;
+    foreach (grant_hold[s]) grant_hold[s] = 1'b0;
     clear_reports();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     init_done = 1'b1;
 
+    // The open cases run on their own, because they fail on the current
+    // design and are listed with their reasons
+`ifdef HF_SCRUB_OPEN
+    test_planner_late();
+`else
     test_hammer();
     test_burst();
     test_overflow();
@@ -753,8 +1099,14 @@ module tb_scrubber;
     test_hold_window();
     test_stale_held();
     test_rewrite_wait();
+    test_queued_rewrite();
+    test_double_rewrite();
+    test_event_order();
+    test_entry_reuse();
+    test_fifo_repeat();
+`endif
 
-    if (errors == 0 && checks > 20) begin
+    if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("tb_scrubber: %0d checks", checks);
       $display("PASS");
     end else begin
