@@ -1,0 +1,37 @@
+# ==============================================================================
+# hf_cpl_fifo.sby : completion FIFO head and order
+# ==============================================================================
+[tasks]
+head
+head8
+head64
+order
+cover
+
+[options]
+~cover: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+~cover: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+head: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+head8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+head64: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=64 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+order: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+prep -top hf_cpl_fifo_formal
+
+[files]
+../rtl/hf_pkg.sv
+../rtl/hf_assert.svh
+../rtl/hf_secded_enc.sv
+../rtl/hf_secded_dec.sv
+../rtl/hf_ram_tiles.sv
+../rtl/hf_ram_sp.sv
+../rtl/hf_fifo_head.sv
+../rtl/hf_cpl_fifo.sv
+hf_cpl_fifo_formal.sv

@@ -1,0 +1,157 @@
+// =============================================================================
+// hf_cpl_fifo_formal.sv : completion FIFO head and order
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_cpl_fifo_formal
+  import hf_pkg::*;
+#(
+    parameter int unsigned DEPTH = CPL_FIFO_DEPTH
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       push_i,
+    input  logic [1:0] push_data_i,
+    input  logic       pop_i,
+    output logic       head_valid_o,
+    output logic [1:0] head_o
+);
+
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+
+  // The FIFO handles a record as one word under its code, so two free bits
+  // in the tag stand for the record
+  hf_cpl_t                   push_cpl;
+  hf_cpl_t                   head;
+  logic        [LEVEL_W-1:0] level;
+  hf_err_rpt_t               err;
+
+  always_comb begin
+    push_cpl     = '0;
+    push_cpl.tag = $bits(push_cpl.tag)'(push_data_i);
+  end
+
+  hf_cpl_fifo #(
+      .DEPTH      (DEPTH),
+      .LEVEL_WIDTH(LEVEL_W)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_i),
+      .push_cpl_i  (push_cpl),
+      .pop_i       (pop_i),
+      .head_valid_o(head_valid_o),
+      .head_o      (head),
+      .level_o     (level),
+      .err_o       (err)
+  );
+
+  assign head_o = head.tag[1:0];
+
+  // ===========================================================================
+  // Reference queue
+  // ===========================================================================
+
+  logic [        1:0] queue_q [DEPTH];
+  logic [  PTR_W-1:0] rd_q;
+  logic [  PTR_W-1:0] wr_q;
+  logic [LEVEL_W-1:0] count_q;
+  logic               pop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_q    <= '0;
+      wr_q    <= '0;
+      count_q <= '0;
+      pop_q   <= 1'b0;
+    end else begin
+      if (push_i) begin
+        queue_q[wr_q] <= push_data_i;
+        wr_q          <= wr_q + 1'b1;
+      end
+      if (pop_i) begin
+        rd_q <= rd_q + 1'b1;
+      end
+      count_q <= count_q + LEVEL_W'(push_i) - LEVEL_W'(pop_i);
+      pop_q   <= pop_i;
+    end
+  end
+
+  // A record is at the head whenever the level counts one
+  logic head_ok;
+
+  assign head_ok = (head_valid_o == (level != '0));
+
+  // Every record leaves once, in order and unchanged, and none is reported
+  // as an error
+  logic order_ok;
+
+  assign order_ok = (level == count_q) && !err.valid && (!head_valid_o || ((head == push_cpl_of(
+      queue_q[rd_q]
+  ))));
+
+  function automatic hf_cpl_t push_cpl_of(logic [1:0] data);
+    hf_cpl_t cpl;
+    cpl     = '0;
+    cpl.tag = $bits(cpl.tag)'(data);
+    return cpl;
+  endfunction
+
+  // The register block pushes only with room, pops only a valid head, and
+  // leaves a cycle between pops
+  logic env_ok;
+
+  assign env_ok = (!push_i || (level != LEVEL_W'(DEPTH))) && (!pop_i || head_valid_o) &&
+      !(pop_i && pop_q);
+
+  // ===========================================================================
+  // Proof properties
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+    assume (env_ok);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifdef HF_CPL_ORDER
+      p_cpl_order : assert (order_ok);
+`else
+      p_cpl_head : assert (head_ok);
+`endif
+      c_cpl_full_pop : cover ((level == LEVEL_W'(DEPTH)) && pop_i);
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // Simulation properties
+  // ===========================================================================
+
+`ifndef FORMAL
+  a_env :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_ok);
+
+  `HF_ASSERT(s_cpl_head, head_ok)
+  `HF_ASSERT(s_cpl_order, order_ok)
+
+  c_cpl_full_pop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (level == LEVEL_W'(DEPTH)) && pop_i);
+`endif
+
+endmodule
