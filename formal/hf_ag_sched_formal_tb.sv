@@ -1,0 +1,193 @@
+// =============================================================================
+// hf_ag_sched_formal_tb.sv : random requests for the scheduler harness
+// =============================================================================
+
+module hf_ag_sched_formal_tb;
+
+  import hf_pkg::*;
+
+  localparam int unsigned CYCLES = 40000;
+  localparam int unsigned IDLE_PERIOD = 8;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n;
+  logic                           lk_req;
+  logic         [     BANK_W-1:0] lk_bank;
+  logic         [     BANK_W-1:0] hammer_bank;
+  logic                           op_valid;
+  hf_wq_op_t                      op;
+  logic                           op_eligible;
+  logic         [     WORD_W-1:0] op_code;
+  logic                           rd_valid;
+  hf_rd_req_t                     rd_req;
+  logic                           rd_next_valid;
+  hf_rd_req_t                     rd_next_req;
+  hf_bank_acc_t                   clean;
+  hf_bank_acc_t                   scrub;
+  logic         [WORD_DATA_W-1:0] up_data;
+  logic                           up_single;
+  logic                           up_double;
+  int unsigned                    busy_run = 0;
+  int unsigned                    done = 0;
+  int unsigned                    partial = 0;
+  int unsigned                    reads = 0;
+  int unsigned                    longest = 0;
+  int unsigned                    wait_run = 0;
+  logic                           popped = 1'b0;
+  logic                           granted = 1'b0;
+  logic                           cleaned = 1'b0;
+  logic                           scrubbed = 1'b0;
+
+  always #5 clk = !clk;
+
+  hf_ag_sched_formal u_harness (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lk_req_i       (lk_req),
+      .lk_bank_i      (lk_bank),
+      .op_valid_i     (op_valid),
+      .op_i           (op),
+      .op_eligible_i  (op_eligible),
+      .op_code_i      (op_code),
+      .rd_valid_i     (rd_valid),
+      .rd_req_i       (rd_req),
+      .rd_next_valid_i(rd_next_valid),
+      .rd_next_req_i  (rd_next_req),
+      .clean_i        (clean),
+      .clean_code_i   ('0),
+      .scrub_i        (scrub),
+      .scrub_free_i   (1'b0),
+      .up_data_i      (up_data),
+      .up_syndrome_i  ('0),
+      .up_single_i    (up_single),
+      .up_double_i    (up_double),
+      .merge_code_i   (WORD_W'(up_data))
+  );
+
+  function automatic hf_rd_req_t random_read();
+    hf_rd_req_t req;
+    req.array = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
+    req.bank  = BANK_W'($urandom);
+    req.row   = ROW_W'($urandom_range(1));
+    return req;
+  endfunction
+
+  // Lookups hammer one bank in phases and leave the idle cycle as late as
+  // the pattern allows. A head stays until it is performed, a read until it
+  // is granted, after which the port offers its next read.
+  task automatic drive();
+    logic waiting;
+    logic new_read;
+    logic new_scrub;
+    if ($urandom_range(499) == 0) begin
+      hammer_bank = BANK_W'($urandom);
+    end
+    lk_req   = u_harness.init_done && (busy_run < IDLE_PERIOD - 1) && ($urandom_range(15) != 0);
+    lk_bank  = ($urandom_range(3) == 0) ? BANK_W'($urandom) : hammer_bank;
+    busy_run = lk_req ? busy_run + 1 : 0;
+    // A head of another array leaves through that array's scheduler
+    if (op_valid && op_eligible && (op.array != ARR_ENT_L16) && ($urandom_range(3) == 0)) begin
+      popped = 1'b1;
+    end
+    if (!op_valid || popped) begin
+      op_valid    = u_harness.init_done && ($urandom_range(3) == 0);
+      op          = '0;
+      op.array    = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
+      op.bank     = ($urandom_range(1) == 0) ? hammer_bank : BANK_W'($urandom);
+      op.row      = ROW_W'($urandom_range(1));
+      op.lanes    = ($urandom_range(1) == 0) ? '1 : LANES'($urandom);
+      op.data     = WORD_DATA_W'({$urandom, $urandom, $urandom});
+      op_code     = WORD_W'({$urandom, $urandom, $urandom, $urandom});
+      op_eligible = 1'b0;
+    end
+    waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
+
+    // A read of another array is granted by that array's scheduler
+    if (rd_valid && (rd_req.array != ARR_ENT_L16) && ($urandom_range(1) == 0)) begin
+      granted = 1'b1;
+    end
+    if (granted) begin
+      rd_valid = rd_next_valid;
+      rd_req   = rd_next_req;
+    end else if (!rd_valid) begin
+      rd_valid = u_harness.init_done && !waiting && ($urandom_range(5) == 0);
+      rd_req   = random_read();
+    end
+    new_read = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
+    if (!clean.req || cleaned) begin
+      clean.req  = u_harness.init_done && ($urandom_range(7) == 0);
+      clean.bank = BANK_W'($urandom);
+      clean.row  = ROW_W'($urandom_range(1));
+    end
+    if (!scrub.req || scrubbed) begin
+      scrub.req  = u_harness.init_done && !waiting && ($urandom_range(7) == 0);
+      scrub.bank = BANK_W'($urandom);
+      scrub.row  = ROW_W'($urandom_range(1));
+    end
+    new_scrub = scrub.req && !u_harness.scrub_held_q;
+
+    // A head becomes eligible only in a cycle without a new read or scrub of
+    // this array, which would otherwise break the quiet rule
+    if (op_valid && !op_eligible) begin
+      op_eligible = ($urandom_range(3) == 0) &&
+          ((op.array != ARR_ENT_L16) || !(new_read || new_scrub));
+    end
+    waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
+    rd_next_req = random_read();
+    rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
+        (!waiting || (rd_next_req.array != ARR_ENT_L16));
+    up_data = WORD_DATA_W'({$urandom, $urandom, $urandom});
+    up_single = ($urandom_range(15) == 0);
+    up_double = !up_single && ($urandom_range(31) == 0);
+  endtask
+
+  initial begin
+    rst_n         = 1'b0;
+    op_valid      = 1'b0;
+    op_eligible   = 1'b0;
+    rd_valid      = 1'b0;
+    clean         = '0;
+    scrub         = '0;
+    hammer_bank   = '0;
+    op            = '0;
+    op_code       = '0;
+    rd_req        = '0;
+    lk_req        = 1'b0;
+    lk_bank       = '0;
+    rd_next_valid = 1'b0;
+    rd_next_req   = '0;
+    up_data       = '0;
+    up_single     = 1'b0;
+    up_double     = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    // Grants are taken mid-cycle, and the next requests are driven just
+    // after the edge
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      popped   = u_harness.op_done;
+      granted  = u_harness.rd_gnt;
+      cleaned  = u_harness.clean_gnt;
+      scrubbed = u_harness.scrub_gnt;
+      done += int'(rst_n && popped);
+      partial += int'(rst_n && popped && !(&op.lanes));
+      reads += int'(rst_n && granted);
+      if (u_harness.waiting) begin
+        wait_run++;
+        longest = (wait_run > longest) ? wait_run : longest;
+      end else begin
+        wait_run = 0;
+      end
+      @(posedge clk);
+      #1;
+      drive();
+    end
+    $display("scheduler harness: %0d heads performed (%0d partial), %0d reads, longest wait %0d",
+             done, partial, reads, longest);
+    if (partial == 0 || reads == 0) begin
+      $error("stimulus missed a case");
+    end
+    $finish;
+  end
+
+endmodule
