@@ -25,8 +25,10 @@ module hf_chunk_alloc_formal
     input logic               done_valid_i,
 
     // Array side
-    input logic clean_ent_gnt_i,
-    input logic clean_hdr_gnt_i,
+    input logic         clean_ent_gnt_i,
+    input logic         clean_hdr_gnt_i,
+    input hf_bank_acc_t scrub_ent_i,
+    input hf_bank_acc_t scrub_hdr_i,
 
     output logic               init_done_o,
     output logic               pop_valid_o,
@@ -70,6 +72,8 @@ module hf_chunk_alloc_formal
   hf_err_rpt_t      err_list;
   hf_err_rpt_t      err_meta;
   logic [SEQ_W-1:0] next_done_q;
+  logic             scrub_ent_free;
+  logic             scrub_hdr_free;
 
   // The planner marks its chunks allocated and may mark the word dirty
   always_comb begin
@@ -109,10 +113,10 @@ module hf_chunk_alloc_formal
       .clean_ent_gnt_i (clean_ent_gnt_i),
       .clean_hdr_o     (clean_hdr),
       .clean_hdr_gnt_i (clean_hdr_gnt_i),
-      .scrub_ent_i     ('0),
-      .scrub_ent_free_o(),
-      .scrub_hdr_i     ('0),
-      .scrub_hdr_free_o(),
+      .scrub_ent_i     (scrub_ent_i),
+      .scrub_ent_free_o(scrub_ent_free),
+      .scrub_hdr_i     (scrub_hdr_i),
+      .scrub_hdr_free_o(scrub_hdr_free),
       .init_done_o     (init_done_o),
       .err_list_o      (err_list),
       .err_meta_o      (err_meta)
@@ -231,6 +235,99 @@ module hf_chunk_alloc_formal
   end
 
   // ===========================================================================
+  // Scrub read-modify-writes
+  // ===========================================================================
+
+  // The scheduler samples the free bit two cycles after the scrub appears
+  // and writes the word back while the scrub is still shown. A chunk found
+  // free must stay free, neither popped nor under its pop check, until then.
+  localparam int unsigned SCRUBS = 2;
+  localparam int unsigned SCRUB_ENT = 0;
+  localparam int unsigned SCRUB_HDR = 1;
+  localparam logic [1:0] SAMPLE_AGE = 2'd2;
+
+  hf_bank_acc_t [SCRUBS-1:0]           scrub;
+  logic         [SCRUBS-1:0]           scrub_free;
+  logic         [SCRUBS-1:0][ID_W-1:0] scrub_id;
+  logic         [SCRUBS-1:0]           scrub_in_pool;
+  logic         [SCRUBS-1:0]           scrub_sample;
+  hf_bank_acc_t [SCRUBS-1:0]           scrub_q;
+  logic         [SCRUBS-1:0][     1:0] scrub_age_q;
+  logic         [SCRUBS-1:0]           scrub_found_q;
+  logic         [  POOL-1:0]           chunk_free;
+
+  assign scrub      = {scrub_hdr_i, scrub_ent_i};
+  assign scrub_free = {scrub_hdr_free, scrub_ent_free};
+
+  always_comb begin
+    scrub_in_pool[SCRUB_ENT] = (32'(word_chunk(scrub_ent_i.bank, scrub_ent_i.row)) < POOL);
+    scrub_in_pool[SCRUB_HDR] = (32'({scrub_hdr_i.row, scrub_hdr_i.bank}) < POOL);
+    scrub_id[SCRUB_ENT]      = ID_W'(word_chunk(scrub_ent_i.bank, scrub_ent_i.row));
+    scrub_id[SCRUB_HDR]      = ID_W'({scrub_hdr_i.row, scrub_hdr_i.bank});
+    for (int k = 0; k < SCRUBS; k++) begin
+      scrub_sample[k] = scrub[k].req && scrub_q[k].req && (scrub_age_q[k] == SAMPLE_AGE - 1'b1);
+    end
+  end
+
+  // In the free list and not under a pop's metadata check or answer
+  always_comb begin
+    for (int c = 0; c < POOL; c++) begin
+      chunk_free[c] = (state_q[c] == CHUNK_FREE) &&
+          !((3'(u_alloc.pop_state_q) == 3'd4) && (u_alloc.pop_id_q == ID_W'(c))) &&
+          !(pop_valid_o && (pop_id_o == CHUNK_W'(c)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q       <= '0;
+      scrub_age_q   <= '0;
+      scrub_found_q <= '0;
+    end else begin
+      scrub_q <= scrub;
+      for (int k = 0; k < SCRUBS; k++) begin
+        if (!scrub[k].req) begin
+          scrub_age_q[k]   <= '0;
+          scrub_found_q[k] <= 1'b0;
+        end else begin
+          if (scrub_q[k].req && (scrub_age_q[k] != '1)) begin
+            scrub_age_q[k] <= scrub_age_q[k] + 1'b1;
+          end
+          if (scrub_sample[k]) begin
+            scrub_found_q[k] <= scrub_free[k];
+          end
+        end
+      end
+    end
+  end
+
+  // A scrub is shown for at least three cycles with one word, stays on that
+  // word while shown, and the next one appears only after a cycle without
+  logic scrub_env_ok;
+
+  always_comb begin
+    scrub_env_ok = 1'b1;
+    for (int k = 0; k < SCRUBS; k++) begin
+      scrub_env_ok &= !scrub[k].req || (init_done_o && scrub_in_pool[k]);
+      scrub_env_ok &= !(scrub_q[k].req && (scrub_age_q[k] < SAMPLE_AGE)) ||
+          (scrub[k].req && (scrub[k] == scrub_q[k]));
+      scrub_env_ok &= !(scrub_q[k].req && scrub[k].req) || (scrub[k] == scrub_q[k]);
+    end
+  end
+
+  // The answer sampled as free names a free chunk, and the chunk stays free
+  // until the scrub ends
+  logic scrub_ok;
+
+  always_comb begin
+    scrub_ok = 1'b1;
+    for (int k = 0; k < SCRUBS; k++) begin
+      scrub_ok &= !(scrub_sample[k] && scrub_free[k]) || chunk_free[scrub_id[k]];
+      scrub_ok &= !(scrub[k].req && scrub_found_q[k]) || chunk_free[scrub_id[k]];
+    end
+  end
+
+  // ===========================================================================
   // Environment rules
   // ===========================================================================
 
@@ -253,7 +350,7 @@ module hf_chunk_alloc_formal
                       (state_q[ID_W'(meta_wr_id_i)] == CHUNK_OWNED) &&
                       !(reclaim_i && (reclaim_id_i == meta_wr_id_i)) &&
                       !(push_i && (push_id_i == meta_wr_id_i)))) &&
-      (!clean_ent_gnt_i || clean_ent.req) && (!clean_hdr_gnt_i || clean_hdr.req);
+      (!clean_ent_gnt_i || clean_ent.req) && (!clean_hdr_gnt_i || clean_hdr.req) && scrub_env_ok;
 
   // ===========================================================================
   // Proof properties
@@ -309,6 +406,20 @@ module hf_chunk_alloc_formal
   always_comb begin
     assume (rst_ni == !init_q);
     assume (env_ok);
+`ifdef HF_ALLOC_SCRUB
+    // The list RAM is cut, so its words are given the properties that the
+    // pool proof shows for the real one: the head names a free chunk and the
+    // cleaning fetch a reclaimed one. A word with an uncorrectable error is
+    // left out, because its pop names no real chunk and the ownership model
+    // above would count it as owned.
+    assume (!u_alloc.list_double);
+    if (3'(u_alloc.pop_state_q) == 3'd2) begin
+      assume (state_q[u_alloc.list_rid] == CHUNK_FREE);
+    end
+    if (3'(u_alloc.clean_state_q) == 3'd1) begin
+      assume (state_q[u_alloc.list_rid] == CHUNK_HELD);
+    end
+`endif
   end
 
   always_comb begin
@@ -321,9 +432,14 @@ module hf_chunk_alloc_formal
       p_pop_no_error : assert (!pop_valid_o || !pop_err);
       p_release_drained : assert (!released || drained[released_id]);
       p_count : assert (!init_done_o || count_ok);
+      p_scrub_free : assert (scrub_ok);
+`elsif HF_ALLOC_SCRUB
+      p_scrub_free : assert (scrub_ok);
 `endif
       c_empty : cover (init_done_o && (free_count_o == '0));
       c_all_held : cover (init_done_o && (u_alloc.reclaiming_q == 3'(POOL)));
+      c_scrub_free : cover (scrub_sample[SCRUB_ENT] && scrub_free[SCRUB_ENT] &&
+                            scrub_sample[SCRUB_HDR] && scrub_free[SCRUB_HDR]);
     end
   end
 `endif
@@ -342,12 +458,18 @@ module hf_chunk_alloc_formal
   `HF_ASSERT(s_bounds, bounds_ok)
   `HF_ASSERT(s_counters, counters_ok)
   `HF_ASSERT(s_count, init_done_o |-> count_ok)
+  `HF_ASSERT(s_scrub_free, scrub_ok)
 
   c_release : cover property (@(posedge clk_i) disable iff (!rst_ni) released);
   c_reuse : cover property (@(posedge clk_i) disable iff (!rst_ni)
       pop_valid_o && reused_q[ID_W'(pop_id_o)]);
   c_empty : cover property (@(posedge clk_i) disable iff (!rst_ni)
       init_done_o && (free_count_o == '0));
+  c_scrub_free : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_sample[SCRUB_ENT] && scrub_free[SCRUB_ENT]);
+  c_scrub_fenced : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_found_q[SCRUB_ENT] && scrub_ent_i.req && (3'(u_alloc.pop_state_q) == 3'd3) &&
+      (u_alloc.pop_id_q == scrub_id[SCRUB_ENT]));
 `endif
 
 endmodule

@@ -26,6 +26,9 @@ module hf_chunk_alloc_formal_tb;
   logic               done_valid;
   logic               clean_ent_gnt;
   logic               clean_hdr_gnt;
+  hf_bank_acc_t       scrub[2];
+  int unsigned        scrub_age[2];
+  logic               scrub_was[2];
 
   logic               init_done;
   logic               pop_valid;
@@ -36,6 +39,7 @@ module hf_chunk_alloc_formal_tb;
 
   int unsigned        pops = 0;
   int unsigned        reuses = 0;
+  int unsigned        found_free = 0;
 
   always #5 clk = !clk;
 
@@ -56,6 +60,8 @@ module hf_chunk_alloc_formal_tb;
       .done_valid_i   (done_valid),
       .clean_ent_gnt_i(clean_ent_gnt),
       .clean_hdr_gnt_i(clean_hdr_gnt),
+      .scrub_ent_i    (scrub[0]),
+      .scrub_hdr_i    (scrub[1]),
       .init_done_o    (init_done),
       .pop_valid_o    (pop_valid),
       .pop_id_o       (pop_id),
@@ -68,9 +74,29 @@ module hf_chunk_alloc_formal_tb;
     return u_harness.state_q[id[1:0]] == u_harness.CHUNK_OWNED;
   endfunction
 
+  // Scrub read-modify-writes of the entry and header arrays, each shown for
+  // three or more cycles on one chunk, with a gap before the next
+  task automatic drive_scrub(int k);
+    if (scrub[k].req) begin
+      scrub_age[k]++;
+      if (scrub_age[k] >= 3 && ($urandom_range(2) == 0)) begin
+        scrub[k].req = 1'b0;
+      end
+    end else if (!scrub_was[k] && init_done && ($urandom_range(3) == 0)) begin
+      scrub[k].req  = 1'b1;
+      scrub[k].bank = BANK_W'($urandom_range(POOL - 1));
+      scrub[k].row  = '0;
+      scrub_age[k]  = 0;
+    end
+  endtask
+
   // Legal planner and array moves, drawn after each rising edge
   task automatic drive();
     int offset;
+    for (int k = 0; k < 2; k++) begin
+      scrub_was[k] = scrub[k].req;
+      drive_scrub(k);
+    end
     pop_req       = 1'b0;
     push          = 1'b0;
     push_id       = CHUNK_W'($urandom_range(POOL - 1));
@@ -119,6 +145,8 @@ module hf_chunk_alloc_formal_tb;
     done_valid    = 1'b0;
     clean_ent_gnt = 1'b0;
     clean_hdr_gnt = 1'b0;
+    scrub         = '{default: '0};
+    scrub_was     = '{default: 1'b0};
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -126,16 +154,19 @@ module hf_chunk_alloc_formal_tb;
       @(posedge clk);
       pops   += int'(pop_valid);
       reuses += int'(pop_valid && u_harness.reused_q[pop_id[1:0]]);
+      found_free += int'(u_harness.scrub_sample[0] && u_harness.scrub_free[0]);
       #1;
       if (cycle == RESET_AT) begin
         rst_n = 1'b0;
+        scrub = '{default: '0};
         #2 rst_n = 1'b1;
       end
       drive();
     end
 
-    $display("allocator harness: %0d pops, %0d of them reused chunks", pops, reuses);
-    if (pops == 0 || reuses == 0) begin
+    $display("allocator harness: %0d pops, %0d of them reused chunks, %0d scrubs found free",
+             pops, reuses, found_free);
+    if (pops == 0 || reuses == 0 || found_free == 0) begin
       $error("stimulus missed a case");
     end
     $finish;
