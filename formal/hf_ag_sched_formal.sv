@@ -225,6 +225,18 @@ module hf_ag_sched_formal
                                 (up_acc.bank == rd_req_i.bank) && (up_acc.row == rd_req_i.row))) &&
       (rd_rsp_valid == gnt_pipe_q[2]);
 
+  // Cleaning and scrub grants answer requests in the cycle they take the
+  // bank, and after initialization the array is written only by a performed
+  // head, a cleaning write or the write-back of the scrub in flight
+  logic other_ok;
+
+  assign other_ok = (!clean_gnt || (clean_i.req && up_acc.req && up_we &&
+                                    (up_acc.bank == clean_i.bank) && (up_acc.row == clean_i.row))) &&
+      (!scrub_gnt || (scrub_i.req && up_acc.req && !up_we &&
+                      (up_acc.bank == scrub_i.bank) && (up_acc.row == scrub_i.row))) &&
+      (!(init_done && up_acc.req && up_we) || op_done || clean_gnt ||
+       (scrub_rmw.req && (up_acc.bank == scrub_rmw.bank) && (up_acc.row == scrub_rmw.row)));
+
   // Under any lookup pattern, an eligible head is performed by its
   // IDLE_BOUND-th cycle without a lookup. With an idle cycle in every P
   // cycles it therefore waits at most IDLE_BOUND * P cycles, for any P.
@@ -260,6 +272,7 @@ module hf_ag_sched_formal
 `else
       p_sched_done : assert (done_ok);
       p_sched_read : assert (read_ok);
+      p_sched_other : assert (other_ok);
       c_sched_rmw_done : cover (op_done && !(&op_i.lanes) && lk_req_i);
       c_sched_read_back : cover (rd_gnt && granted_q);
 `endif
@@ -279,6 +292,7 @@ module hf_ag_sched_formal
 
   `HF_ASSERT(s_sched_done, done_ok)
   `HF_ASSERT(s_sched_read, read_ok)
+  `HF_ASSERT(s_sched_other, other_ok)
   `HF_ASSERT(s_sched_idle, idle_ok)
 `endif
 

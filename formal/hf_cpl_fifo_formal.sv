@@ -135,6 +135,7 @@ module hf_cpl_fifo_formal
       p_cpl_head : assert (head_ok);
 `endif
       c_cpl_full_pop : cover ((level == LEVEL_W'(DEPTH)) && pop_i);
+      c_cpl_late_bypass : cover (u_fifo.late_bypass);
     end
   end
 `endif
