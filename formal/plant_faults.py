@@ -246,6 +246,84 @@ PROOF_FAULTS = [
      "hf_inv_latency", "ontime", "p_result_on_time"),
 ]
 
+# Faults against the contract proofs of the bank scheduler, the banked RAM,
+# the completion FIFO and the allocator's free map: name, file under the
+# repository, text and replacement (or a list of both), proof file, task, and
+# the property that must fail. A PDR run names no property when its trace
+# cannot be converted, and each of these runs holds one property, or one per
+# contract, so a failed PDR run counts for the property it holds.
+CONTRACT_FAULTS = [
+    ("ineligible_performed", "rtl/hf_bank_sched.sv",
+     "assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);",
+     "assign op_mine  = op_valid_i && (op_i.array == ARRAY);",
+     "hf_ag_sched", "prove", "p_sched_done"),
+    ("read_grant_blocked", "rtl/hf_bank_sched.sv",
+     "assign rd_gnt_o = grant.valid && grant.hot[REQ_READ];",
+     "assign rd_gnt_o = cand_q[0].valid && cand_q[0].hot[REQ_READ];",
+     "hf_ag_sched", "prove", "p_sched_read"),
+    ("rmw_done_missing", "rtl/hf_bank_sched.sv",
+     "((grant.hot[REQ_OP] && grant.we) || (grant.hot[REQ_RMW_WRITE] && rmw_q.is_op));",
+     "(grant.hot[REQ_OP] && grant.we);",
+     "hf_ag_sched", "idle", "p_sched_idle"),
+    ("update_read_bank", "rtl/hf_banked_ram.sv",
+     "up_bank_q <= up_acc_i.bank;", "up_bank_q <= up_acc_i.bank + 1'b1;",
+     "hf_ag_mem", "lookup_reg", "p_mem_update"),
+    ("read_stage_bypass_dropped", "rtl/hf_cpl_fifo.sv",
+     "assign late_bypass = push_i && !bypass && (stored_q == '0) && "
+     "(slots_held < LEVEL_WIDTH'(SLOTS));",
+     "assign late_bypass = 1'b0;",
+     "hf_cpl_fifo", "head8", "p_cpl_head"),
+    ("fetch_from_ram_only", "rtl/hf_cpl_fifo.sv",
+     "fetch_code_q <= read_ram_q ? bank_rdata[read_addr_q[0]] : late_code_q;",
+     "fetch_code_q <= bank_rdata[read_addr_q[0]];",
+     "hf_cpl_fifo", "order8", "p_cpl_order"),
+    ("entry_fence_dropped", "rtl/hf_chunk_alloc.sv",
+     "assign pop_fenced = (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||",
+     "assign pop_fenced = 1'b0 && (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||",
+     "hf_chunk_alloc", "bmc", "p_scrub_free"),
+    ("map_read_stale", "rtl/hf_chunk_alloc.sv",
+     "assign free_rd_bit = free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, "
+     "free_rd_id);",
+     "assign free_rd_bit = free_map_q[free_rd_id];",
+     "hf_chunk_alloc", "bmc", "p_scrub_free"),
+    ("header_read_late", "rtl/hf_chunk_alloc.sv",
+     "assign free_rd_hdr = hdr_late_q || !ent_req_q;", "assign free_rd_hdr = !ent_req_q;",
+     "hf_chunk_alloc", "bmc", "p_scrub_free"),
+]
+
+
+def run_contract_fault(fault):
+    name, file, text, replacement, proof, task, prop = fault
+    folder = BUILD / ("contract_" + name)
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    shutil.copytree(ROOT / "formal", folder / "formal")
+    target = folder / file
+    source = target.read_text()
+    edits = text if isinstance(text, list) else [(text, replacement)]
+    for old, new in edits:
+        if source.count(old) != 1:
+            return name, "not planted: text not found once", None
+        source = source.replace(old, new)
+    target.write_text(source)
+    log = folder / "sby.log"
+    with log.open("w") as out:
+        try:
+            subprocess.run(["sby", "-f", f"{proof}.sby", "-d", str(folder / "run"), task],
+                           cwd=folder / "formal", stdout=out, stderr=subprocess.STDOUT,
+                           timeout=3600)
+        except subprocess.TimeoutExpired:
+            return name, "time-out", log
+    text = log.read_text(errors="replace")
+    if "DONE (FAIL" in text and re.search(rf"failed assertion \S*\b{prop}\b", text):
+        return name, f"{prop} failed", log
+    if re.search(r"\(abc pdr\) returned FAIL", text):
+        return name, f"{prop}, held by the PDR run, failed", log
+    if "DONE (UNKNOWN" in text:
+        return name, f"{prop} did not fail: the run ended undecided", log
+    return name, f"{prop} did not fail", log
+
+
 def run_harness_fault(fault):
     name, file, text, replacement, assertion = fault
     folder = BUILD / ("harness_" + name)
@@ -378,10 +456,16 @@ def main():
                         help="plant the faults against the invariant-1 proofs instead")
     parser.add_argument("--proof", action="store_true",
                         help="plant the faults against the unbounded proofs instead")
+    parser.add_argument("--contract", action="store_true",
+                        help="plant the faults against the scheduler, RAM, completion FIFO "
+                        "and free map proofs instead")
     args = parser.parse_args()
     if args.ag:
         faults = [f for f in AG_FAULTS if not args.only or f[0] in args.only]
         runner = run_ag_fault
+    elif args.contract:
+        faults = [f for f in CONTRACT_FAULTS if not args.only or f[0] in args.only]
+        runner = run_contract_fault
     elif args.proof:
         faults = [f for f in PROOF_FAULTS if not args.only or f[0] in args.only]
         runner = run_proof_fault
