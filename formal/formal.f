@@ -23,3 +23,9 @@ hf_inv_latency_formal.sv
 hf_inv_latency_formal_tb.sv
 hf_inv_fifo_formal.sv
 hf_inv_fifo_formal_tb.sv
+hf_ag_sched_formal.sv
+hf_ag_sched_formal_tb.sv
+hf_ag_mem_formal.sv
+hf_ag_mem_formal_tb.sv
+hf_cpl_fifo_formal.sv
+hf_cpl_fifo_formal_tb.sv

@@ -8,14 +8,16 @@ FORMAL_JOBS  ?= 3
 
 # Runs that decide within a few minutes, as file.task, longest first so that
 # the slots finish together. These run in CI.
-FORMAL_RUNS := hf_top.bmc             hf_sequencer.rule7    hf_sequencer.progress \
+FORMAL_RUNS := hf_sequencer.rule7    hf_sequencer.progress \
                hf_inv_pool.prove      hf_inv_fifo.cmd       hf_inv_fifo.cpl \
                hf_inv_latency.ontime  hf_inv_latency.stray  hf_sequencer.cover \
                hf_write_queue.prove   hf_reclaim_wait.prove hf_chunk_alloc.count \
                hf_write_queue.cover
 
-# Deeper and slower runs, outside CI
-FORMAL_DEEP_RUNS := hf_top.deep           hf_sequencer.prove    hf_chunk_alloc.cover \
+# Deeper and slower runs, outside CI. The block's bounded run of depth 16
+# is here too, because it alone took most of the CI budget, and its depth-20
+# run covers it.
+FORMAL_DEEP_RUNS := hf_top.deep           hf_top.bmc            hf_sequencer.prove    hf_chunk_alloc.cover \
                     hf_chunk_alloc.bmc    hf_reclaim_wait.cover
 
 # Invariant 1 by assume-guarantee: the walk over free array contents, the
@@ -29,13 +31,26 @@ FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 
+# Contracts of the bank scheduler, the banked RAM and the completion FIFO,
+# which the block invariants take as given. The starvation run has a scrub
+# stream while a head waits and fails on the current scheduler.
+FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.idle \
+                        hf_cpl_fifo.order    hf_ag_mem.lookup_reg  hf_ag_mem.lookup_comb \
+                        hf_cpl_fifo.head8    hf_cpl_fifo.head
+FORMAL_CONTRACT_DEEP_RUNS := hf_ag_sched.starve  hf_cpl_fifo.order8 hf_cpl_fifo.head64 \
+                             hf_ag_sched.cover   hf_ag_mem.cover    hf_cpl_fifo.cover
+
+FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
+FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
+
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_chunk_alloc_formal_tb hf_sequencer_formal_tb hf_top_formal_tb \
                hf_ag_walk_formal_tb hf_ag_snapshot_formal_tb hf_ag_secded_formal_tb \
                hf_ag_bank_formal_tb \
-               hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb
+               hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb \
+               hf_ag_sched_formal_tb hf_ag_mem_formal_tb hf_cpl_fifo_formal_tb
 
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))

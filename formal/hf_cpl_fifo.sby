@@ -24,7 +24,7 @@ cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_for
 head8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 head64: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=64 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 order: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
-order8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+order8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal -G DEPTH=8 -G DATA_BITS=1 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 prep -top hf_cpl_fifo_formal
 
 [files]

@@ -7,16 +7,19 @@
 module hf_cpl_fifo_formal
   import hf_pkg::*;
 #(
-    parameter int unsigned DEPTH = CPL_FIFO_DEPTH
+    parameter int unsigned DEPTH     = CPL_FIFO_DEPTH,
+    // One free bit already tells a record from its neighbours, which the
+    // deeper run uses to stay within its time
+    parameter int unsigned DATA_BITS = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic       push_i,
-    input  logic [1:0] push_data_i,
-    input  logic       pop_i,
-    output logic       head_valid_o,
-    output logic [1:0] head_o
+    input  logic                 push_i,
+    input  logic [DATA_BITS-1:0] push_data_i,
+    input  logic                 pop_i,
+    output logic                 head_valid_o,
+    output logic [DATA_BITS-1:0] head_o
 );
 
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
@@ -26,8 +29,8 @@ module hf_cpl_fifo_formal
   // Unit
   // ===========================================================================
 
-  // The FIFO handles a record as one word under its code, so two free bits
-  // in the tag stand for the record
+  // The FIFO handles a record as one word under its code, so free bits in
+  // the tag stand for the record
   hf_cpl_t                   push_cpl;
   hf_cpl_t                   head;
   logic        [LEVEL_W-1:0] level;
@@ -53,17 +56,17 @@ module hf_cpl_fifo_formal
       .err_o       (err)
   );
 
-  assign head_o = head.tag[1:0];
+  assign head_o = head.tag[DATA_BITS-1:0];
 
   // ===========================================================================
   // Reference queue
   // ===========================================================================
 
-  logic [        1:0] queue_q [DEPTH];
-  logic [  PTR_W-1:0] rd_q;
-  logic [  PTR_W-1:0] wr_q;
-  logic [LEVEL_W-1:0] count_q;
-  logic               pop_q;
+  logic [DATA_BITS-1:0] queue_q [DEPTH];
+  logic [    PTR_W-1:0] rd_q;
+  logic [    PTR_W-1:0] wr_q;
+  logic [  LEVEL_W-1:0] count_q;
+  logic                 pop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,7 +100,7 @@ module hf_cpl_fifo_formal
       queue_q[rd_q]
   ))));
 
-  function automatic hf_cpl_t push_cpl_of(logic [1:0] data);
+  function automatic hf_cpl_t push_cpl_of(logic [DATA_BITS-1:0] data);
     hf_cpl_t cpl;
     cpl     = '0;
     cpl.tag = $bits(cpl.tag)'(data);
