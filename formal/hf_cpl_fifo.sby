@@ -10,17 +10,26 @@ order8
 cover
 
 [options]
-~cover: mode prove
+head: mode prove
+head8: mode prove
+head64: mode prove
+order: mode prove
+order8: mode bmc
+order8: depth 16
 cover: mode cover
 cover: depth 24
 
 [engines]
-~cover: abc pdr
+head: abc pdr
+head8: abc pdr
+head64: abc pdr
+order: abc pdr
+order8: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
 head: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
-cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 head8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 head64: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=64 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 order: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv

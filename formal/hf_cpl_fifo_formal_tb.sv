@@ -16,10 +16,11 @@ module hf_cpl_fifo_formal_tb;
   logic        [SIZES-1:0] pop;
   logic        [SIZES-1:0] pop_q;
   logic        [SIZES-1:0] head_valid;
-  logic        [      1:0] head          [SIZES];
+  logic        [      1:0] head            [SIZES];
   logic        [SIZES-1:0] full;
   int unsigned             pops = 0;
   int unsigned             full_pops = 0;
+  int unsigned             late_pushes = 0;
 
   always #5 clk = !clk;
 
@@ -65,22 +66,35 @@ module hf_cpl_fifo_formal_tb;
       @(posedge clk);
       pops += $countones(pop);
       full_pops += $countones(pop & full);
+      late_pushes += int'(u_eight.u_fifo.late_bypass);
       pop_q = pop;
       #1;
       push_data = 2'($urandom);
       for (int s = 0; s < SIZES; s++) begin
-        if ((cycle / 64) % 2 == 0) begin
-          push[s] = !full[s] && ($urandom_range(3) != 0);
-          pop[s]  = head_valid[s] && !pop_q[s] && ($urandom_range(3) == 0);
-        end else begin
-          push[s] = !full[s] && ($urandom_range(3) == 0);
-          pop[s]  = head_valid[s] && !pop_q[s] && ($urandom_range(3) != 0);
-        end
+        case ((cycle / 64) % 3)
+          0: begin
+            push[s] = !full[s] && ($urandom_range(3) != 0);
+            pop[s]  = head_valid[s] && !pop_q[s] && ($urandom_range(3) == 0);
+          end
+          1: begin
+            push[s] = !full[s] && ($urandom_range(3) == 0);
+            pop[s]  = head_valid[s] && !pop_q[s] && ($urandom_range(3) != 0);
+          end
+          default: begin
+            // Pops at the highest rate against pushes at about the same
+            // rate, which sends pushes behind records still in the read
+            // stages
+            push[s] = !full[s] && ($urandom_range(1) == 0);
+            pop[s]  = head_valid[s] && !pop_q[s];
+          end
+        endcase
       end
     end
 
-    $display("completion FIFO harness: %0d pops, %0d of a full FIFO", pops, full_pops);
-    if (full_pops == 0) begin
+    $display(
+        "completion FIFO harness: %0d pops, %0d of a full FIFO, %0d pushes behind the read stages",
+        pops, full_pops, late_pushes);
+    if (full_pops == 0 || late_pushes == 0) begin
       $error("stimulus missed a case");
     end
     $finish;
