@@ -109,7 +109,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (586 s with two jobs on the current RTL): the unit proofs, the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), and the contracts of the bank scheduler, banked RAM, completion FIFO and free map that those proofs take as given; the block runs, bounded to depth 16 and 20, are in `make formal-deep`; the planner's share of the assumptions is not proved, so the invariants are not proved in full, and the scheduler starvation run of `make formal-deep` fails on a queued read-modify-write held back by a scrub stream (missed; `formal/README.rst`, known issues `formal.ag_discipline`, `formal.ag_open` and `sched.scrub_starves_op`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | every run of `make formal` passes (586 s and 524 s in two runs with two jobs on the current RTL): the unit proofs, the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), and the contracts of the bank scheduler, banked RAM, completion FIFO and free map that those proofs take as given; the block runs, bounded to depth 16 and 20, are in `make formal-deep`; the planner's share of the assumptions is not proved, so the invariants are not proved in full, and the scheduler starvation run of `make formal-deep` fails on a queued read-modify-write held back by a scrub stream (missed; `formal/README.rst`, known issues `formal.ag_discipline`, `formal.ag_open` and `sched.scrub_starves_op`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-3 safety run 182 s; 12 variants fail as expected | `make model` |
 | Line and branch coverage of the RTL | 90% each | 98.1% of lines (3,543 of 3,613) and 93.1% of branches (19,369 of 20,796) over 96 Verilator runs in the reduced configuration; test plan cover point bins 99.4% (623 of 627); `random_hammer` fails in Verilator (known issues) | `make coverage` |
 
