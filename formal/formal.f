@@ -23,3 +23,9 @@ hf_inv_latency_formal.sv
 hf_inv_latency_formal_tb.sv
 hf_inv_fifo_formal.sv
 hf_inv_fifo_formal_tb.sv
+hf_ag_planner_front_formal.sv
+hf_ag_planner_front_formal_tb.sv
+hf_ag_planner_formal.sv
+hf_ag_planner_formal_tb.sv
+hf_ag_planner_write_formal.sv
+hf_ag_planner_write_formal_tb.sv

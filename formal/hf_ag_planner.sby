@@ -1,0 +1,24 @@
+# ==============================================================================
+# hf_ag_planner.sby : planner command contract
+# ==============================================================================
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+prove: mode prove
+prove: depth 3
+
+[engines]
+bmc: abc bmc3
+prove: abc pdr
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_formal -F rtl/hf.f hf_ag_planner_formal.sv
+prep -top hf_ag_planner_formal
+
+[files]
+rtl ../rtl
+hf_ag_planner_formal.sv
