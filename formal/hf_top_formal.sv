@@ -46,9 +46,11 @@ module hf_top_formal
   localparam int unsigned QUEUE = 8;
   localparam int unsigned QPTR_W = $clog2(QUEUE);
   localparam int unsigned COUNT_W = QPTR_W + 1;
-  localparam int unsigned OUTCOMES = MAX_DEPTH + 2;
-  localparam int unsigned MISS = MAX_DEPTH + 1;
   localparam int unsigned AGE_W = 6;
+  localparam int unsigned NH_SEL_W = $clog2(NUM_NH);
+  localparam int unsigned GROUP_SEL_W = $clog2(NUM_GROUPS);
+  localparam int unsigned BUCKET_SEL_W = $clog2(NUM_BUCKETS);
+  localparam int unsigned VERSIONS = 8;
 
   typedef enum logic [1:0] {
     CHUNK_FREE,
@@ -58,15 +60,34 @@ module hf_top_formal
   } chunk_state_e;
 
   typedef struct packed {
-    logic [SWTAG_W-1:0] tag;
-    logic [7:0]         opcode;
-    logic [TABLE_W-1:0] tbl;
-    logic [PLEN_W-1:0]  length;
-    logic [KEY_W-1:0]   prefix;
+    logic [SWTAG_W-1:0]       tag;
+    logic [7:0]               opcode;
+    logic [TABLE_W-1:0]       tbl;
+    logic [PLEN_W-1:0]        length;
+    logic [KEY_W-1:0]         prefix;
+    logic                     nh_ok;
+    logic [NH_SEL_W-1:0]      nh;
+    logic [23:0]              index;
+    logic [GROUPE_DATA_W-1:0] data;
   } taken_t;
 
-  // One presence bit per table, length and prefix value
+  // One presence bit and next hop per table, length and prefix value
   typedef logic [NUM_TABLES-1:0][MAX_DEPTH:0][(1 << KEY_W)-1:0] routes_t;
+  typedef logic [NUM_TABLES-1:0][MAX_DEPTH:0][(1 << KEY_W)-1:0][NH_SEL_W-1:0] route_nh_t;
+
+  // Resolver tables of the control plane
+  typedef struct packed {
+    hf_nh_t [NUM_NH-1:0]          nh;
+    hf_group_t [NUM_GROUPS-1:0]   group;
+    hf_bucket_t [NUM_BUCKETS-1:0] bucket;
+  } resolve_t;
+
+  // Result of one table version for the watched lookup
+  typedef struct packed {
+    logic [1:0]        action;
+    logic [ADJ_W-1:0]  adj;
+    logic [RLEN_W-1:0] length;
+  } outcome_t;
 
   // ===========================================================================
   // Block
@@ -215,11 +236,16 @@ module hf_top_formal
   // Reference tables
   // ===========================================================================
 
-  // The control plane's tables: a route is entered at its completion with
-  // status OK, an ADD sets it and a DELETE clears it. Next hops are never
-  // written, so every route resolves to FORWARD with adjacency 0.
+  // The control plane's tables: a change is entered at its completion with
+  // status OK. An ADD sets a route and its next hop, a MODIFY changes the
+  // next hop of a route present, a DELETE clears it, and the next-hop, group
+  // and bucket writes set their entry.
   routes_t            routes_q;
   routes_t            routes_next;
+  route_nh_t          route_nh_q;
+  route_nh_t          route_nh_next;
+  resolve_t           resolve_q;
+  resolve_t           resolve_next;
   taken_t             queue_q      [QUEUE];
   logic [QPTR_W-1:0]  queue_rd_q;
   logic [QPTR_W-1:0]  queue_wr_q;
@@ -227,21 +253,54 @@ module hf_top_formal
   taken_t             head;
   logic               repl_valid;
   logic [PLEN_W-1:0]  repl_length;
+  logic [NH_SEL_W-1:0] repl_nh;
 
   function automatic logic [KEY_W-1:0] prefix_value(logic [KEY_W-1:0] prefix, int unsigned length);
     return KEY_W'(prefix >> (KEY_W - length));
   endfunction
 
-  function automatic logic [OUTCOMES-1:0] outcome_of(routes_t routes, logic [TABLE_W-1:0] tbl,
-                                                     logic [KEY_W-1:0] key);
-    logic [OUTCOMES-1:0] outcome;
-    outcome = '0;
-    outcome[MISS] = 1'b1;
+  // Longest route, resolved through its next hop, group and bucket. A miss
+  // drops with length 0, and an empty group gives ERROR with length 0.
+  function automatic outcome_t outcome_of(routes_t routes, route_nh_t route_nh, resolve_t resolve,
+                                          logic [TABLE_W-1:0] tbl, logic [KEY_W-1:0] key,
+                                          logic [HASH_W-1:0] hash);
+    outcome_t                   outcome;
+    logic                       found;
+    logic [NH_SEL_W-1:0]        nh_sel;
+    hf_nh_t                     next_hop;
+    hf_group_t                  group;
+    logic [BUCKET_W+HASH_W-1:0] product;
+    found   = 1'b0;
+    nh_sel  = '0;
+    outcome = '{action: 2'(ACT_DROP), adj: '0, length: '0};
     for (int length = 0; length <= MAX_DEPTH; length++) begin
       if (routes[tbl][length][prefix_value(key, length)]) begin
-        outcome = '0;
-        outcome[length] = 1'b1;
+        found          = 1'b1;
+        nh_sel         = route_nh[tbl][length][prefix_value(key, length)];
+        outcome.length = RLEN_W'(length);
       end
+    end
+    if (found) begin
+      next_hop = resolve.nh[nh_sel];
+      group    = resolve.group[GROUP_SEL_W'(next_hop.value)];
+      product  = ((BUCKET_W + HASH_W)'(group.base) << HASH_W) +
+          (BUCKET_W + HASH_W)'(hash) * (BUCKET_W + HASH_W)'(group.count);
+      unique case (next_hop.kind)
+        NH_FORWARD: begin
+          outcome.action = 2'(ACT_FORWARD);
+          outcome.adj    = next_hop.value;
+        end
+        NH_ECMP: begin
+          if (group.count == '0) begin
+            outcome = '{action: 2'(ACT_ERROR), adj: '0, length: '0};
+          end else begin
+            outcome.action = 2'(ACT_FORWARD);
+            outcome.adj    = resolve.bucket[BUCKET_SEL_W'(product >> HASH_W)].adj;
+          end
+        end
+        NH_DROP: outcome.action = 2'(ACT_DROP);
+        default: outcome.action = 2'(ACT_PUNT);
+      endcase
     end
     return outcome;
   endfunction
@@ -249,13 +308,30 @@ module hf_top_formal
   assign head = queue_q[queue_rd_q];
 
   always_comb begin
-    routes_next = routes_q;
-    if (cpl_push && (queue_count_q != '0) && (cpl.status == ST_OK) &&
-        (32'(head.length) <= MAX_DEPTH)) begin
-      if (head.opcode == 8'(OP_ADD)) begin
-        routes_next[head.tbl][head.length][prefix_value(head.prefix, 32'(head.length))] = 1'b1;
-      end else if (head.opcode == 8'(OP_DELETE)) begin
-        routes_next[head.tbl][head.length][prefix_value(head.prefix, 32'(head.length))] = 1'b0;
+    logic [KEY_W-1:0] value;
+    routes_next   = routes_q;
+    route_nh_next = route_nh_q;
+    resolve_next  = resolve_q;
+    value         = prefix_value(head.prefix, 32'(head.length));
+    if (cpl_push && (queue_count_q != '0) && (cpl.status == ST_OK)) begin
+      if (32'(head.length) <= MAX_DEPTH) begin
+        if ((head.opcode == 8'(OP_ADD)) && head.nh_ok) begin
+          routes_next[head.tbl][head.length][value]   = 1'b1;
+          route_nh_next[head.tbl][head.length][value] = head.nh;
+        end else if ((head.opcode == 8'(OP_MODIFY)) && head.nh_ok &&
+                     routes_q[head.tbl][head.length][value]) begin
+          route_nh_next[head.tbl][head.length][value] = head.nh;
+        end else if (head.opcode == 8'(OP_DELETE)) begin
+          routes_next[head.tbl][head.length][value] = 1'b0;
+        end
+      end
+      if ((head.opcode == 8'(OP_NH_WRITE)) && (32'(head.index) < NUM_NH)) begin
+        resolve_next.nh[NH_SEL_W'(head.index)] = hf_nh_t'(head.data[NH_DATA_W-1:0]);
+      end else if ((head.opcode == 8'(OP_GROUP_WRITE)) && (32'(head.index) < NUM_GROUPS)) begin
+        resolve_next.group[GROUP_SEL_W'(head.index)] = hf_group_t'(head.data);
+      end else if ((head.opcode == 8'(OP_BUCKET_WRITE)) && (32'(head.index) < NUM_BUCKETS)) begin
+        resolve_next.bucket[BUCKET_SEL_W'(head.index)] =
+            hf_bucket_t'(head.data[BUCKETE_DATA_W-1:0]);
       end
     end
   end
@@ -264,11 +340,13 @@ module hf_top_formal
   always_comb begin
     repl_valid  = 1'b0;
     repl_length = '0;
+    repl_nh     = '0;
     for (int length = 0; length <= MAX_DEPTH; length++) begin
       if ((length < 32'(cmd.length)) &&
           routes_q[cmd.tbl][length][prefix_value(cmd.prefix[63-:KEY_W], length)]) begin
         repl_valid  = 1'b1;
         repl_length = PLEN_W'(length);
+        repl_nh     = route_nh_q[cmd.tbl][length][prefix_value(cmd.prefix[63-:KEY_W], length)];
       end
     end
   end
@@ -276,18 +354,26 @@ module hf_top_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       routes_q      <= '0;
+      route_nh_q    <= '0;
+      resolve_q     <= '0;
       queue_rd_q    <= '0;
       queue_wr_q    <= '0;
       queue_count_q <= '0;
     end else begin
-      routes_q <= routes_next;
+      routes_q   <= routes_next;
+      route_nh_q <= route_nh_next;
+      resolve_q  <= resolve_next;
       if (cmd_taken) begin
         queue_q[queue_wr_q] <= '{
             tag: cmd.tag,
             opcode: cmd.opcode,
             tbl: cmd.tbl,
             length: cmd.length,
-            prefix: cmd.prefix[63-:KEY_W]
+            prefix: cmd.prefix[63-:KEY_W],
+            nh_ok: (32'(cmd.nh) < NUM_NH),
+            nh: NH_SEL_W'(cmd.nh),
+            index: cmd.index,
+            data: cmd.data[GROUPE_DATA_W-1:0]
         };
         queue_wr_q <= queue_wr_q + 1'b1;
       end
@@ -311,7 +397,12 @@ module hf_top_formal
   logic                watch_active_q;
   logic [AGE_W-1:0]    watch_age_q;
   logic                watch_bypass_q;
-  logic [OUTCOMES-1:0] watch_allowed_q;
+  logic [HASH_W-1:0]   watch_hash_q;
+  outcome_t [VERSIONS-1:0] watch_allowed_q;
+  logic [VERSIONS-1:0] watch_allowed_valid_q;
+  logic                watch_overflow_q;
+  outcome_t            watch_now;
+  outcome_t            watch_next;
   logic [COUNT_W-1:0]  watch_left_q;
   logic                watch_result_q;
   logic [1:0]          watch_action_q;
@@ -323,19 +414,53 @@ module hf_top_formal
   logic                watch_counts;
   logic [ID_W-1:0]     watch_chunk;
 
-  assign watch_start = lookup_valid_i && watch_i && !watch_active_q &&
+  // A lookup counts from the release of the block's synchronized reset
+  assign watch_start = lookup_valid_i && watch_i && !watch_active_q && u_dut.rst_n &&
       (lookup_table_i == watch_table_i) && (lookup_key_i == watch_key_i);
   assign watch_at_result = watch_active_q && !watch_result_q &&
       (watch_age_q == AGE_W'(LOOKUP_LATENCY));
   assign watch_counts = cpl_push && (queue_count_q != '0) &&
       (!watch_result_q || (watch_left_q != '0));
 
+  // Results of the table as it stands and after this cycle's completion,
+  // for the hash of the watched lookup
+  assign watch_now = outcome_of(routes_q, route_nh_q, resolve_q, watch_table_i, watch_key_i,
+                                watch_start ? lookup_hash_i : watch_hash_q);
+  assign watch_next = outcome_of(routes_next, route_nh_next, resolve_next, watch_table_i,
+                                 watch_key_i, watch_start ? lookup_hash_i : watch_hash_q);
+
+  // The versions seen in flight, each result kept once. A flight with more
+  // distinct results than VERSIONS is not checked.
+  function automatic logic [VERSIONS:0] version_slot(outcome_t [VERSIONS-1:0] allowed,
+                                                     logic [VERSIONS-1:0] valid, outcome_t result);
+    logic [VERSIONS:0] slot;
+    slot = '0;
+    for (int v = 0; v < VERSIONS; v++) begin
+      if (valid[v] && (allowed[v] == result)) begin
+        return '0;
+      end
+    end
+    for (int v = VERSIONS - 1; v >= 0; v--) begin
+      if (!valid[v]) begin
+        slot = '0;
+        slot[v] = 1'b1;
+      end
+    end
+    if (valid == '1) begin
+      slot[VERSIONS] = 1'b1;
+    end
+    return slot;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_active_q  <= 1'b0;
       watch_age_q     <= '0;
       watch_bypass_q  <= 1'b0;
+      watch_hash_q    <= '0;
       watch_allowed_q <= '0;
+      watch_allowed_valid_q <= '0;
+      watch_overflow_q <= 1'b0;
       watch_left_q    <= '0;
       watch_result_q  <= 1'b0;
       watch_action_q  <= '0;
@@ -346,15 +471,29 @@ module hf_top_formal
         watch_active_q  <= 1'b1;
         watch_age_q     <= AGE_W'(1);
         watch_bypass_q  <= !init_done;
-        watch_allowed_q <= outcome_of(routes_q, watch_table_i, watch_key_i) |
-            outcome_of(routes_next, watch_table_i, watch_key_i);
+        watch_hash_q    <= lookup_hash_i;
+        watch_allowed_q <= '0;
+        watch_allowed_q[0] <= watch_now;
+        watch_allowed_q[1] <= watch_next;
+        watch_allowed_valid_q <= (watch_next == watch_now) ? VERSIONS'(1) : VERSIONS'(3);
+        watch_overflow_q <= 1'b0;
         watch_result_q  <= 1'b0;
       end else if (watch_active_q) begin
         if (!watch_result_q) begin
           watch_age_q <= watch_age_q + 1'b1;
         end
         if (watch_counts) begin
-          watch_allowed_q <= watch_allowed_q | outcome_of(routes_next, watch_table_i, watch_key_i);
+          logic [VERSIONS:0] slot;
+          slot = version_slot(watch_allowed_q, watch_allowed_valid_q, watch_next);
+          for (int v = 0; v < VERSIONS; v++) begin
+            if (slot[v]) begin
+              watch_allowed_q[v]       <= watch_next;
+              watch_allowed_valid_q[v] <= 1'b1;
+            end
+          end
+          if (slot[VERSIONS]) begin
+            watch_overflow_q <= 1'b1;
+          end
         end
         if (watch_at_result) begin
           watch_result_q <= 1'b1;
@@ -372,20 +511,19 @@ module hf_top_formal
     end
   end
 
-  assign watch_check = watch_active_q && watch_result_q && (watch_left_q == '0);
+  assign watch_check = watch_active_q && watch_result_q && (watch_left_q == '0) &&
+      !watch_overflow_q;
 
   always_comb begin
     watch_match = 1'b0;
     if (watch_bypass_q) begin
       watch_match = (watch_action_q == 2'(ACT_DROP)) && (watch_adj_q == '0) &&
           (watch_length_q == '0);
-    end else if (watch_adj_q == '0) begin
-      if (watch_allowed_q[MISS] && (watch_action_q == 2'(ACT_DROP)) && (watch_length_q == '0)) begin
-        watch_match = 1'b1;
-      end
-      for (int length = 0; length <= MAX_DEPTH; length++) begin
-        if (watch_allowed_q[length] && (watch_action_q == 2'(ACT_FORWARD)) &&
-            (32'(watch_length_q) == length)) begin
+    end else begin
+      for (int v = 0; v < VERSIONS; v++) begin
+        if (watch_allowed_valid_q[v] && (watch_allowed_q[v].action == watch_action_q) &&
+            (watch_allowed_q[v].adj == watch_adj_q) &&
+            (watch_allowed_q[v].length == watch_length_q)) begin
           watch_match = 1'b1;
         end
       end
@@ -585,9 +723,9 @@ module hf_top_formal
   // Environment
   // ===========================================================================
 
-  // A command waits at the FIFO output until the planner takes it, and only
-  // route commands are sent, so next hops stay FORWARD with adjacency 0. A
-  // DELETE carries the replacement that the control plane keeps, so it is
+  // A command waits at the FIFO output until the planner takes it. Route,
+  // next-hop, group and bucket commands are sent. A DELETE carries the
+  // replacement route and next hop that the control plane keeps, so it is
   // sent only when every earlier command has completed. Every other field,
   // and the hash and tag of lookups, is free.
   logic   cmd_held_q;
@@ -616,10 +754,12 @@ module hf_top_formal
 
 
   assign env_cmd_ok = (!cmd_held_q || (cmd_valid && (cmd == cmd_q))) &&
-      (!cmd_valid || (cmd.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)})) &&
+      (!cmd_valid || (cmd.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY),
+                                         8'(OP_NH_WRITE), 8'(OP_GROUP_WRITE),
+                                         8'(OP_BUCKET_WRITE)})) &&
       (!cmd_valid || (cmd.opcode != 8'(OP_DELETE)) ||
        ((queue_count_q == '0) && (cmd.repl_valid == repl_valid) &&
-        (!repl_valid || (cmd.repl_length == repl_length))));
+        (!repl_valid || ((cmd.repl_length == repl_length) && (cmd.nh == NH_IDX_W'(repl_nh))))));
 
   // ===========================================================================
   // Proof properties
@@ -666,7 +806,7 @@ module hf_top_formal
       c_failed : cover (cpl_push && (cpl.status != ST_OK));
       c_watch_hit : cover (watch_check && watch_match && (watch_action_q == 2'(ACT_FORWARD)));
       c_watch_deep : cover (watch_check && (watch_length_q > RLEN_W'(ROOT_BITS)));
-      c_watch_versions : cover (watch_check && ($countones(watch_allowed_q) > 1));
+      c_watch_versions : cover (watch_check && ($countones(watch_allowed_valid_q) > 1));
       c_reclaim : cover (take);
       c_story : cover (story_done);
     end
@@ -695,7 +835,7 @@ module hf_top_formal
   c_watch_deep : cover property (@(posedge clk_i) disable iff (!rst_ni)
       watch_check && (watch_length_q > RLEN_W'(ROOT_BITS)));
   c_watch_versions : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      watch_check && ($countones(watch_allowed_q) > 1));
+      watch_check && ($countones(watch_allowed_valid_q) > 1));
   c_reclaim : cover property (@(posedge clk_i) disable iff (!rst_ni) take);
   c_story : cover property (@(posedge clk_i) disable iff (!rst_ni) story_done);
 `endif

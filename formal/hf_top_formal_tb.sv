@@ -45,6 +45,8 @@ module hf_top_formal_tb;
   int unsigned        checks = 0;
   int unsigned        multi = 0;
   int unsigned        deep = 0;
+  int unsigned        resolved = 0;
+  int unsigned        unchecked = 0;
   int unsigned        completions = 0;
   int unsigned        failures = 0;
   int unsigned        reclaims = 0;
@@ -79,17 +81,37 @@ module hf_top_formal_tb;
   );
 
   // Route commands on the watched table most of the time, with some bad
-  // lengths, next hops and replacements, and random ignored fields
+  // lengths, next hops and replacements, next-hop, group and bucket writes
+  // of every kind, and random ignored fields
   function automatic hf_cmd_t random_command();
     hf_cmd_t c;
+    hf_nh_t  next_hop;
     for (int word = 0; word < $bits(hf_cmd_t) / 32; word++) begin
       c[word*32+:32] = $urandom;
     end
     c.opcode      = 8'(($urandom_range(2) == 0) ? OP_DELETE : $urandom_range(3, 1));
+    if ($urandom_range(5) == 0) begin
+      c.opcode = 8'($urandom_range(OP_BUCKET_WRITE, OP_NH_WRITE));
+    end
+    c.index = 24'(($urandom_range(15) == 0) ? NUM_BUCKETS : $urandom_range(NUM_BUCKETS - 1));
+    if (c.opcode == 8'(OP_NH_WRITE)) begin
+      next_hop.kind  = hf_nh_type_e'($urandom_range(3));
+      next_hop.value = ADJ_W'($urandom);
+      if ((next_hop.kind == NH_ECMP) && ($urandom_range(15) != 0)) begin
+        next_hop.value = ADJ_W'($urandom_range(NUM_GROUPS - 1));
+      end
+      c.data = 32'(next_hop);
+    end else if (c.opcode == 8'(OP_GROUP_WRITE)) begin
+      // Count 0 empties a group, and 16 buckets from base 0 fill the table
+      c.data = ($urandom_range(2) == 0) ? 32'(0) : {3'b0, 11'd16, 18'd0};
+      if ($urandom_range(15) == 0) begin
+        c.data = $urandom;
+      end
+    end
     c.tbl         = ($urandom_range(3) != 0) ? watch_table : TABLE_W'($urandom);
     c.tag         = SWTAG_W'($urandom);
     c.length      = PLEN_W'(($urandom_range(15) == 0) ? 5 : $urandom_range(MAX_DEPTH));
-    c.prefix[63-:KEY_W] = KEY_W'($urandom);
+    c.prefix[63-:KEY_W] = ($urandom_range(1) == 0) ? watch_key : KEY_W'($urandom);
     c.nh          = NH_IDX_W'(($urandom_range(15) == 0) ? 16 : $urandom_range(15));
     c.repl_valid  = ($urandom_range(3) == 0);
     c.repl_length = PLEN_W'($urandom_range(MAX_DEPTH));
@@ -139,6 +161,8 @@ module hf_top_formal_tb;
         if (u_harness.routes_q[command.tbl][length][command.prefix[63-:KEY_W] >> (KEY_W - length)]) begin
           command.repl_valid  = 1'b1;
           command.repl_length = PLEN_W'(length);
+          command.nh          = NH_IDX_W'(u_harness.route_nh_q[command.tbl][length][
+              command.prefix[63-:KEY_W] >> (KEY_W - length)]);
         end
       end
       delete_ready = 1'b1;
@@ -183,7 +207,12 @@ module hf_top_formal_tb;
       @(posedge clk);
       if (u_harness.u_dut.init_done && init_cycle == 0) init_cycle = cycle;
       checks      += int'(u_harness.watch_check);
-      multi       += int'(u_harness.watch_check && ($countones(u_harness.watch_allowed_q) > 1));
+      multi       += int'(u_harness.watch_check &&
+                          ($countones(u_harness.watch_allowed_valid_q) > 1));
+      resolved    += int'(u_harness.watch_check && (u_harness.watch_adj_q != '0 ||
+                          u_harness.watch_action_q inside {2'(ACT_PUNT), 2'(ACT_ERROR)}));
+      unchecked   += int'(u_harness.watch_active_q && u_harness.watch_result_q &&
+                          (u_harness.watch_left_q == '0) && u_harness.watch_overflow_q);
       deep        += int'(u_harness.watch_check &&
                           (u_harness.watch_length_q > RLEN_W'(ROOT_BITS)));
       completions += int'(u_harness.cpl_push);
@@ -203,11 +232,13 @@ module hf_top_formal_tb;
     $display("block harness: initialized at cycle %0d, %0d watched lookups checked", init_cycle,
              checks);
     $display("block harness: %0d with several versions, %0d past the first level", multi, deep);
+    $display("block harness: %0d resolved to another adjacency, punt or error, %0d not checked",
+             resolved, unchecked);
     $display("block harness: %0d completions, %0d failed, %0d chunks drained", completions,
              failures, reclaims);
     $display("block harness: %0d chunk lives from pop to release, the first ending at cycle %0d",
              stories, story_cycle);
-    if (checks == 0 || multi == 0 || deep == 0 || completions == 0 || failures == 0 ||
+    if (checks == 0 || multi == 0 || deep == 0 || resolved == 0 || completions == 0 || failures == 0 ||
         reclaims == 0 || stories == 0) begin
       $error("stimulus missed a case");
     end
