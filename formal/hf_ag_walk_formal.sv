@@ -224,8 +224,10 @@ module hf_ag_walk_formal
     logic [CHUNK_W-1:0] chunk;
     hf_header_t         route;
     logic               error;
+    logic [HASH_W-1:0]  hash;
     logic               ecmp;
     logic [GROUP_W-1:0] group;
+    logic [BUCKET_W-1:0] bucket;
     hf_action_e         action;
     logic [ADJ_W-1:0]   adj;
     logic [RLEN_W-1:0]  length;
@@ -240,6 +242,7 @@ module hf_ag_walk_formal
     ref_in.tbl       = lookup_table_i;
     ref_in.key       = lookup_key_i;
     ref_in.tag       = lookup_tag_i;
+    ref_in.hash      = lookup_hash_i;
     ref_in.bypass    = !init_done_i;
     ref_in.miss_punt = table_cfg_i[lookup_table_i].miss_punt;
     ref_in.walking   = lookup_valid_i && init_done_i;
@@ -288,6 +291,7 @@ module hf_ag_walk_formal
     next        = lookup;
     next.ecmp   = 1'b0;
     next.group  = '0;
+    next.bucket = '0;
     next.adj    = '0;
     next.length = '0;
     if (lookup.error) begin
@@ -329,13 +333,33 @@ module hf_ag_walk_formal
     return next;
   endfunction
 
+  // The bucket is chosen by multiply-shift of the flow hash over the group.
+  // The product is written as its sum of shifted rows, which the solver
+  // matches against the carry-save tree far sooner than a multiply.
+  function automatic logic [BUCKET_W-1:0] bucket_index(logic [BUCKET_W-1:0] base,
+                                                       logic [COUNT_W-1:0] count,
+                                                       logic [HASH_W-1:0] hash);
+    logic [BUCKET_W+HASH_W-1:0] product;
+    product = (BUCKET_W + HASH_W)'(base) << HASH_W;
+    for (int i = 0; i < COUNT_W; i++) begin
+      if (count[i]) begin
+        product = product + ((BUCKET_W + HASH_W)'(hash) << i);
+      end
+    end
+    return product[BUCKET_W+HASH_W-1:HASH_W];
+  endfunction
+
   function automatic walk_t apply_group(walk_t lookup, hf_group_t group, logic group_bad);
     walk_t next;
     next = lookup;
-    if (lookup.valid && lookup.ecmp && (group_bad || (group.count == '0))) begin
-      next.action = ACT_ERROR;
-      next.length = '0;
-      next.ecmp   = 1'b0;
+    if (lookup.valid && lookup.ecmp) begin
+      if (group_bad || (group.count == '0)) begin
+        next.action = ACT_ERROR;
+        next.length = '0;
+        next.ecmp   = 1'b0;
+      end else begin
+        next.bucket = bucket_index(group.base, group.count, lookup.hash);
+      end
     end
     return next;
   endfunction
@@ -391,6 +415,7 @@ module hf_ag_walk_formal
   walk_t        at_l1;
   walk_t        at_resolve;
   walk_t        at_group;
+  walk_t        at_bucket;
   walk_t        done;
   hf_rd_req_t   l0_addr;
   hf_rd_req_t   l1_addr;
@@ -400,12 +425,14 @@ module hf_ag_walk_formal
   logic         l1_ok;
   logic         nh_ok;
   logic         group_ok;
+  logic         bucket_ok;
   logic         result_ok;
 
   assign at_l0      = ref_q[0];
   assign at_l1      = ref_q[AGE_L1 - 2];
   assign at_resolve = ref_step[AGE_RESOLVE];
   assign at_group   = ref_q[AGE_GROUP - 1];
+  assign at_bucket  = ref_q[AGE_GROUP + 3];
   assign done       = ref_q[AGE_RESULT];
 
   assign l0_addr = entry_addr(LEVEL_W'(0), at_l0.tbl, '0, ROOT_BITS'(at_l0.key[KEY_W-1-:ROOT_BITS]));
@@ -439,6 +466,9 @@ module hf_ag_walk_formal
                  (!nh_acc.req || ({nh_acc.row, nh_acc.bank} == (ROW_W + BANK_W)'(at_resolve.route.nh)));
   assign group_ok = (group_acc.req == (at_group.valid && at_group.ecmp)) &&
                     (!group_acc.req || ({group_acc.row, group_acc.bank} == (ROW_W + BANK_W)'(at_group.group)));
+  assign bucket_ok = (bucket_acc.req == (at_bucket.valid && at_bucket.ecmp)) &&
+                     (!bucket_acc.req ||
+                      ({bucket_acc.row, bucket_acc.bank} == (ROW_W + BANK_W)'(at_bucket.bucket)));
   assign result_ok = done.valid ? (result_o == expect_result) : !result_o.valid;
 
   // ===========================================================================
@@ -452,6 +482,7 @@ module hf_ag_walk_formal
     match = (ctx.valid == lookup.valid);
     if (lookup.valid) begin
       match &= (ctx.tbl == lookup.tbl) && (ctx.key == lookup.key) && (ctx.tag == lookup.tag) &&
+               (ctx.hash == lookup.hash) &&
                (ctx.bypass == lookup.bypass) && (ctx.miss_punt == lookup.miss_punt) &&
                (ctx.walking == lookup.walking) && (ctx.err == lookup.error);
       if (lookup.walking) begin
@@ -470,7 +501,8 @@ module hf_ag_walk_formal
     logic match;
     match = (ctx.valid == lookup.valid);
     if (lookup.valid) begin
-      match &= (ctx.tag == lookup.tag) && (ctx.action == lookup.action) && (ctx.ecmp == lookup.ecmp);
+      match &= (ctx.tag == lookup.tag) && (ctx.hash == lookup.hash) &&
+               (ctx.action == lookup.action) && (ctx.ecmp == lookup.ecmp);
       if (lookup.action != ACT_ERROR) begin
         match &= (ctx.length == lookup.length);
       end
@@ -503,6 +535,7 @@ module hf_ag_walk_formal
     stages_ok &= (u_resolver.decide_q.res.valid == ref_q[AGE_NH].valid);
     if (ref_q[AGE_NH].valid) begin
       stages_ok &= (u_resolver.decide_q.res.tag == ref_q[AGE_NH].tag) &&
+                   (u_resolver.decide_q.res.hash == ref_q[AGE_NH].hash) &&
                    (u_resolver.decide_q.res.action == ref_q[AGE_NH].action) &&
                    (u_resolver.decide_q.read_nh == reads_nh(ref_q[AGE_NH])) &&
                    (!reads_nh(ref_q[AGE_NH]) || (u_resolver.decide_q.nh == ref_q[AGE_NH].route.nh));
@@ -518,6 +551,20 @@ module hf_ag_walk_formal
                  result_match(u_ecmp.bucket_ctx_q[0], ref_q[AGE_GROUP+4], 1'b0) &&
                  result_match(u_ecmp.bucket_ctx_q[1], ref_q[AGE_BUCKET], 1'b0) &&
                  result_match(ecmp_rsp, ref_q[AGE_BUCKET+1], 1'b1);
+
+`ifdef HF_WALK_BUCKET
+    // Bucket index through the multiplier stages
+    if (u_ecmp.product_ctx_q.ecmp) begin
+      stages_ok &= (ref_q[AGE_GROUP+1].bucket ==
+                    bucket_index(u_ecmp.base_q, u_ecmp.count_q, u_ecmp.product_ctx_q.hash));
+    end
+    if (u_ecmp.sum_ctx_q.ecmp) begin
+      stages_ok &= (ref_q[AGE_GROUP+2].bucket == u_ecmp.total[BUCKET_W+HASH_W-1:HASH_W]);
+    end
+    if (u_ecmp.index_ctx_q.ecmp) begin
+      stages_ok &= (ref_q[AGE_GROUP+3].bucket == u_ecmp.index_q);
+    end
+`endif
   end
 
   // ===========================================================================
@@ -572,6 +619,9 @@ module hf_ag_walk_formal
       p_walk_l1 : assert (l1_ok);
       p_walk_nh : assert (nh_ok);
       p_walk_group : assert (group_ok);
+`ifdef HF_WALK_BUCKET
+      p_walk_bucket : assert (bucket_ok);
+`endif
       p_walk_result : assert (result_ok);
       p_walk_stages : assert (stages_ok);
 
@@ -594,6 +644,7 @@ module hf_ag_walk_formal
   `HF_ASSERT(s_walk_l1, l1_ok)
   `HF_ASSERT(s_walk_nh, nh_ok)
   `HF_ASSERT(s_walk_group, group_ok)
+  `HF_ASSERT(s_walk_bucket, bucket_ok)
   `HF_ASSERT(s_walk_result, result_ok)
   `HF_ASSERT(s_walk_stages, stages_ok)
 
