@@ -29,6 +29,14 @@ FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 
+# Planner contracts: the intake on the front by k-induction, the command
+# contract and the write discipline on the whole planner by bounded runs
+FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove
+FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady
+
+FORMAL_RUNS      += $(FORMAL_PLANNER_RUNS)
+FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
+
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
@@ -36,6 +44,8 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_ag_walk_formal_tb hf_ag_snapshot_formal_tb hf_ag_secded_formal_tb \
                hf_ag_bank_formal_tb \
                hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb
+FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
+               hf_ag_planner_write_formal_tb
 
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))

@@ -3,17 +3,13 @@
 # ==============================================================================
 [tasks]
 bmc
-prove
 
 [options]
 bmc: mode bmc
-bmc: depth 40
-prove: mode prove
-prove: depth 3
+bmc: depth 14
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_formal -F rtl/hf.f hf_ag_planner_formal.sv

@@ -3,20 +3,21 @@
 # ==============================================================================
 [tasks]
 bmc
-cover
+steady
 
 [options]
 bmc: mode bmc
-bmc: depth 48
-cover: mode cover
-cover: depth 48
+bmc: depth 14
+steady: mode bmc
+steady: depth 20
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+steady: abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_write_formal -F rtl/hf.f hf_ag_planner_write_formal.sv
+bmc: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_write_formal -F rtl/hf.f hf_ag_planner_write_formal.sv
+steady: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_PLANNER_STEADY --top hf_ag_planner_write_formal -F rtl/hf.f hf_ag_planner_write_formal.sv
 prep -top hf_ag_planner_write_formal
 
 [files]

@@ -536,6 +536,39 @@ module hf_ag_planner_write_formal
   end
 
   // ===========================================================================
+  // One chunk's life
+  // ===========================================================================
+
+  // An ADD that pops a chunk completes with OK, then a DELETE reclaims a
+  // chunk and completes with OK
+  logic popped_q;
+  logic added_q;
+  logic reclaimed_q;
+  logic story_done;
+
+  assign story_done = cmd_end && (cmd_end_cpl.status == ST_OK) &&
+      (cmd_end_cpl.opcode == 8'(OP_DELETE)) && reclaimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q    <= 1'b0;
+      added_q     <= 1'b0;
+      reclaimed_q <= 1'b0;
+    end else begin
+      if (cmd_end) begin
+        popped_q    <= 1'b0;
+        reclaimed_q <= 1'b0;
+        if (popped_q && (cmd_end_cpl.status == ST_OK) && (cmd_end_cpl.opcode == 8'(OP_ADD))) begin
+          added_q <= 1'b1;
+        end
+      end else begin
+        popped_q    <= popped_q || (pop_valid && !pop_err_i);
+        reclaimed_q <= reclaimed_q || (reclaim[LEVEL] && added_q);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Write discipline
   // ===========================================================================
 
@@ -623,6 +656,27 @@ module hf_ag_planner_write_formal
     end
   end
 
+`ifdef HF_PLANNER_STEADY
+  // A steady environment for the deeper bounded run: IPv4 route commands of
+  // one table with the reserved fields clear, every read granted at once
+  // without hazard or error, queues never full, and completions, pops and
+  // drains as soon as they are allowed
+  always_comb begin
+    assume (table_cfg_i == '0);
+    assume (init_step_i && rd_gnt_i && !hz_hit_i && (wq_full_i == '0));
+    assume (!rd_rsp_pick_i.single && !rd_rsp_pick_i.double && !sw_double_i);
+    assume (!meta_rd_double_i && !pop_err_i && pop_valid_pick_i && drained_i);
+    assume (cpl_now_i && cpl_pop_i && (cpl_free_pick_i == 9'(CPL_FIFO_DEPTH)));
+    assume (inflight_pick_i == '0);
+    assume (cmd_new_i.opcode inside {8'(OP_ADD), 8'(OP_DELETE)});
+    assume ((cmd_new_i.tbl == '0) && (cmd_new_i.array == '0) && (cmd_new_i.index == '0));
+    assume ((cmd_new_i.data == '0) && (cmd_new_i.rsvd0_hi == '0) && (cmd_new_i.rsvd0_mid == '0));
+    assume ((cmd_new_i.rsvd0_lo == '0) && (cmd_new_i.rsvd2 == '0) && (cmd_new_i.rsvd3 == '0));
+    assume ((cmd_new_i.prefix[63-KEY_W:0] == '0) && (32'(cmd_new_i.nh) < NUM_NH));
+    assume (!cmd_new_i.repl_valid && (cmd_new_i.repl_length == '0));
+  end
+`endif
+
   always_comb begin
     if (rst_ni) begin
       p_fresh : assert (fresh_ok);
@@ -634,6 +688,7 @@ module hf_ag_planner_write_formal
       c_pivot : cover (push_any && (wq_op.array == ARR_ENT_L16) && (linked_d & ~linked) != '0);
       c_unlink : cover (push_any && (linked & ~linked_d) != '0);
       c_reclaim : cover (reclaim[LEVEL]);
+      c_story : cover (story_done);
     end
   end
 `endif
