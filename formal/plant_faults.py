@@ -132,6 +132,9 @@ AG_FAULTS = [
     ("result_tag_flipped", "rtl/hf_resolver.sv",
      "result_d.tag    = ecmp_rsp_i.tag;", "result_d.tag    = ecmp_rsp_i.tag ^ TAG_W'(1);",
      "hf_ag_walk", "prove", 34, "p_walk_result"),
+    ("bucket_bank_shifted", "rtl/hf_ecmp.sv",
+     "bucket_acc_o.bank = index_q[BANK_W-1:0];", "bucket_acc_o.bank = index_q[BANK_W:1];",
+     "hf_ag_walk", "bucket", 34, "p_walk_bucket"),
     ("check_bit_double", "rtl/hf_secded_dec.sv",
      "assign check_hit = ($countones(syndrome) == 1);", "assign check_hit = 1'b0;",
      "hf_ag_secded", "header", None, "p_secded_single"),
@@ -226,9 +229,13 @@ PROOF_FAULTS = [
      [("head_q      <= head_q + ID_W'(1);", "head_q      <= head_q;"),
       ("pop_err_q   <= meta_double || meta_rdata.allocated;", "pop_err_q   <= meta_double;")],
      None, "hf_inv_pool", "bmc", "p_pop_free"),
+    # The copy also shortens the drain to 4 cycles, which the cleaning order
+    # does not depend on, so that the bounded run reaches a cleaning
     ("clean_from_head", "hf_chunk_alloc.sv",
-     "list_addr = tail_q;", "list_addr = head_q;",
-     "hf_inv_pool", "bmc", "p_release_owner"),
+     [("list_addr = tail_q;", "list_addr = head_q;"),
+      ("hf_pkg.sv", "localparam int unsigned LOOKUP_LATENCY = 32;",
+       "localparam int unsigned LOOKUP_LATENCY = 4;")],
+     None, "hf_inv_pool", "bmc", "p_release_owner"),
     ("free_count_short", "hf_chunk_alloc.sv",
      "free_count_q <= OCC_W'(POOL);", "free_count_q <= OCC_W'(POOL - 1);",
      "hf_inv_pool", "bmc", "p_count"),
@@ -244,6 +251,13 @@ PROOF_FAULTS = [
     ("intake_unlimited", "hf_planner_front.sv",
      "(reserved < RESERVED_W'(SLOTS)) && (cpl_free_i > 9'(reserved));", "1'b1;",
      "hf_ag_planner_front", "bmc", "p_intake"),
+    ("fail_reported_ok", "hf_planner_end.sv",
+     "end_cpl_q.status <= status_q;", "end_cpl_q.status <= ST_OK;",
+     "hf_ag_planner", "bmc", "p_status"),
+    ("range_write_fresh", "hf_planner_emit.sv",
+     "op_q        <= make_op(seq_i, WQ_LIVE, addr_i, write_lanes_i, WORD_DATA_W'(word_i));",
+     "op_q        <= make_op(seq_i, WQ_FRESH, addr_i, write_lanes_i, WORD_DATA_W'(word_i));",
+     "hf_ag_planner_write", "bmc", "p_fresh"),
     ("lookup_lost_in_init", "hf_lookup_fe.sv",
      "ctx_d.valid     = valid_i;", "ctx_d.valid     = valid_i && init_done_i;",
      "hf_inv_latency", "ontime", "p_result_on_time"),
@@ -272,14 +286,15 @@ def run_harness_fault(fault):
 def plant(folder, file, text, replacement):
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
-    target = folder / "rtl" / file
-    source = target.read_text()
+    # An edit of three items names its own file
     edits = text if isinstance(text, list) else [(text, replacement)]
-    for old, new in edits:
+    for edit in edits:
+        old, new = edit[-2:]
+        target = folder / "rtl" / (edit[0] if len(edit) == 3 else file)
+        source = target.read_text()
         if source.count(old) != 1:
             return False
-        source = source.replace(old, new)
-    target.write_text(source)
+        target.write_text(source.replace(old, new))
     return True
 
 
