@@ -7,7 +7,7 @@ steady
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 21
 steady: mode bmc
 steady: depth 20
 
