@@ -31,6 +31,14 @@ FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 
+# Planner contracts: the intake on the front by k-induction, the command
+# contract and the write discipline on the whole planner by bounded runs
+FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove
+FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady
+
+FORMAL_RUNS      += $(FORMAL_PLANNER_RUNS)
+FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
+
 # Contracts of the bank scheduler, the banked RAM and the completion FIFO,
 # which the block invariants take as given. The starvation run has a scrub
 # stream while a head waits and fails on the current scheduler.
@@ -51,6 +59,8 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_ag_bank_formal_tb \
                hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb \
                hf_ag_sched_formal_tb hf_ag_mem_formal_tb hf_cpl_fifo_formal_tb
+FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
+               hf_ag_planner_write_formal_tb
 
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))
