@@ -518,7 +518,9 @@ module hf_bank_sched
 
       // First: highest priority. Second: highest priority in another bank,
       // or in any bank behind a speculative read. Both are one-hot picks, so
-      // no request table is read by index.
+      // no request table is read by index. The first pick is left out of the
+      // second by its bank, or as the read, to keep the first pick off this
+      // path.
       hyp_pick[h] = '0;
       first_bank = '0;
       ahead = '0;
@@ -532,7 +534,7 @@ module hf_bank_sched
       first_spec = next_spec && hyp_pick[h][0][REQ_READ];
       ahead = '0;
       for (int r = 0; r < NUM_REQ; r++) begin
-        second[r] = avail[r] && !hyp_pick[h][0][r] && (first_spec || (bank[r] != first_bank));
+        second[r] = avail[r] && ((first_spec && (r != int'(REQ_READ))) || (bank[r] != first_bank));
         hyp_pick[h][1][r] = second[r] && (ahead == '0);
         ahead[r] = second[r];
       end
