@@ -158,7 +158,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
 | `hf_array`, level-56 entries (8 macros) | 4,417 | 57.1 / 54.3 | 324.6 / 19.5 |
-| `hf_bank_sched`, level-16 entries | 2,407 | 146.9 / 27.0 | 346.1 / 3.6 |
+| `hf_bank_sched`, level-16 entries | 2,424 | 164.2 / 24.3 | 354.9 / 2.7 |
 | `hf_write_queue` | 17,305 | 71.1 / 32.8 | 314.1 / 25.9 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
