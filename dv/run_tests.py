@@ -211,6 +211,7 @@ class Job:
         self.pass_lines = pass_lines
         self.random_start = random_start
         self.model = None
+        self.base = name
 
 
 def run_one(job, sim):
@@ -282,6 +283,9 @@ def main():
                         help="also run this list's tests from a random start state")
     parser.add_argument("--config", choices=("list", "full", "reduced"), default="list",
                         help="configuration of every run, or each run's own from its list")
+    parser.add_argument("--seeds", type=int, default=0,
+                        help="run each top-level test on this many further seeds instead of "
+                             "its list seed (seed + 1000, seed + 2000, ...), named NAME.sSEED")
     parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1,
                         help="compile units and compile jobs of a top-level Verilator model")
     args = parser.parse_args()
@@ -308,12 +312,19 @@ def main():
             test = name.split(".")[0]
             sources = ["-F", str(ROOT / "rtl" / "hf.f"), "-F", str(ROOT / "dv" / "models" / "models.f"),
                        "-F", str(ROOT / "dv" / "tb" / "tb.f"), str(ROOT / "dv" / "tb" / "hf_regs_dpi.c")]
-            plusargs = [f"+TEST={test}", f"+SEED={seed}"]
             if config == "formal" and args.config != "list":
                 left_out.append(name)
                 continue
-            jobs.append(Job(name, sources, "tb_top", int(seed), configuration(config), plusargs,
-                            limit, [r"^TEST PASSED"], random_start))
+            runs = [(name, int(seed))]
+            if args.seeds > 0:
+                runs = [(f"{name}.s{int(seed) + 1000 * k}", int(seed) + 1000 * k)
+                        for k in range(1, args.seeds + 1)]
+            for run_name, run_seed in runs:
+                plusargs = [f"+TEST={test}", f"+SEED={run_seed}"]
+                job = Job(run_name, sources, "tb_top", run_seed, configuration(config),
+                          plusargs, limit, [r"^TEST PASSED"], random_start)
+                job.base = name
+                jobs.append(job)
     if not args.no_unit and UNIT_LIST.exists():
         for fields in read_rows(UNIT_LIST, (3, 4)):
             name, top, listfile = fields[:3]
@@ -326,7 +337,7 @@ def main():
             jobs.append(Job(name, sources, top, 1, configuration(config), [], DEFAULT_LIMIT,
                             [r"^TEST PASSED", r"^PASS\s*$"], args.random_start))
     if args.only:
-        jobs = [j for j in jobs if j.name in args.only]
+        jobs = [j for j in jobs if j.name in args.only or j.base in args.only]
         left_out = [name for name in left_out if name in args.only]
     for name in left_out:
         print(f"{prefix + name:40} left out: formal configuration, not run in {args.config}",
