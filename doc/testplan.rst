@@ -43,6 +43,8 @@ Tests                   ``hf_tests.svh``         Directed, random, reset and mea
 Overlap tests           ``hf_tests_overlap.svh`` Dependent commands in flight together, walk
                                                  restarts, modify rates below /24, /8 change,
                                                  pool and free-chunk cases
+Error log tests         ``hf_tests_errors.svh``  Upsets behind a queued repair, double-bit
+                                                 records of command reads and read-modify-writes
 ======================= ======================== ===============================================
 
 Running
@@ -90,6 +92,13 @@ else by their limit. ``--config`` sets the configuration of every run in
 place of the one its list gives. When make starts the runner with several
 jobs (``make -j``), each build and each run takes one of make's job slots,
 so that runners started side by side share the cores.
+
+The seed sweep runs the random and hammer tests of ``dv/tests/sweep.list``
+on further seeds, outside CI. ``--seeds N`` runs each test of a list on the
+N seeds that follow its list seed in steps of 1,000, as ``<name>.s<seed>``.
+``make sweep`` runs ten such seeds of each test in Verilator and three in the
+regression simulator, three runs at a time (``SWEEP_JOBS``). A failing sweep
+run is listed under its own name, such as ``verilator.random_hammer.s2103``.
 
 ``dv/tests/unit.list`` gives the name, top module and file list of each unit
 test, and optionally its configuration. ``dv/tests/tests_long.list`` holds
@@ -279,6 +288,17 @@ Test                       Checks                                       Cover po
                            word and a second one 1 to 63 cycles (one    against the model in every
                            round 100) after the first one's repair,     round
                            16 rounds
+``errlog_queued_rewrite``  Single-bit upset of a hammered level-16      Two records and ERR_SINGLE of 2
+                           word at a random point of a modify, and a    against the model when the
+                           second upset of another bit in the cycle     command's write came first, one
+                           after the command's write whenever that      record otherwise, 16 rounds or
+                           write came before the first upset's repair   more until four such rounds
+``errlog_double_sources``  Double-bit upset in a level-16 word that no  ECC_ERROR, a double-bit record
+                           lookup reads, walked by an add, then         of source 1 (command read), then
+                           double-bit upsets at random points of        one record per upset that a read
+                           modifies of /16 routes, in the lane beside   found, of source 1 or 3, a
+                           the route, each in a fresh word, with the    source-3 record in some round,
+                           word's bank hammered in another row          ERROR from lookups of both lanes
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
 ``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record

@@ -16,5 +16,6 @@ package hf_tb_pkg;
   `include "hf_env.svh"
   `include "hf_tests.svh"
   `include "hf_tests_overlap.svh"
+  `include "hf_tests_errors.svh"
 
 endpackage

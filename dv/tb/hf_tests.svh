@@ -11,6 +11,7 @@ typedef enum int {
 } hf_random_e;
 
 typedef class hf_tests_overlap;
+typedef class hf_tests_errors;
 
 class hf_tests;
 
@@ -92,6 +93,11 @@ class hf_tests;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
+        if (!found) begin
+          hf_tests_errors errors;
+          errors = new(env);
+          errors.run_errors(name, found);
+        end
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
@@ -658,6 +664,10 @@ class hf_tests;
     expect_status(env.add(0, v4(10, 0, 0, 0), 127, 1), hf_regs::S_BAD_ARG, "IPv4 /127");
     expect_status(env.modify(0, v4(10, 0, 0, 0), 40, 1), hf_regs::S_BAD_ARG, "IPv4 modify /40");
     expect_status(env.add(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG, "IPv6 /65");
+    expect_status(env.delete_route(1, 64'h2001_0db8_0000_0000, 65), hf_regs::S_BAD_ARG,
+                  "IPv6 delete /65");
+    expect_status(env.modify(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG,
+                  "IPv6 modify /65");
     c = env.make(hf_regs::OP_DELETE, 0);
     c.prefix = v4(10, 0, 0, 0);
     c.length = 16;
