@@ -81,7 +81,15 @@ the reduced configuration unit by unit and checks each routed unit for
 equivalence with its RTL (`make eqcheck`), `make gls` runs the synthesized
 netlist of the reduced configuration in the simulator, and
 `python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
-tests (add `--sim verilator` to run them in Verilator). The tools behind each
+tests (add `--sim verilator` to run them in Verilator). The seed sweep,
+
+```
+nice -n 10 make sweep
+```
+
+runs each random and hammer test of `dv/tests/sweep.list` on ten further
+seeds in Verilator and three in the simulator, three runs at a time
+(`SWEEP_JOBS`), and lists every run with its time. The tools behind each
 step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
