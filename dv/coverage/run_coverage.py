@@ -92,7 +92,12 @@ def main():
     parser.add_argument("--build-jobs", type=int, help="passed on to run_tests.py")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last regression")
+    parser.add_argument("--runs", nargs="+", metavar="NAME",
+                        help="report from the data of these runs only, without a verdict on "
+                             "the figures")
     args = parser.parse_args()
+    if args.runs:
+        args.report_only = True
     BUILD.mkdir(parents=True, exist_ok=True)
     check_exclusions()
     failed = False
@@ -113,7 +118,12 @@ def main():
     # A data file older than this regression is left from an earlier one
     known = known_names()
     data = []
-    for path in LISTS:
+    for name in args.runs or []:
+        file = RUNS / name / "coverage.dat"
+        if not file.exists():
+            sys.exit(f"FAIL {name} left no coverage data in {file.parent}")
+        data.append(file)
+    for path in [] if args.runs else LISTS:
         for name in names(path):
             file = RUNS / name / "coverage.dat"
             if file.exists() and (args.report_only or file.stat().st_mtime >= start):
@@ -185,6 +195,10 @@ def main():
           f"report in {BUILD / 'html'}")
     if not args.report_only:
         print(f"regression in Verilator {regression_time:.0f} s, report {report_time:.0f} s")
+    # A part of the regression gives figures only
+    if args.runs:
+        print(f"missed bins of these runs: {', '.join(sorted(missed)) or 'none'}")
+        return 0
     # A shortfall listed as the known issue "coverage" is reported, not failed
     for label, (percent, _, _) in rows[:2]:
         if percent < THRESHOLD:
