@@ -17,5 +17,6 @@ package hf_tb_pkg;
   `include "hf_tests.svh"
   `include "hf_tests_overlap.svh"
   `include "hf_tests_progress.svh"
+  `include "hf_tests_errors.svh"
 
 endpackage

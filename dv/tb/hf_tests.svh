@@ -12,6 +12,7 @@ typedef enum int {
 
 typedef class hf_tests_overlap;
 typedef class hf_tests_progress;
+typedef class hf_tests_errors;
 
 class hf_tests;
 
@@ -91,12 +92,17 @@ class hf_tests;
       default: begin
         hf_tests_overlap more;
         hf_tests_progress progress;
+        hf_tests_errors errors;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
         if (!found) begin
           progress = new(env);
           progress.run_progress(name, found);
+        end
+        if (!found) begin
+          errors = new(env);
+          errors.run_errors(name, found);
         end
         if (!found) $fatal(1, "unknown test %s", name);
       end
@@ -664,6 +670,10 @@ class hf_tests;
     expect_status(env.add(0, v4(10, 0, 0, 0), 127, 1), hf_regs::S_BAD_ARG, "IPv4 /127");
     expect_status(env.modify(0, v4(10, 0, 0, 0), 40, 1), hf_regs::S_BAD_ARG, "IPv4 modify /40");
     expect_status(env.add(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG, "IPv6 /65");
+    expect_status(env.delete_route(1, 64'h2001_0db8_0000_0000, 65), hf_regs::S_BAD_ARG,
+                  "IPv6 delete /65");
+    expect_status(env.modify(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG,
+                  "IPv6 modify /65");
     c = env.make(hf_regs::OP_DELETE, 0);
     c.prefix = v4(10, 0, 0, 0);
     c.length = 16;
