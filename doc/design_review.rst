@@ -11,21 +11,36 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later by a second reading of the plan against
 the requirements. The change to overlapped planning and to the push engine
 rate was reviewed the same way before it was relied on. Every fault that
-could be shown with a failing case is listed below with its severity, the fix
-taken into the architecture, and the test or run that covers it. Tests named
-here are in the regression (``make test``) unless another target is named. A
-test that still fails is marked so, and is listed with its reason in the
-known-issues list. The seven rows after the first seventeen come from the
-review of that change, and their fixes are in the architecture. The last two
-rows come from the review of the change to eight commands in flight with six
-walks, and their fixes are in the architecture. The eight rows after
-those come from the review of the boundary rule between update units and of
-the registered hazard check, head eligibility, emitter load, push-engine
-inputs and completion FIFO that follow it. That review worked reordered
-writes, a hazard in the added cycle, a drain counted short and a full queue
-met a cycle late through the change cycle by cycle and could show none of
-them. Its findings are paths and statements that the rule did not yet
-cover.
+could be shown with a failing case is listed below with its severity, the
+fix taken into the architecture, and the test or run that covers it. Tests
+named here are in the regression (``make test``) unless another target is
+named. A test that still fails is marked so, and is listed with its reason
+in the known-issues list. The seven rows after the first seventeen come from
+the review of that change, and their fixes are in the architecture. The two
+rows after those come from the review of the change to eight commands in
+flight with six walks, and their fixes are in the architecture. The eight
+rows after those come from the review of the boundary rule between update
+units and of the registered hazard check, head eligibility, emitter load,
+push-engine inputs and completion FIFO that follow it. That review worked
+reordered writes, a hazard in the added cycle, a drain counted short and a
+full queue met a cycle late through the change cycle by cycle and could show
+none of them. Its findings are paths and statements that the rule did not
+yet cover. The last four rows come from the review of the read port's
+response head register, which presents each planner read response a cycle
+after it arrives and from which the front decides the walk's next read. That
+review worked through the RTL cycle by cycle a write pushed in the added
+cycle and the cycles around it, for the walk word and for the next read's
+word, a response of a discarded walk, the back's replay and take, and writes
+of the push engine and of cleaning, and it compared the ordering model's
+read timing with the design. It found no failing case. The six tests of the
+first of those rows pass on the change, one run each. Counted with a trace
+in a copy of the RTL, those runs gave 33 pushes that marked a walk stale in
+the cycle its word was presented, one of them with the next read followed
+from that word (``random_overlap``). Two more marked a walk whose next read
+waited in the front (``random_dense6``), and eight hit only the read passing
+in their cycle. No directed test places a push in an exact cycle of these
+cases, and a longer wait in the head register was argued from the records
+and not traced.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -186,4 +201,44 @@ a read of a command walked alone           model runs that path a cycle
 is offered in the cycle of its             faster than the design, which
 check, while the design registers          is the safe direction
 every check
+A push in the cycles around the   none     none needed, no failing case:   ``unit_planner``,
+response head register's added             the record or the same-cycle    ``random_overlap``,
+cycle: to a walk word between its          compare marks the walk stale by ``random_overlap6``,
+pass and its use, in its pass              the cycle the word is           ``random_dense``,
+cycle or in the cycle it is                presented, a push in that cycle ``random_dense6``,
+presented, to the next read's              lets out only the read that     ``dependent_pairs``
+word up to that read's pass, or            follows the word, whose word
+while that read waits in the               ends the walk, and the next
+front                                      read is checked from the cycle
+                                           after, with its request held in
+                                           the walk slot
+A response left behind by a       none     none needed, no failing case: a ``unit_planner`` (replay of a
+discarded walk, the back's                 walk waits for its one read in  stale walk),
+replayed words, or the back's              flight and the back takes only  ``random_overlap``,
+take in the cycle of a push                a command with none, so no      ``random_overlap6``
+                                           response outlives its walk and
+                                           the generation bit drops
+                                           nothing, and the take compares
+                                           the push of its cycle with the
+                                           records and waits for every
+                                           older command's writes, push
+                                           engine included
+A push-engine or cleaning write   none     none needed, no failing case:   reasoned from the RTL, no test
+meeting a walk word                        engine writes leave through the was seen to meet either case
+                                           emitter's push and are compared
+                                           like its own, and a cleaning
+                                           write reaches only a chunk
+                                           whose unlink, pushed by a
+                                           completed command, hit every
+                                           walk that read the parent word
+The ordering model's read latency none     none needed: the model uses the ``make model-pipe-latency4``,
+of 4 against the design                    word four cycles after its      not run in this review
+                                           grant, as the design does at
+                                           the earliest, but passes the
+                                           next read at once, two cycles
+                                           before the design, drops the
+                                           read a stale walk still issues
+                                           and has no longer wait in the
+                                           head register, each of which
+                                           the records cover
 ================================= ======== =============================== ===============================
