@@ -268,12 +268,11 @@ stopped it at 300 s in its liveness pass. Its state count is 2% above the
 average of 35.
 
 The latency run moved from 3 to 4 cycles with the read port's response head
-register. Its row is from one run of the verifier built by ``make
-model-pipe-latency4``, with one verifier thread instead of two and the limit
-lifted, on the shared machine beside a synthesis run. It took 534 s, past the
-five-minute limit, so ``make model-pipe-latency4`` with its limit was not
-shown to pass. The full run and the variants were not run again, because the
-change touches only the latency run's setting.
+register. Its row is from one run of ``make model-pipe-latency4`` with its
+limit and two verifier threads, at a load average of 31, which passed in
+67 s. An earlier run with one thread beside a synthesis run took 534 s. The
+full run and the variants were not run again, because the change touches
+only the latency run's setting.
 
 The runs are given in the following table. A variant is named by the switch
 that it sets to false, and its steps are the rules fired in its
@@ -284,7 +283,7 @@ Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
 message model                             2,511,964   10,644,518    249 s  no error
 pipeline model                            315,893     2,250,900     442 s  no error
-pipeline, read latency 4, safety only     1,164,925   7,304,068     534 s  no error
+pipeline, read latency 4, safety only     1,164,925   7,304,068     67 s   no error
 message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
 message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10
 message, ``FRESH_FIRST``                  127         249           0 s    3
