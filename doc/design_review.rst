@@ -231,8 +231,8 @@ meeting a walk word                        engine writes leave through the was s
                                            whose unlink, pushed by a
                                            completed command, hit every
                                            walk that read the parent word
-The ordering model's read latency none     none needed: the model uses the ``make model-pipe-latency4``,
-of 4 against the design                    word four cycles after its      not run in this review
+The ordering model's read latency none     none needed: the model uses the ``make model-pipe-latency4``
+of 4 against the design                    word four cycles after its      (1,164,925 states, 67 s)
                                            grant, as the design does at
                                            the earliest, but passes the
                                            next read at once, two cycles
