@@ -106,7 +106,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.61, 9.88, 11.79 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 12.96, 12.53 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 650,823 cells (140,747 registers); worst setup slack -105.1 ps, 177 endpoints failing in 8 of 23 path groups (missed, table below) | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,497 cells (141,182 registers); worst setup slack -79.4 ps, 379 endpoints failing in 7 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-3 safety run 182 s; 12 variants fail as expected | `make model` |
@@ -174,10 +174,10 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
 | `hf_scrubber` | 20,416 | 261.6 / 28.4 | 640.8 / 29.3 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
-| `hf_csr` (two single-port RAM macros) | 6,119 | 353.3 / 20.1 | 681.5 / 22.7 |
-| `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
-| `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
-| `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
+| `hf_csr` (two single-port RAM macros) | 6,165 | 220.0 / 45.4 | 629.0 / 20.7 |
+| `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
+| `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
+| `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
 | `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
 | `hf_planner_port` | 4,844 | 92.3 / 45.1 | 327.7 / 8.1 |
@@ -187,8 +187,8 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
 | `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
-| `hf_push_level`, level 24 | 6,232 | 154.3 / 10.0 | 492.8 / 10.0 |
-| `hf_push`, the whole push engine | 41,856 | 103.9 / 10.0 | 326.7 / 10.0 |
+| `hf_push_level`, level 24 | 6,698 | 179.3 / 10.0 | 537.0 / 10.0 |
+| `hf_push`, the whole push engine | 44,409 | 219.8 / 10.0 | 394.7 / 10.0 |
 
 The completion FIFO sits on two single-port RAM macros split by address
 parity, with its read data registered before the decoder, because the
@@ -211,28 +211,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `planner_front` | -105.1 | 105 |
-| `planner_port` | -74.4 | 42 |
-| `allocators` | -38.8 | 10 |
-| `push_engine` | -15.5 | 2 |
-| `cpl_fifo` | -13.2 | 2 |
-| `cmd_window` | -7.8 | 2 |
-| `planner_plan` | -4.7 | 1 |
-| `sched_nexthop` | -2.4 | 13 |
-| `sequencer` | 13.8 | 0 |
-| `registers` | 25.3 | 0 |
-| `planner_meta` | 36.5 | 0 |
-| `write_queues` | 52.6 | 0 |
-| `scrubber` | 60.5 | 0 |
-| `sched_header` | 69.7 | 0 |
-| `sched_entry` | 72.8 | 0 |
-| `arrays` | 97.5 | 0 |
-| `planner_split` | 142.1 | 0 |
-| `sched_group` | 145.7 | 0 |
-| `lookup` | 149.9 | 0 |
-| `sched_bucket` | 156.8 | 0 |
-| `errlog` | 256.8 | 0 |
-| `outputs` | 757.3 | 0 |
+| `push_engine` | -79.4 | 22 |
+| `planner_plan` | -76.8 | 65 |
+| `allocators` | -69.2 | 215 |
+| `planner_port` | -49.7 | 19 |
+| `scrubber` | -39.1 | 27 |
+| `write_queues` | -37.1 | 30 |
+| `planner_front` | -9.4 | 1 |
+| `planner_split` | 7.2 | 0 |
+| `lookup` | 24.3 | 0 |
+| `sched_entry` | 65.0 | 0 |
+| `planner_meta` | 66.1 | 0 |
+| `arrays` | 73.2 | 0 |
+| `sched_header` | 88.0 | 0 |
+| `cmd_window` | 94.6 | 0 |
+| `registers` | 117.2 | 0 |
+| `sequencer` | 141.4 | 0 |
+| `sched_bucket` | 165.8 | 0 |
+| `errlog` | 177.4 | 0 |
+| `sched_group` | 185.7 | 0 |
+| `cpl_fifo` | 212.5 | 0 |
+| `sched_nexthop` | 219.0 | 0 |
+| `outputs` | 746.3 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 Tests that fail, targets missed and features not yet built are listed, each
