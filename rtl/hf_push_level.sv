@@ -90,11 +90,16 @@ module hf_push_level
   // through all the words, which does not fit in the cycle.
   function automatic logic [CHUNK_WORDS-1:0] set_below(logic [CHUNK_WORDS-1:0] mask);
     logic [CHUNK_WORDS-1:0] prefix;
+    logic [CHUNK_WORDS-1:0] below;
     prefix = mask;
     for (int shift = 1; shift < CHUNK_WORDS; shift = shift * 2) begin
       prefix = prefix | (prefix << shift);
     end
-    return prefix << 1;
+    below = '0;
+    for (int word = 1; word < CHUNK_WORDS; word++) begin
+      below[word] = prefix[word-1];
+    end
+    return below;
   endfunction
 
   // Mask with its lowest word cleared
