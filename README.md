@@ -122,6 +122,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,497 cells (141,182 registers); worst setup slack -79.4 ps, 379 endpoints failing in 7 of 23 path groups (missed, table below) | `make synth` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,963 cells (140,848 registers); worst setup slack -103.9 ps, 647 endpoints failing in 5 of 23 path groups (missed, table below) | `make synth` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
@@ -193,6 +194,11 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
 | `hf_scrubber` | 31,327 | 206.3 / 31.4 | 629.0 / 27.8 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
+| `hf_csr` (two single-port RAM macros) | 6,165 | 220.0 / 45.4 | 629.0 / 20.7 |
+| `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
+| `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
+| `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
+| `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
 | `hf_csr` (two single-port RAM macros) | 6,119 | 353.3 / 20.1 | 681.5 / 22.7 |
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
 | `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
@@ -206,8 +212,8 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
 | `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
-| `hf_push_level`, level 24 | 6,232 | 154.3 / 10.0 | 492.8 / 10.0 |
-| `hf_push`, the whole push engine | 41,856 | 103.9 / 10.0 | 326.7 / 10.0 |
+| `hf_push_level`, level 24 | 6,698 | 179.3 / 10.0 | 537.0 / 10.0 |
+| `hf_push`, the whole push engine | 44,409 | 219.8 / 10.0 | 394.7 / 10.0 |
 
 The completion FIFO sits on two single-port RAM macros split by address
 parity, with its read data registered before the decoder, because the
@@ -230,6 +236,28 @@ issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
+| `push_engine` | -79.4 | 22 |
+| `planner_plan` | -76.8 | 65 |
+| `allocators` | -69.2 | 215 |
+| `planner_port` | -49.7 | 19 |
+| `scrubber` | -39.1 | 27 |
+| `write_queues` | -37.1 | 30 |
+| `planner_front` | -9.4 | 1 |
+| `planner_split` | 7.2 | 0 |
+| `lookup` | 24.3 | 0 |
+| `sched_entry` | 65.0 | 0 |
+| `planner_meta` | 66.1 | 0 |
+| `arrays` | 73.2 | 0 |
+| `sched_header` | 88.0 | 0 |
+| `cmd_window` | 94.6 | 0 |
+| `registers` | 117.2 | 0 |
+| `sequencer` | 141.4 | 0 |
+| `sched_bucket` | 165.8 | 0 |
+| `errlog` | 177.4 | 0 |
+| `sched_group` | 185.7 | 0 |
+| `cpl_fifo` | 212.5 | 0 |
+| `sched_nexthop` | 219.0 | 0 |
+| `outputs` | 746.3 | 0 |
 | `planner_port` | -103.9 | 6 |
 | `allocators` | -103.1 | 547 |
 | `planner_plan` | -58.3 | 84 |
