@@ -390,6 +390,11 @@ module hf_bank_sched
   // The level-16 sweep reads a bank only in cycles that no update access
   // takes. In a hammered bank the scrub walk would take every idle slot and
   // the sweep would never end, so the scrub waits while the sweep runs.
+  //
+  // No scrub is started while an eligible head of this array waits. A scrub
+  // granted behind a lookup in the head's bank holds the read-modify-write
+  // slot, and its write half outranks the head, so a scrub stream could
+  // otherwise hold the head back for ever.
   always_comb begin
     req_base                 = '0;
     req_bank                 = '0;
@@ -401,7 +406,7 @@ module hf_bank_sched
     req_base[REQ_READ]       = rd_mine;
     req_base[REQ_OP]         = op_mine && !(rmw_q.busy && rmw_q.is_op);
     req_base[REQ_CLEAN]      = clean_i.req;
-    req_base[REQ_SCRUB]      = scrub_i.req && !sweep_busy_i;
+    req_base[REQ_SCRUB]      = scrub_i.req && !sweep_busy_i && !op_mine;
     req_base                 = init_done_q ? req_base : '0;
 
     req_bank[REQ_RMW_WRITE]  = rmw_q.bank;
@@ -661,6 +666,8 @@ module hf_bank_sched
       (scrub_rmw_o))
   `HF_ASSERT(a_scrub_yields,
              sweep_busy_i |-> !(cand_d[0].hot[REQ_SCRUB] || cand_d[1].hot[REQ_SCRUB]))
+  `HF_ASSERT(a_scrub_waits_head,
+             op_mine |-> !(cand_d[0].hot[REQ_SCRUB] || cand_d[1].hot[REQ_SCRUB]))
   `HF_ASSERT(a_init_stays, init_done_q |=> init_done_q)
   `HF_ASSERT(a_row_range, up_acc_o.req |-> (32'(up_acc_o.row) < ROWS))
   `HF_ASSERT_KNOWN(a_up_req_known, up_acc_o.req)
