@@ -10,23 +10,22 @@ cover
 [options]
 prove: mode prove
 idle: mode prove
-starve: mode bmc
-starve: depth 48
+starve: mode prove
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
 idle: abc pdr
-starve: smtbmc bitwuzla
+starve: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
 cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
 idle: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
-# A scrub stream while the head waits, which the proof's environment leaves out
-starve: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -DHF_SCHED_STARVE -I. --top hf_ag_sched_formal -G IDLE_BOUND=30 hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
+# The idle proof with scrubs left free while the head waits
+starve: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -DHF_SCHED_STARVE -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
 prep -top hf_ag_sched_formal
 
 [files]

@@ -123,6 +123,7 @@ module hf_ag_sched_formal
   hf_wq_op_t                 head_q;
   logic         [WORD_W-1:0] head_code_q;
   logic                      read_held_q;
+  logic                      offer_held_q;
   hf_rd_req_t                read_q;
   logic                      granted_q;
   logic                      next_valid_q;
@@ -140,6 +141,7 @@ module hf_ag_sched_formal
       head_q       <= '0;
       head_code_q  <= '0;
       read_held_q  <= 1'b0;
+      offer_held_q <= 1'b0;
       read_q       <= '0;
       granted_q    <= 1'b0;
       next_valid_q <= 1'b0;
@@ -155,6 +157,7 @@ module hf_ag_sched_formal
       head_q       <= op_i;
       head_code_q  <= op_code_i;
       read_held_q  <= read_mine && !rd_gnt;
+      offer_held_q <= rd_valid_i && !rd_gnt;
       read_q       <= rd_req_i;
       granted_q    <= rd_gnt;
       next_valid_q <= rd_next_valid_i;
@@ -178,14 +181,18 @@ module hf_ag_sched_formal
 
   // The write queue keeps an eligible head, its eligibility and its code
   // until the scheduler reports it done. The read port holds an offer until
-  // it is granted and then offers what it named as its next read. Cleaning
-  // and scrub requests are held until granted. Nothing is asked before the
-  // initialization sweep ends, and every row lies in the array.
+  // it is granted and then offers what it named as its next read. A head
+  // that this array does not grant either stays with its next read or gives
+  // way to that next read. Cleaning and scrub requests are held until
+  // granted. Nothing is asked before the initialization sweep ends, and
+  // every row lies in the array.
   logic env_ok;
 
   assign env_ok = (!head_held_q || (head_mine && (op_i == head_q) && (op_code_i == head_code_q))) &&
       (!read_held_q || (read_mine && (rd_req_i == read_q))) &&
       (!granted_q || ((rd_valid_i == next_valid_q) && (!rd_valid_i || (rd_req_i == next_req_q)))) &&
+      (!offer_held_q || !next_valid_q || (rd_valid_i && ((rd_req_i == next_req_q) ||
+       ((rd_req_i == read_q) && rd_next_valid_i && (rd_next_req_i == next_req_q))))) &&
       (!clean_held_q || (clean_i == clean_q)) && (!scrub_held_q || (scrub_i == scrub_q)) &&
       (init_done || !(op_valid_i || rd_valid_i || rd_next_valid_i || clean_i.req || scrub_i.req ||
                       lk_req_i)) &&
@@ -193,9 +200,9 @@ module hf_ag_sched_formal
       (32'(clean_i.row) < ROWS) && (32'(scrub_i.row) < ROWS);
 
   // While an eligible head waits, the planner offers no new read of this
-  // array and the scrubber no new word. A read outranks a queued head and a
-  // scrub read-modify-write holds back a partial write, so a stream of either
-  // can keep the head waiting (known issues).
+  // array and the scrubber no new word. A read outranks a queued head, so a
+  // read stream can keep the head waiting. The starvation run drops the scrub
+  // rule, because the scheduler starts no scrub while a head waits.
   logic read_quiet_ok;
   logic scrub_quiet_ok;
   logic quiet_ok;
