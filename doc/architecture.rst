@@ -948,7 +948,16 @@ cycles that no update access takes, so the scrub would take every idle slot
 of a hammered bank and the /0 change would never complete. The scheduler of
 the level-16 entry array therefore takes no scrub read while the sweep runs.
 
-The bounds on progress follow from this rule. An access waiting for a
+A scrub also waits while an eligible queued operation of its array is the
+head. Otherwise a scrub in another bank could be granted as the second
+candidate whenever a lookup takes the head's bank, and its read-modify-write
+would then hold back a partial write and take the next idle slot with its
+write half, so a scrub stream could keep the head waiting indefinitely. The
+rule uses the same registered head signals as the head's own request, so it
+adds nothing to the lookup path. A cleaning write needs no such rule,
+because it ranks below the head and holds no read-modify-write.
+
+The bounds on progress follow from these rules. An access waiting for a
 hammered bank is granted at the bank's next idle slot unless a request of
 higher priority takes it. The longest chain of idle slots that pass without a
 command access is four: a scrub read and its write-back, then the read and

@@ -117,7 +117,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,963 cells (140,848 registers); worst setup slack -103.9 ps, 647 endpoints failing in 5 of 23 path groups (missed, table below) | `make synth` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (586 s and 524 s in two runs with two jobs on the current RTL): the unit proofs, the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), and the contracts of the bank scheduler, banked RAM, completion FIFO and free map that those proofs take as given; the block runs, bounded to depth 16 and 20, are in `make formal-deep`; the planner's share of the assumptions is not proved, so the invariants are not proved in full, and the scheduler starvation run of `make formal-deep` fails on a queued read-modify-write held back by a scrub stream (missed; `formal/README.rst`, known issues `formal.ag_discipline`, `formal.ag_open` and `sched.scrub_starves_op`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | every run of `make formal` passes (586 s and 524 s in two runs with two jobs, before the scheduler starvation run joined it): the unit proofs, the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), and the contracts of the bank scheduler, banked RAM, completion FIFO and free map that those proofs take as given; the block runs, bounded to depth 16 and 20, are in `make formal-deep`; the planner's share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-3 safety run 182 s; 12 variants fail as expected | `make model` |
 | Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 534 s on one verifier thread, past the limit (known issues, `model.pipe_time`); 12 variants fail as expected | `make model` |
