@@ -205,12 +205,10 @@ module hf_ag_sched_formal
   // rule, because the scheduler starts no scrub while a head waits.
   logic read_quiet_ok;
   logic scrub_quiet_ok;
-  logic quiet_ok;
 
   assign read_quiet_ok = !head_mine || ((!read_mine || read_held_q) &&
                                         !(rd_next_valid_i && (rd_next_req_i.array == ARRAY)));
   assign scrub_quiet_ok = !head_mine || !scrub_i.req || scrub_held_q;
-  assign quiet_ok = read_quiet_ok && scrub_quiet_ok;
 
   // ===========================================================================
   // Properties
@@ -295,7 +293,7 @@ module hf_ag_sched_formal
   a_env :
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_ok);
   a_quiet :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) quiet_ok);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) read_quiet_ok);
 
   `HF_ASSERT(s_sched_done, done_ok)
   `HF_ASSERT(s_sched_read, read_ok)

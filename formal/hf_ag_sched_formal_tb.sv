@@ -74,11 +74,12 @@ module hf_ag_sched_formal_tb;
 
   // Lookups hammer one bank in phases and leave the idle cycle as late as
   // the pattern allows. A head stays until it is performed, a read until it
-  // is granted, after which the port offers its next read.
+  // is granted, after which the port offers its next read. The next read is
+  // held with its head. Scrubs arrive freely.
   task automatic drive();
     logic waiting;
     logic new_read;
-    logic new_scrub;
+    logic next_held;
     if ($urandom_range(499) == 0) begin
       hammer_bank = BANK_W'($urandom);
     end
@@ -113,30 +114,33 @@ module hf_ag_sched_formal_tb;
       rd_valid = u_harness.init_done && !waiting && ($urandom_range(5) == 0);
       rd_req   = random_read();
     end
-    new_read = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
+    new_read  = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
+    next_held = rd_valid && rd_next_valid && !granted;
     if (!clean.req || cleaned) begin
       clean.req  = u_harness.init_done && ($urandom_range(7) == 0);
       clean.bank = BANK_W'($urandom);
       clean.row  = ROW_W'($urandom_range(1));
     end
     if (!scrub.req || scrubbed) begin
-      scrub.req  = u_harness.init_done && !waiting && ($urandom_range(7) == 0);
+      scrub.req  = u_harness.init_done && ($urandom_range(3) == 0);
       scrub.bank = BANK_W'($urandom);
       scrub.row  = ROW_W'($urandom_range(1));
     end
-    new_scrub = scrub.req && !u_harness.scrub_held_q;
 
-    // A head becomes eligible only in a cycle without a new read or scrub of
-    // this array, which would otherwise break the quiet rule
+    // A head becomes eligible only in a cycle without a new or held next read
+    // of this array, which would otherwise break the quiet rule
     if (op_valid && !op_eligible) begin
       op_eligible = ($urandom_range(3) == 0) &&
-          ((op.array != ARR_ENT_L16) || !(new_read || new_scrub));
+          ((op.array != ARR_ENT_L16) ||
+           !(new_read || (next_held && (rd_next_req.array == ARR_ENT_L16))));
     end
     waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
-    rd_next_req = random_read();
-    rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
-        (!waiting || (rd_next_req.array != ARR_ENT_L16));
-    up_data = WORD_DATA_W'({$urandom, $urandom, $urandom});
+    if (!next_held) begin
+      rd_next_req = random_read();
+      rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
+          (!waiting || (rd_next_req.array != ARR_ENT_L16));
+    end
+    up_data   = WORD_DATA_W'({$urandom, $urandom, $urandom});
     up_single = ($urandom_range(15) == 0);
     up_double = !up_single && ($urandom_range(31) == 0);
   endtask
