@@ -31,6 +31,7 @@ module hf_ag_sched_formal
     input logic         [WORD_W-1:0] clean_code_i,
     input hf_bank_acc_t              scrub_i,
     input logic                      scrub_free_i,
+    input logic                      sweep_busy_i,
 
     input logic [WORD_DATA_W-1:0] up_data_i,
     input logic [     SYND_W-1:0] up_syndrome_i,
@@ -92,6 +93,7 @@ module hf_ag_sched_formal
       .scrub_gnt_o    (scrub_gnt),
       .scrub_rmw_o    (scrub_rmw),
       .scrub_free_i   (scrub_free_i),
+      .sweep_busy_i   (sweep_busy_i),
       .up_acc_o       (up_acc),
       .up_we_o        (up_we),
       .up_all_o       (up_all),

@@ -27,6 +27,7 @@ module hf_ag_sched_formal_tb;
   logic         [WORD_DATA_W-1:0] up_data;
   logic                           up_single;
   logic                           up_double;
+  logic                           sweep_busy;
   int unsigned                    busy_run = 0;
   int unsigned                    done = 0;
   int unsigned                    partial = 0;
@@ -57,6 +58,7 @@ module hf_ag_sched_formal_tb;
       .clean_code_i   ('0),
       .scrub_i        (scrub),
       .scrub_free_i   (1'b0),
+      .sweep_busy_i   (sweep_busy),
       .up_data_i      (up_data),
       .up_syndrome_i  ('0),
       .up_single_i    (up_single),
@@ -82,6 +84,9 @@ module hf_ag_sched_formal_tb;
     logic next_held;
     if ($urandom_range(499) == 0) begin
       hammer_bank = BANK_W'($urandom);
+    end
+    if ($urandom_range(999) == 0) begin
+      sweep_busy = !sweep_busy;
     end
     lk_req   = u_harness.init_done && (busy_run < IDLE_PERIOD - 1) && ($urandom_range(15) != 0);
     lk_bank  = ($urandom_range(3) == 0) ? BANK_W'($urandom) : hammer_bank;
@@ -163,6 +168,7 @@ module hf_ag_sched_formal_tb;
     up_data       = '0;
     up_single     = 1'b0;
     up_double     = 1'b0;
+    sweep_busy    = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     // Grants are taken mid-cycle, and the next requests are driven just
