@@ -27,6 +27,7 @@ module hf_ag_sched_formal_tb;
   logic         [WORD_DATA_W-1:0] up_data;
   logic                           up_single;
   logic                           up_double;
+  logic                           sweep_busy;
   int unsigned                    busy_run = 0;
   int unsigned                    done = 0;
   int unsigned                    partial = 0;
@@ -57,6 +58,7 @@ module hf_ag_sched_formal_tb;
       .clean_code_i   ('0),
       .scrub_i        (scrub),
       .scrub_free_i   (1'b0),
+      .sweep_busy_i   (sweep_busy),
       .up_data_i      (up_data),
       .up_syndrome_i  ('0),
       .up_single_i    (up_single),
@@ -74,13 +76,17 @@ module hf_ag_sched_formal_tb;
 
   // Lookups hammer one bank in phases and leave the idle cycle as late as
   // the pattern allows. A head stays until it is performed, a read until it
-  // is granted, after which the port offers its next read.
+  // is granted, after which the port offers its next read. The next read is
+  // held with its head. Scrubs arrive freely.
   task automatic drive();
     logic waiting;
     logic new_read;
-    logic new_scrub;
+    logic next_held;
     if ($urandom_range(499) == 0) begin
       hammer_bank = BANK_W'($urandom);
+    end
+    if ($urandom_range(999) == 0) begin
+      sweep_busy = !sweep_busy;
     end
     lk_req   = u_harness.init_done && (busy_run < IDLE_PERIOD - 1) && ($urandom_range(15) != 0);
     lk_bank  = ($urandom_range(3) == 0) ? BANK_W'($urandom) : hammer_bank;
@@ -113,30 +119,33 @@ module hf_ag_sched_formal_tb;
       rd_valid = u_harness.init_done && !waiting && ($urandom_range(5) == 0);
       rd_req   = random_read();
     end
-    new_read = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
+    new_read  = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
+    next_held = rd_valid && rd_next_valid && !granted;
     if (!clean.req || cleaned) begin
       clean.req  = u_harness.init_done && ($urandom_range(7) == 0);
       clean.bank = BANK_W'($urandom);
       clean.row  = ROW_W'($urandom_range(1));
     end
     if (!scrub.req || scrubbed) begin
-      scrub.req  = u_harness.init_done && !waiting && ($urandom_range(7) == 0);
+      scrub.req  = u_harness.init_done && ($urandom_range(3) == 0);
       scrub.bank = BANK_W'($urandom);
       scrub.row  = ROW_W'($urandom_range(1));
     end
-    new_scrub = scrub.req && !u_harness.scrub_held_q;
 
-    // A head becomes eligible only in a cycle without a new read or scrub of
-    // this array, which would otherwise break the quiet rule
+    // A head becomes eligible only in a cycle without a new or held next read
+    // of this array, which would otherwise break the quiet rule
     if (op_valid && !op_eligible) begin
       op_eligible = ($urandom_range(3) == 0) &&
-          ((op.array != ARR_ENT_L16) || !(new_read || new_scrub));
+          ((op.array != ARR_ENT_L16) ||
+           !(new_read || (next_held && (rd_next_req.array == ARR_ENT_L16))));
     end
     waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
-    rd_next_req = random_read();
-    rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
-        (!waiting || (rd_next_req.array != ARR_ENT_L16));
-    up_data = WORD_DATA_W'({$urandom, $urandom, $urandom});
+    if (!next_held) begin
+      rd_next_req = random_read();
+      rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
+          (!waiting || (rd_next_req.array != ARR_ENT_L16));
+    end
+    up_data   = WORD_DATA_W'({$urandom, $urandom, $urandom});
     up_single = ($urandom_range(15) == 0);
     up_double = !up_single && ($urandom_range(31) == 0);
   endtask
@@ -159,6 +168,7 @@ module hf_ag_sched_formal_tb;
     up_data       = '0;
     up_single     = 1'b0;
     up_double     = 1'b0;
+    sweep_busy    = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     // Grants are taken mid-cycle, and the next requests are driven just
