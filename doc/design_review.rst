@@ -40,7 +40,10 @@ from that word (``random_overlap``). Two more marked a walk whose next read
 waited in the front (``random_dense6``), and eight hit only the read passing
 in their cycle. No directed test places a push in an exact cycle of these
 cases, and a longer wait in the head register was argued from the records
-and not traced.
+and not traced. The last three rows are faults found after that change: the
+first by tracing a stall of ``random_hammer``, the second by the unbounded
+proof of the bank scheduler's contract, and the third by reading the
+scrubber. Their fixes are in the architecture and the specification.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -241,4 +244,21 @@ of 4 against the design                    word four cycles after its      (1,16
                                            and has no longer wait in the
                                            head register, each of which
                                            the records cover
+Under one-bank hammering the      high     the level-16 scheduler takes no ``sweep_hammered_scrub``,
+scrub walk took every idle slot            scrub read while the sweep runs ``random_hammer`` at four
+of the hammered level-16 bank,             (architecture, Bank scheduler)  seeds, progress assertions
+and the /0 sweep, which reads                                              ``a_update_access`` and
+only in cycles no update access                                            ``a_update_write`` in every
+takes, never ended                                                         test
+A scrub granted as the second     high     no scrub starts while an        scheduler ``starve`` and
+candidate while a lookup took the          eligible head of the array      ``idle`` proofs (``make
+bank of the queue head held the            waits (architecture, Bank       formal``)
+read-modify-write slot, and a              scheduler)
+scrub stream held a partial-write
+head back without end
+A new upset of a rewritten word   medium   a command or cleaning rewrite   ``errlog_queued_rewrite``,
+whose earlier upset was still              ends the queued repair and the  ``unit_scrubber``
+queued for repair was corrected            last record's filter (interface
+by that repair with no record and          specification, Repeated
+no count                                   reports)
 ================================= ======== =============================== ===============================
