@@ -550,6 +550,19 @@ module tb_scrubber;
     repeat_cycles(20);
   endtask
 
+  // Hammer until the array of REPEAT_SCHED has had one more scrub read, at
+  // most 100 cycles
+  task automatic scrub_once();
+    int unsigned reads = granted[REPEAT_SCHED].size();
+    int unsigned waited_cycles = 0;
+    scrub_rate = 16'd1;
+    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
+      hammer_cycles(1);
+      waited_cycles++;
+    end
+    scrub_rate = '0;
+  endtask
+
   // Cycles until the next repair write, at most 200
   task automatic wait_repair_write(string what);
     int unsigned waited_cycles = 0;
@@ -692,19 +705,13 @@ module tb_scrubber;
   // scrubber's own report of the repair read is the one record.
   task automatic test_stale_held();
     int unsigned reads;
-    int unsigned waited_cycles = 0;
     restart();
     fill_on   = 1'b1;
     hammer_on = 1'b0;
     start_upset(0, 0, 1'b0);
     reads = granted[REPEAT_SCHED].size();
-    scrub_rate = 16'd1;
-    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
-      hammer_cycles(1);
-      waited_cycles++;
-    end
-    scrub_rate = '0;
-    hammer_on  = 1'b1;
+    scrub_once();
+    hammer_on = 1'b1;
     hammer_cycles(3 * NUM_ERR);
     hammer_on = 1'b0;
     fill_on   = 1'b0;
@@ -937,13 +944,7 @@ module tb_scrubber;
     word_state[word_key(REPEAT_SCHED, 0, 0)] = WORD_SINGLE;
     fill_on = 1'b1;
     reads = granted[REPEAT_SCHED].size();
-    waited_cycles = 0;
-    scrub_rate = 16'd1;
-    while (granted[REPEAT_SCHED].size() == reads && waited_cycles < 100) begin
-      hammer_cycles(1);
-      waited_cycles++;
-    end
-    scrub_rate = '0;
+    scrub_once();
     hammer_cycles(3 * NUM_ERR);
     fill_on = 1'b0;
     hammer_cycles(REPEAT_HOLD);
