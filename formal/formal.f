@@ -1,3 +1,4 @@
++incdir+.
 -F ../rtl/hf.f
 hf_write_queue_formal.sv
 hf_write_queue_formal_tb.sv

@@ -18,3 +18,4 @@ prep -top hf_ag_planner_formal
 [files]
 rtl ../rtl
 hf_ag_planner_formal.sv
+hf_ag_planner_env.svh

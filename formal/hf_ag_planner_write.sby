@@ -23,3 +23,4 @@ prep -top hf_ag_planner_write_formal
 [files]
 rtl ../rtl
 hf_ag_planner_write_formal.sv
+hf_ag_planner_env.svh
