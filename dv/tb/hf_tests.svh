@@ -669,6 +669,7 @@ class hf_tests;
     expect_status(env.add(0, v4(10, 0, 0, 0), 33, 1), hf_regs::S_BAD_ARG, "IPv4 /33");
     expect_status(env.add(0, v4(10, 0, 0, 0), 127, 1), hf_regs::S_BAD_ARG, "IPv4 /127");
     expect_status(env.modify(0, v4(10, 0, 0, 0), 40, 1), hf_regs::S_BAD_ARG, "IPv4 modify /40");
+    expect_status(env.modify(0, v4(10, 0, 0, 0), 33, 1), hf_regs::S_BAD_ARG, "IPv4 modify /33");
     expect_status(env.add(1, 64'h2001_0db8_0000_0000, 65, 1), hf_regs::S_BAD_ARG, "IPv6 /65");
     expect_status(env.delete_route(1, 64'h2001_0db8_0000_0000, 65), hf_regs::S_BAD_ARG,
                   "IPv6 delete /65");

@@ -158,9 +158,11 @@ one registered write port and one read port each.
 | Root headers `hf_root_hdr` | 1 | 283 | 93 |
 | Lookup front end `hf_lookup_fe` | 1 | 108 | 99 |
 
-The table was measured by `make synth-units` on the current RTL (644,254
-cells and 138,751 registers in all). The same run before the allocator's
-free-map change gave 205,129 cells for the allocators.
+The table was measured by `make synth-units` on the RTL before the last
+changes to the bank scheduler, scrubber, planner read path, push engine and
+FIFOs (644,254 cells and 138,751 registers in all), and was not run again
+(known issues, `synth.units_table`). The whole full-size netlist of the
+current RTL has 662,908 cells and 140,451 registers (`make synth`).
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
@@ -176,8 +178,8 @@ Slacks are those of the final report at 1,667 ps, measured by
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) | 4,417 | 57.1 / 54.3 | 324.6 / 19.5 |
-| `hf_bank_sched`, level-16 entries | 2,424 | 164.2 / 24.3 | 354.9 / 2.7 |
+| `hf_array`, level-56 entries (8 macros) | 4,423 | 120.6 / 50.7 | 354.2 / 18.5 |
+| `hf_bank_sched`, level-16 entries | 2,422 | 166.6 / 33.7 | 355.0 / 5.3 |
 | `hf_write_queue` | 17,305 | 71.1 / 32.8 | 314.1 / 25.9 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
@@ -198,11 +200,6 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
 | `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
 | `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
-| `hf_planner_front` | 41,685 | 34.9 / 44.2 | 285.6 / 24.9 |
-| `hf_csr` (two single-port RAM macros) | 6,119 | 353.3 / 20.1 | 681.5 / 22.7 |
-| `hf_cpl_fifo` (two single-port RAM macros) | 2,307 | 310.4 / 56.1 | 681.6 / 22.0 |
-| `hf_cmd_axi` | 5,772 | 222.9 / 62.7 | 639.8 / 19.1 |
-| `hf_cmd_fifo` | 4,735 | 165.5 / 39.8 | 625.4 / 20.9 |
 | `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
 | `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
@@ -229,80 +226,41 @@ inside the block, and relies on the scoreboard.
 The full-size netlist is timed by `make synth`, which prints the worst setup
 slack and the failing endpoints of each path group, one group per update
 unit and one for the lookup pipeline, named by the unit of the capturing
-register. The groups of the current RTL are given below. The update units
-meet under a boundary rule (architecture, Boundaries between update units),
-and the groups that still fail are listed with their paths in the known
-issues (`timing.full_setup`).
+register. The groups of the current RTL are given below. The scrubber's
+repair queue misses by far (from a pending scrub request through the check
+that a grant's repair entry still names its word, into `repair_q`), and
+synthesis then relaxes the whole clock, so every other group is worse than
+on the branches that changed them alone. The best figure of this round was
+-79.4 ps over 379 endpoints, on the push engine and FIFO changes before the
+error log change. The failing paths are listed in the known issues
+(`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `push_engine` | -79.4 | 22 |
-| `planner_plan` | -76.8 | 65 |
-| `allocators` | -69.2 | 215 |
-| `planner_port` | -49.7 | 19 |
-| `scrubber` | -39.1 | 27 |
-| `write_queues` | -37.1 | 30 |
-| `planner_front` | -9.4 | 1 |
-| `planner_split` | 7.2 | 0 |
-| `lookup` | 24.3 | 0 |
-| `sched_entry` | 65.0 | 0 |
-| `planner_meta` | 66.1 | 0 |
-| `arrays` | 73.2 | 0 |
-| `sched_header` | 88.0 | 0 |
-| `cmd_window` | 94.6 | 0 |
-| `registers` | 117.2 | 0 |
-| `sequencer` | 141.4 | 0 |
-| `sched_bucket` | 165.8 | 0 |
-| `errlog` | 177.4 | 0 |
-| `sched_group` | 185.7 | 0 |
-| `cpl_fifo` | 212.5 | 0 |
-| `sched_nexthop` | 219.0 | 0 |
-| `outputs` | 746.3 | 0 |
-| `planner_port` | -103.9 | 6 |
-| `allocators` | -103.1 | 547 |
-| `planner_plan` | -58.3 | 84 |
-| `planner_meta` | -3.8 | 1 |
-| `sched_entry` | -2.4 | 9 |
-| `push_engine` | 0.1 | 0 |
-| `planner_split` | 0.7 | 0 |
-| `cpl_fifo` | 3.5 | 0 |
-| `sequencer` | 10.0 | 0 |
-| `planner_front` | 19.9 | 0 |
-| `cmd_window` | 24.7 | 0 |
-| `write_queues` | 28.7 | 0 |
-| `scrubber` | 44.9 | 0 |
-| `sched_group` | 57.6 | 0 |
-| `sched_header` | 67.9 | 0 |
-| `arrays` | 84.5 | 0 |
-| `registers` | 110.7 | 0 |
-| `lookup` | 128.1 | 0 |
-| `sched_bucket` | 129.0 | 0 |
-| `errlog` | 165.3 | 0 |
-| `sched_nexthop` | 221.2 | 0 |
-| `outputs` | 775.4 | 0 |
-| `push_engine` | -120.8 | 216 |
-| `planner_plan` | -104.1 | 80 |
-| `planner_port` | -103.3 | 20 |
-| `sched_entry` | -65.8 | 19 |
-| `planner_front` | -31.5 | 7 |
-| `allocators` | -28.7 | 112 |
-| `planner_meta` | -22.4 | 6 |
-| `scrubber` | -19.4 | 2 |
-| `write_queues` | -7.6 | 5 |
-| `arrays` | 31.0 | 0 |
-| `planner_split` | 49.8 | 0 |
-| `cpl_fifo` | 64.8 | 0 |
-| `registers` | 80.2 | 0 |
-| `cmd_window` | 86.5 | 0 |
-| `sched_header` | 91.9 | 0 |
-| `sched_group` | 96.8 | 0 |
-| `sequencer` | 126.9 | 0 |
-| `sched_bucket` | 127.3 | 0 |
-| `lookup` | 131.7 | 0 |
-| `sched_nexthop` | 209.6 | 0 |
-| `errlog` | 270.0 | 0 |
-| `outputs` | 725.9 | 0 |
+| `scrubber` | -374.4 | 1,768 |
+| `planner_plan` | -206.6 | 154 |
+| `planner_port` | -184.8 | 23 |
+| `allocators` | -167.2 | 2,184 |
+| `push_engine` | -154.2 | 38 |
+| `arrays` | -144.5 | 543 |
+| `planner_front` | -140.2 | 346 |
+| `sequencer` | -113.1 | 10 |
+| `write_queues` | -95.3 | 18 |
+| `planner_split` | -93.8 | 9 |
+| `sched_entry` | -51.3 | 23 |
+| `planner_meta` | -49.2 | 34 |
+| `cpl_fifo` | -44.6 | 1 |
+| `registers` | -16.2 | 5 |
+| `sched_group` | -12.2 | 16 |
+| `sched_nexthop` | -3.7 | 6 |
+| `cmd_window` | -3.3 | 2 |
+| `sched_bucket` | 25.2 | 0 |
+| `sched_header` | 36.7 | 0 |
+| `lookup` | 81.2 | 0 |
+| `errlog` | 185.7 | 0 |
+| `outputs` | 786.1 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
+
 
 Tests that fail, targets missed and features not yet built are listed, each
 with its reason, in `dv/known_issues.list`.
