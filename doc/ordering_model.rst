@@ -250,29 +250,14 @@ can be granted.
 4 Results
 =========
 
-The message model rows below were measured by one run of ``make model`` with
-two verifier threads. The time is the verifier run, which includes the
-liveness pass where the model has one, and does not include the C compile,
-which takes about 40 s for the message model. The machine was shared, with a
-load average of about 35 on eight cores. That run of ``make model`` took
-1,036 s (17.3 minutes) with the compiles, and every run in it stayed within
-its five-minute limit.
-
-The pipeline model was changed afterwards for the registered hazard check
-and head eligibility, and its rows are from runs of its own make targets
-with two verifier threads, at a load average of 50 to 70 on eight cores. At
-that load the full pipeline run reached 442 s, of which 100 s were processor
-time, and passed only with the limit raised, because ``make model-pipe``
-stopped it at 300 s in its liveness pass. Its state count is 2% above the
-310,866 states of the model before the change, which took 99 s at a load
-average of 35.
-
-The latency run moved from 3 to 4 cycles with the read port's response head
-register. Its row is from one run of ``make model-pipe-latency4`` with its
-limit and two verifier threads, at a load average of 31, which passed in
-67 s. An earlier run with one thread beside a synthesis run took 534 s. The
-full run and the variants were not run again, because the change touches
-only the latency run's setting.
+The rows below were measured by one run of ``make model`` with two verifier
+threads, after the read port's response head register moved the latency run
+from 3 to 4 cycles. The time is the verifier run, which includes the
+liveness pass where the model has one, and does not include the C compile.
+The machine was shared, with a load average of about 20 on eight cores, and
+every run stayed within its five-minute limit. The states, rules and steps
+of the variant rows are from the run before the latency change. In this run
+every variant failed again with the same error.
 
 The runs are given in the following table. A variant is named by the switch
 that it sets to false, and its steps are the rules fired in its
@@ -281,8 +266,8 @@ counterexample.
 ========================================  ==========  ============  =====  ========
 Run                                       States      Rules fired   Time   Steps
 ========================================  ==========  ============  =====  ========
-message model                             2,511,964   10,644,518    249 s  no error
-pipeline model                            315,893     2,250,900     442 s  no error
+message model                             2,511,964   10,644,518    151 s  no error
+pipeline model                            315,893     2,250,900     79 s   no error
 pipeline, read latency 4, safety only     1,164,925   7,304,068     67 s   no error
 message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
 message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10

@@ -103,34 +103,24 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
+| /24 insert with a new level-24 chunk | 400 cycles | 50 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
-| /24 insert with a new level-24 chunk | 400 cycles | 47 cycles | `make test` (`meas_insert24`) |
-| The same, one bank of every level hammered | 1,200 cycles | 506 cycles | `make test` (`meas_insert24_hammer`) |
-| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,444 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,728 cycles | long list in the simulator (`meas_default_change.full`) |
-| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 681 cycles | `make test` (`meas_change8`) |
-| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,350 cycles | long list in the simulator (`meas_change8.full`) |
-| /1 change at full size, and a /8 change in the same run (no target for /1 to /15; the specification gives an expected time) | none; expected 33,997 and 7,418 cycles | 37,210 and 7,345 cycles | long list in the simulator (`meas_change_short.full`) |
-| Single-entry modify, IPv4 /24 | 16 cycles each | 8.51 cycles | `make test` (`meas_modify_rate_short`) |
-| Single-entry modify, IPv4 /32 | 16 cycles each | 8.43 cycles | `make test` (`meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.92, 10.28, 12.45 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 13.32, 12.78 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 32,526 and 690 cycles | `make test` (`meas_change_short`) |
-| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 37,292 and 7,346 cycles (the /1 delete and add 32,917 and 32,871) | long list in the simulator (`meas_change_short.full`) |
-| Single-entry modify, IPv4 /24 | 16 cycles each | 8.31 cycles | `make test` (`meas_modify_rate_short`) |
-| Single-entry modify, IPv4 /32 | 16 cycles each | 8.47 cycles | `make test` (`meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.19, 9.23, 9.70 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.34, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 7.37, 7.42, 9.41 and 9.20, 12.50 cycles on the RTL before the registered boundaries; not run on the current RTL (known issues, `long.modify_rate_runs`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,497 cells (141,182 registers); worst setup slack -79.4 ps, 379 endpoints failing in 7 of 23 path groups (missed, table below) | `make synth` |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,963 cells (140,848 registers); worst setup slack -103.9 ps, 647 endpoints failing in 5 of 23 path groups (missed, table below) | `make synth` |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 649,646 cells (140,806 registers); worst setup slack -120.8 ps, 467 endpoints failing in 9 of 23 path groups (missed, table below) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter), 2 waived with their reasons (m28, m36); m14 moved to the command window's test with its file | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (586 s and 524 s in two runs with two jobs, before the scheduler starvation run joined it): the unit proofs, the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), and the contracts of the bank scheduler, banked RAM, completion FIFO and free map that those proofs take as given; the block runs, bounded to depth 16 and 20, are in `make formal-deep`; the planner's share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
-| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-3 safety run 182 s; 12 variants fail as expected | `make model` |
-| Formal proofs | every property proved | every run of `make formal` passes (686 s in the CI run of the current RTL, beside the other CI steps): the unit proofs, and the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order), with the block run bounded to depth 16; the planner's and the schedulers' share of the assumptions is not proved, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
-| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 249 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states, passing in 442 s on a loaded machine and so past the limit (known issues, `model.pipe_time`); read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
-| Line and branch coverage of the RTL | 90% each | 98.1% of lines (3,543 of 3,613) and 93.1% of branches (19,369 of 20,796) over 96 Verilator runs in the reduced configuration; test plan cover point bins 99.4% (623 of 627); `random_hammer` fails in Verilator (known issues) | `make coverage` |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,450 cycles | `make test` (`meas_default_change`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,729 cycles | long list in the simulator (`meas_default_change.full`) |
+| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 673 cycles | `make test` (`meas_change8`) |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,345 cycles | long list in the simulator (`meas_change8.full`) |
+| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 32,583 and 656 cycles | `make test` (`meas_change_short`) |
+| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 37,346 and 7,346 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
+| /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget; 262,069 and 262,114 cycles for a modify and a delete on the RTL before the merge (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
+| Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.37 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.25, 11.65 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.21 and 9.22, 11.22 cycles, on the merged RTL before the last scheduler, push engine and scrubber commits | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 662,908 cells (140,451 registers); worst setup slack -374.4 ps, failing in 17 of 23 path groups, the scrubber worst (missed, table below); best figure of this round -79.4 ps before the error log change | `make synth` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
+| Formal proofs | every property proved | every run of `make formal` passes (781 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
+| Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 626 of 627 in that run, the missed IPv4 modify one bit past the width since driven by `bad_args` | `make coverage` |
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders, are given below. A row includes its
