@@ -115,7 +115,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.37 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.25, 11.65 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.21 and 9.22, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | simulator 36 of 36 passed; Verilator 103 of 120 passed and none failed, the rest not run by the end of this round (known issues, `sweep.partial`) | `make sweep` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 662,908 cells (140,451 registers); worst setup slack -374.4 ps, failing in 17 of 23 path groups, the scrubber worst (missed, table below); best figure of this round -79.4 ps before the error log change | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
