@@ -29,6 +29,8 @@ module hf_write_queue_formal
     output logic      full_o,
     output logic      head_valid_o,
     output hf_wq_op_t head_o,
+    output logic      next_valid_o,
+    output hf_wq_op_t next_o,
     output logic      hz_hit_o,
     output logic      head_eligible_o,
 
@@ -60,6 +62,8 @@ module hf_write_queue_formal
       .head_valid_o   (head_valid_o),
       .head_o         (head_o),
       .pop_i          (pop_i),
+      .next_valid_o   (next_valid_o),
+      .next_o         (next_o),
       .eligible_i     (eligible_i),
       .head_eligible_o(head_eligible_o),
       .hz_req_i       (hz_req_i),
@@ -208,6 +212,12 @@ module hf_write_queue_formal
   assign kind_kept = past_eligible_q && (ref_q[0].seq == past_head_q.seq) &&
       (ref_q[0].cls == past_head_q.cls) && (ref_q[0].array == past_head_q.array);
 
+  // The entry behind the head is offered when it shares the head's kind
+  logic ref_next_valid;
+
+  assign ref_next_valid = (ref_count_q > FILL_W'(1)) && (ref_q[1].seq == ref_q[0].seq) &&
+      (ref_q[1].cls == ref_q[0].cls) && (ref_q[1].array == ref_q[0].array);
+
   assign open_seq_o = open_seq_q;
   assign open_committed_o = open_committed_q;
   assign open_aborted_o = open_aborted_q;
@@ -269,10 +279,14 @@ module hf_write_queue_formal
       p_ordered : assert (ref_ordered);
       p_eligible_committed : assert (!head_eligible_o || (head_valid_o && ref_head_committed));
       p_eligible_kind : assert (!head_eligible_o || kind_kept);
+      p_next_valid : assert (next_valid_o == ref_next_valid);
+      p_next_op : assert (!next_valid_o || (next_o == ref_q[1]));
 
       // Internal state matches the reference
       p_count : assert (u_queue.count_q == ref_count_q);
       p_tail : assert (u_queue.wr_ptr_q == u_queue.rd_ptr_q + PTR_W'(ref_count_q));
+      p_head_reg : assert (!ref_valid[0] || (u_queue.head_q == ref_q[0]));
+      p_next_reg : assert (!ref_valid[1] || (u_queue.next_q == ref_q[1]));
       for (int i = 0; i < DEPTH; i++) begin
         assert (!ref_valid[i] || (u_queue.entry_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_q[i]));
         assert (u_queue.occupied_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_valid[i]);
@@ -285,6 +299,7 @@ module hf_write_queue_formal
       c_push_pop : cover ((ref_count_q == FILL_W'(DEPTH - 1)) && pop_i && push_i);
       c_hazard_push : cover (hz_hit_o && ref_hz_push && (ref_hazard == '0));
       c_eligible_kept : cover (head_eligible_o && (ref_q[0] != past_head_q));
+      c_next_pop : cover (next_valid_o && pop_i && push_i && (ref_count_q == FILL_W'(2)));
     end
   end
 `endif
@@ -314,6 +329,8 @@ module hf_write_queue_formal
   `HF_ASSERT(s_ordered, ref_ordered)
   `HF_ASSERT(s_eligible_committed, head_eligible_o |-> (head_valid_o && ref_head_committed))
   `HF_ASSERT(s_eligible_kind, head_eligible_o |-> kind_kept)
+  `HF_ASSERT(s_next_valid, next_valid_o == ref_next_valid)
+  `HF_ASSERT(s_next_op, next_valid_o |-> (next_o == ref_q[1]))
   `HF_ASSERT(s_count, u_queue.count_q == ref_count_q)
   `HF_ASSERT(s_tail, u_queue.wr_ptr_q == u_queue.rd_ptr_q + PTR_W'(ref_count_q))
 

@@ -23,6 +23,11 @@ module hf_write_queue
     output hf_wq_op_t head_o,
     input  logic      pop_i,
 
+    // Entry behind the head, offered only when it shares the head's command,
+    // class and array
+    output logic      next_valid_o,
+    output hf_wq_op_t next_o,
+
     // Head eligibility from the sequencer, registered for the schedulers
     input  logic eligible_i,
     output logic head_eligible_o,
@@ -128,66 +133,85 @@ module hf_write_queue
     end
   end
 
-  // The head op is held in a register of its own, loaded ahead of each pop,
-  // so that the read mux of the entries ends at a register instead of running
-  // into the bank schedulers.
+  // The head op and the op behind it are held in registers of their own,
+  // loaded ahead of each pop, so that the read muxes of the entries end at a
+  // register instead of running into the bank schedulers.
   hf_wq_op_t             head_q;
   hf_wq_op_t             head_d;
+  hf_wq_op_t             head_pop;
+  hf_wq_op_t             head_hold;
+  hf_wq_op_t             next_q;
+  hf_wq_op_t             next_d;
+  hf_wq_op_t             next_pop;
+  hf_wq_op_t             next_hold;
   logic      [PTR_W-1:0] next_ptr;
+  logic      [PTR_W-1:0] after_ptr;
 
-  assign next_ptr = rd_ptr_q + 1'b1;
+  assign next_ptr  = rd_ptr_q + 1'b1;
+  assign after_ptr = rd_ptr_q + PTR_W'(2);
 
-  // Kept slots run on from the read pointer, so a push lands at the head slot
-  // exactly when that slot is not kept. The push op is taken there whether
-  // or not it is pushed, because the head of an empty queue is never read,
-  // and the late push valid then stays out of the head load.
-  always_comb begin
-    if (pop_i) begin
-      head_d = kept[next_ptr] ? entry_q[next_ptr] : push_op_i;
-    end else begin
-      head_d = kept[rd_ptr_q] ? head_q : push_op_i;
-    end
-  end
+  // Kept slots run on from the read pointer, so a push lands at the head or
+  // next slot exactly when that slot is the first one not kept. The push op
+  // is taken there whether or not it is pushed, because a slot past the
+  // count is never read, and the late push valid then stays out of the load.
+  assign head_pop  = kept[next_ptr] ? entry_q[next_ptr] : push_op_i;
+  assign head_hold = kept[rd_ptr_q] ? head_q : push_op_i;
+  assign next_pop  = kept[after_ptr] ? entry_q[after_ptr] : push_op_i;
+  assign next_hold = kept[next_ptr] ? next_q : push_op_i;
+  assign head_d    = pop_i ? head_pop : head_hold;
+  assign next_d    = pop_i ? next_pop : next_hold;
 
   always_ff @(posedge clk_i) begin
     head_q <= head_d;
+    next_q <= next_d;
   end
 
   assign head_o = head_q;
+  assign next_o = next_q;
 
   // ===========================================================================
   // Full and head eligibility
   // ===========================================================================
 
-  // All three leave the queue from flops. The full and valid flags are the
+  // All of them leave the queue from flops. The full and valid flags are the
   // count's own compares moved ahead of the register, so they are exact in
   // every cycle.
   logic full_q;
   logic valid_q;
   logic eligible_q;
+  logic next_valid_q;
   logic head_same;
+  logic next_same_pop;
+  logic next_same_hold;
 
   // The sequencer's eligibility of an op depends only on its command, class
   // and array, so a new head of the same kind keeps it across a pop. Any
   // other new head waits one cycle for its own.
   assign head_same = (head_d.seq == head_q.seq) && (head_d.cls == head_q.cls) &&
       (head_d.array == head_q.array);
+  assign next_same_pop = (next_pop.seq == head_pop.seq) && (next_pop.cls == head_pop.cls) &&
+      (next_pop.array == head_pop.array);
+  assign next_same_hold = (next_hold.seq == head_hold.seq) && (next_hold.cls == head_hold.cls) &&
+      (next_hold.array == head_hold.array);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      full_q     <= 1'b0;
-      valid_q    <= 1'b0;
-      eligible_q <= 1'b0;
+      full_q       <= 1'b0;
+      valid_q      <= 1'b0;
+      eligible_q   <= 1'b0;
+      next_valid_q <= 1'b0;
     end else begin
-      full_q     <= (count_d == FILL_W'(DEPTH));
-      valid_q    <= (count_d != '0);
-      eligible_q <= eligible_i && (!pop_i || head_same) && (count_d != '0);
+      full_q       <= (count_d == FILL_W'(DEPTH));
+      valid_q      <= (count_d != '0);
+      eligible_q   <= eligible_i && (!pop_i || head_same) && (count_d != '0);
+      next_valid_q <= (count_d > FILL_W'(1)) && (pop_i ? next_same_pop : next_same_hold);
     end
   end
 
   assign full_o          = full_q;
   assign head_valid_o    = valid_q;
   assign head_eligible_o = eligible_q;
+  assign next_valid_o    = next_valid_q;
 
   // ===========================================================================
   // Hazard CAM
@@ -274,6 +298,7 @@ module hf_write_queue
 `endif
 
   `HF_ASSERT_STATIC(a_depth_pow2, DEPTH == (1 << PTR_W))
+  `HF_ASSERT_STATIC(a_depth_next, DEPTH >= 4)
   `HF_ASSERT(a_no_push_full, push_i |-> !full_o)
   `HF_ASSERT(a_no_pop_empty, pop_i |-> head_valid_o)
   `HF_ASSERT(a_abort_tail_only, abort_i |-> abort_is_tail)
@@ -284,6 +309,11 @@ module hf_write_queue
   `HF_ASSERT(a_tail_rewind, tail_ptr == (wr_ptr_q - PTR_W'(abort_count)))
   `HF_ASSERT(a_kept_count, kept_count == (count_q - abort_count))
   `HF_ASSERT(a_head_copy, head_valid_o |-> (head_q == entry_q[rd_ptr_q]))
+  `HF_ASSERT(a_next_copy, next_valid_o |-> (next_q == entry_q[next_ptr]))
+  `HF_ASSERT(a_next_queued, next_valid_o |-> (count_q > FILL_W'(1)))
+  `HF_ASSERT(
+      a_next_same,
+      next_valid_o |-> (next_q.seq == head_q.seq) && (next_q.cls == head_q.cls) && (next_q.array == head_q.array))
   `HF_ASSERT(a_occupied_span, occupied_q == occupied_span)
   `HF_ASSERT(a_full_exact, full_o == (count_q == FILL_W'(DEPTH)))
   `HF_ASSERT(a_valid_exact, head_valid_o == (count_q != '0))
