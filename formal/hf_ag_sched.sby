@@ -5,12 +5,14 @@
 prove
 idle
 starve
+hammer
 cover
 
 [options]
 prove: mode prove
 idle: mode prove
 starve: mode prove
+hammer: mode prove
 cover: mode cover
 cover: depth 16
 
@@ -18,6 +20,7 @@ cover: depth 16
 prove: abc pdr
 idle: abc pdr
 starve: abc pdr
+hammer: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
@@ -26,6 +29,8 @@ cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_ag_sched_for
 idle: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
 # The idle proof with scrubs left free while the head waits
 starve: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -DHF_SCHED_STARVE -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
+# Idle slots of one hammered bank, with reads of other banks streaming
+hammer: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_SCHED_IDLE -DHF_SCHED_HAMMER -I. --top hf_ag_sched_formal hf_pkg.sv hf_bank_sched.sv hf_ag_sched_formal.sv
 prep -top hf_ag_sched_formal
 
 [files]

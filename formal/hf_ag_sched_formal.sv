@@ -9,18 +9,26 @@ module hf_ag_sched_formal
 #(
     // Cycles without a lookup that an eligible head may see before it is
     // performed, under any lookup pattern
-    parameter int unsigned IDLE_BOUND = 15
+    parameter int unsigned IDLE_BOUND = 15,
+    // Idle slots of a hammered bank that an eligible head in that bank may
+    // see before it is performed, and the least distance between the slots
+    parameter int unsigned SLOT_BOUND = 3,
+    parameter int unsigned SLOT_GAP   = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic              lk_req_i,
+    input logic [BANK_W-1:0] hammer_bank_i,
     input logic [BANK_W-1:0] lk_bank_i,
 
     input logic                   op_valid_i,
     input hf_wq_op_t              op_i,
     input logic                   op_eligible_i,
     input logic      [WORD_W-1:0] op_code_i,
+    input logic                   op_next_valid_i,
+    input hf_wq_op_t              op_next_i,
+    input logic      [WORD_W-1:0] op_next_code_i,
 
     input logic       rd_valid_i,
     input hf_rd_req_t rd_req_i,
@@ -43,6 +51,8 @@ module hf_ag_sched_formal
   localparam hf_array_e ARRAY = ARR_ENT_L16;
   localparam int unsigned ROWS = 2;
   localparam int unsigned IDLE_W = $clog2(IDLE_BOUND + 2);
+  localparam int unsigned SLOT_W = $clog2(SLOT_BOUND + 2);
+  localparam int unsigned GAP_W = $clog2(SLOT_GAP + 1);
 
   // ===========================================================================
   // Unit
@@ -79,6 +89,9 @@ module hf_ag_sched_formal
       .op_eligible_i  (op_eligible_i),
       .op_code_i      (op_code_i),
       .op_done_o      (op_done),
+      .op_next_valid_i(op_next_valid_i),
+      .op_next_i      (op_next_i),
+      .op_next_code_i (op_next_code_i),
       .rd_valid_i     (rd_valid_i),
       .rd_req_i       (rd_req_i),
       .rd_next_valid_i(rd_next_valid_i),
@@ -136,6 +149,17 @@ module hf_ag_sched_formal
   hf_bank_acc_t              scrub_q;
   logic         [       2:0] gnt_pipe_q;
   logic         [IDLE_W-1:0] idle_seen_q;
+  logic                      next_held_q;
+  logic                      promoted_q;
+  hf_wq_op_t                 next_q;
+  logic         [WORD_W-1:0] next_code_q;
+  logic         [BANK_W-1:0] hammer_q;
+  logic                      slot;
+  logic         [ GAP_W-1:0] gap_q;
+  logic         [SLOT_W-1:0] slot_seen_q;
+
+  // Idle slot of the hammered bank
+  assign slot = !(lk_req_i && (lk_bank_i == hammer_bank_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,6 +178,13 @@ module hf_ag_sched_formal
       scrub_q      <= '0;
       gnt_pipe_q   <= '0;
       idle_seen_q  <= '0;
+      next_held_q  <= 1'b0;
+      promoted_q   <= 1'b0;
+      next_q       <= '0;
+      next_code_q  <= '0;
+      hammer_q     <= '0;
+      gap_q        <= '0;
+      slot_seen_q  <= '0;
     end else begin
       head_held_q  <= waiting;
       head_q       <= op_i;
@@ -169,6 +200,21 @@ module hf_ag_sched_formal
       scrub_held_q <= scrub_i.req && !scrub_gnt;
       scrub_q      <= scrub_i;
       gnt_pipe_q   <= {gnt_pipe_q[1:0], rd_gnt};
+      next_held_q  <= waiting && op_next_valid_i;
+      promoted_q   <= op_done && op_next_valid_i;
+      next_q       <= op_next_i;
+      next_code_q  <= op_next_code_i;
+      hammer_q     <= hammer_bank_i;
+      if (slot) begin
+        gap_q <= '0;
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      if (!waiting || (op_i.bank != hammer_bank_i)) begin
+        slot_seen_q <= '0;
+      end else if (slot && (slot_seen_q != '1)) begin
+        slot_seen_q <= slot_seen_q + 1'b1;
+      end
       if (!waiting) begin
         idle_seen_q <= '0;
       end else if (!lk_req_i && (idle_seen_q != '1)) begin
@@ -188,7 +234,20 @@ module hf_ag_sched_formal
   // way to that next read. Cleaning and scrub requests are held until
   // granted. Nothing is asked before the initialization sweep ends, and
   // every row lies in the array.
+  //
+  // The queue offers the entry behind the head only when it shares the
+  // head's command, class and array, keeps it while the head stays, and
+  // makes it the eligible head when the head is performed.
   logic env_ok;
+  logic next_ok;
+
+  assign next_ok = (!op_next_valid_i || (op_valid_i && (op_next_i.seq == op_i.seq) &&
+                                         (op_next_i.cls == op_i.cls) &&
+                                         (op_next_i.array == op_i.array))) &&
+      (!next_held_q || (op_next_valid_i && (op_next_i == next_q) &&
+                        (op_next_code_i == next_code_q))) &&
+      (!promoted_q || (head_mine && (op_i == next_q) && (op_code_i == next_code_q))) &&
+      (32'(op_next_i.row) < ROWS);
 
   assign env_ok = (!head_held_q || (head_mine && (op_i == head_q) && (op_code_i == head_code_q))) &&
       (!read_held_q || (read_mine && (rd_req_i == read_q))) &&
@@ -199,7 +258,7 @@ module hf_ag_sched_formal
       (init_done || !(op_valid_i || rd_valid_i || rd_next_valid_i || clean_i.req || scrub_i.req ||
                       lk_req_i)) &&
       (32'(op_i.row) < ROWS) && (32'(rd_req_i.row) < ROWS) && (32'(rd_next_req_i.row) < ROWS) &&
-      (32'(clean_i.row) < ROWS) && (32'(scrub_i.row) < ROWS);
+      (32'(clean_i.row) < ROWS) && (32'(scrub_i.row) < ROWS) && next_ok;
 
   // While an eligible head waits, the planner offers no new read of this
   // array and the scrubber no new word. A read outranks a queued head, so a
@@ -211,6 +270,17 @@ module hf_ag_sched_formal
   assign read_quiet_ok = !head_mine || ((!read_mine || read_held_q) &&
                                         !(rd_next_valid_i && (rd_next_req_i.array == ARRAY)));
   assign scrub_quiet_ok = !head_mine || !scrub_i.req || scrub_held_q;
+
+  // The hammer run: every lookup takes one bank, except in idle slots at
+  // least SLOT_GAP cycles apart. Reads of this array may stream in other
+  // banks while a head waits, but no new read of the hammered bank comes.
+  logic hammer_ok;
+
+  assign hammer_ok = (hammer_bank_i == hammer_q) &&
+      (!init_done || !slot || (!lk_req_i && (32'(gap_q) >= SLOT_GAP - 1))) &&
+      (!head_mine || ((!read_mine || read_held_q || (rd_req_i.bank != hammer_bank_i)) &&
+                      !(rd_next_valid_i && (rd_next_req_i.array == ARRAY) &&
+                        (rd_next_req_i.bank == hammer_bank_i))));
 
   // ===========================================================================
   // Properties
@@ -251,6 +321,12 @@ module hf_ag_sched_formal
 
   assign idle_ok = !waiting || (32'(idle_seen_q) < IDLE_BOUND);
 
+  // Under hammering, an eligible head in the hammered bank is performed by
+  // the SLOT_BOUND-th idle slot, whatever reads of other banks do
+  logic slot_ok;
+
+  assign slot_ok = !waiting || (32'(slot_seen_q) < SLOT_BOUND);
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -262,7 +338,9 @@ module hf_ag_sched_formal
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assume (env_ok);
-`ifdef HF_SCHED_IDLE
+`ifdef HF_SCHED_HAMMER
+      assume (hammer_ok);
+`elsif HF_SCHED_IDLE
       assume (read_quiet_ok);
 `ifndef HF_SCHED_STARVE
       assume (scrub_quiet_ok);
@@ -274,8 +352,13 @@ module hf_ag_sched_formal
   always_comb begin
     if (rst_ni) begin
 `ifdef HF_SCHED_IDLE
+`ifdef HF_SCHED_HAMMER
+      p_sched_slot : assert (slot_ok);
+      c_sched_slot : cover (waiting && (32'(slot_seen_q) == SLOT_BOUND - 1));
+`else
       p_sched_idle : assert (idle_ok);
       c_sched_idle : cover (waiting && (32'(idle_seen_q) == IDLE_BOUND - 1));
+`endif
 `else
       p_sched_done : assert (done_ok);
       p_sched_read : assert (read_ok);

@@ -18,6 +18,9 @@ module hf_ag_sched_formal_tb;
   hf_wq_op_t                      op;
   logic                           op_eligible;
   logic         [     WORD_W-1:0] op_code;
+  logic                           op_next_valid;
+  hf_wq_op_t                      op_next;
+  logic         [     WORD_W-1:0] op_next_code;
   logic                           rd_valid;
   hf_rd_req_t                     rd_req;
   logic                           rd_next_valid;
@@ -32,6 +35,8 @@ module hf_ag_sched_formal_tb;
   int unsigned                    done = 0;
   int unsigned                    partial = 0;
   int unsigned                    reads = 0;
+  int unsigned                    back_to_back = 0;
+  logic                           popped_last = 1'b0;
   int unsigned                    longest = 0;
   int unsigned                    wait_run = 0;
   logic                           popped = 1'b0;
@@ -46,10 +51,14 @@ module hf_ag_sched_formal_tb;
       .rst_ni         (rst_n),
       .lk_req_i       (lk_req),
       .lk_bank_i      (lk_bank),
+      .hammer_bank_i  (hammer_bank),
       .op_valid_i     (op_valid),
       .op_i           (op),
       .op_eligible_i  (op_eligible),
       .op_code_i      (op_code),
+      .op_next_valid_i(op_next_valid),
+      .op_next_i      (op_next),
+      .op_next_code_i (op_next_code),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -95,7 +104,12 @@ module hf_ag_sched_formal_tb;
     if (op_valid && op_eligible && (op.array != ARR_ENT_L16) && ($urandom_range(3) == 0)) begin
       popped = 1'b1;
     end
-    if (!op_valid || popped) begin
+    if (popped && op_next_valid) begin
+      op            = op_next;
+      op_code       = op_next_code;
+      op_next_valid = 1'b0;
+    end else if (!op_valid || popped) begin
+      op_next_valid = 1'b0;
       op_valid    = u_harness.init_done && ($urandom_range(3) == 0);
       op          = '0;
       op.array    = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
@@ -107,6 +121,18 @@ module hf_ag_sched_formal_tb;
       op_eligible = 1'b0;
     end
     waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
+
+    // The queue offers a further op of the head's command, class and array,
+    // often in the hammered bank
+    if (op_valid && !op_next_valid && ($urandom_range(1) == 0)) begin
+      op_next_valid = 1'b1;
+      op_next       = op;
+      op_next.bank  = ($urandom_range(1) == 0) ? hammer_bank : BANK_W'($urandom);
+      op_next.row   = ROW_W'($urandom_range(1));
+      op_next.lanes = ($urandom_range(1) == 0) ? '1 : LANES'($urandom);
+      op_next.data  = WORD_DATA_W'({$urandom, $urandom, $urandom});
+      op_next_code  = WORD_W'({$urandom, $urandom, $urandom, $urandom});
+    end
 
     // A read of another array is granted by that array's scheduler
     if (rd_valid && (rd_req.array != ARR_ENT_L16) && ($urandom_range(1) == 0)) begin
@@ -160,6 +186,9 @@ module hf_ag_sched_formal_tb;
     hammer_bank   = '0;
     op            = '0;
     op_code       = '0;
+    op_next_valid = 1'b0;
+    op_next       = '0;
+    op_next_code  = '0;
     rd_req        = '0;
     lk_req        = 1'b0;
     lk_bank       = '0;
@@ -182,6 +211,8 @@ module hf_ag_sched_formal_tb;
       done += int'(rst_n && popped);
       partial += int'(rst_n && popped && !(&op.lanes));
       reads += int'(rst_n && granted);
+      back_to_back += int'(rst_n && popped && popped_last);
+      popped_last = popped;
       if (u_harness.waiting) begin
         wait_run++;
         longest = (wait_run > longest) ? wait_run : longest;
@@ -192,9 +223,9 @@ module hf_ag_sched_formal_tb;
       #1;
       drive();
     end
-    $display("scheduler harness: %0d heads performed (%0d partial), %0d reads, longest wait %0d",
-             done, partial, reads, longest);
-    if (partial == 0 || reads == 0) begin
+    $display("scheduler harness: %0d heads performed (%0d partial, %0d right after another), %0d reads, longest wait %0d",
+             done, partial, back_to_back, reads, longest);
+    if (partial == 0 || reads == 0 || back_to_back == 0) begin
       $error("stimulus missed a case");
     end
     $finish;

@@ -29,6 +29,8 @@ module hf_array
     input  hf_wq_op_t op_i,
     input  logic      op_eligible_i,
     output logic      op_done_o,
+    input  logic      op_next_valid_i,
+    input  hf_wq_op_t op_next_i,
 
     // Planner reads
     input  logic       rd_valid_i,
@@ -71,6 +73,7 @@ module hf_array
   // ===========================================================================
 
   logic [CODE_W-1:0] op_code;
+  logic [CODE_W-1:0] op_next_code;
   logic [CODE_W-1:0] clean_code;
   logic [DATA_W-1:0] merge_data;
   logic [CODE_W-1:0] merge_code;
@@ -85,6 +88,13 @@ module hf_array
   ) u_op_enc (
       .data_i(op_i.data[DATA_W-1:0]),
       .code_o(op_code)
+  );
+
+  hf_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_op_next_enc (
+      .data_i(op_next_i.data[DATA_W-1:0]),
+      .code_o(op_next_code)
   );
 
   hf_secded_enc #(
@@ -137,6 +147,9 @@ module hf_array
       .op_eligible_i  (op_eligible_i),
       .op_code_i      (op_code),
       .op_done_o      (op_done_o),
+      .op_next_valid_i(op_next_valid_i),
+      .op_next_i      (op_next_i),
+      .op_next_code_i (op_next_code),
       .rd_valid_i     (rd_valid_i),
       .rd_req_i       (rd_req_i),
       .rd_next_valid_i(rd_next_valid_i),

@@ -32,6 +32,13 @@ module hf_bank_sched
     input  logic      [CODE_W-1:0] op_code_i,
     output logic                   op_done_o,
 
+    // Entry behind the head, when it shares the head's command, class and array
+    input logic                   op_next_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hf_wq_op_t              op_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [CODE_W-1:0] op_next_code_i,
+
     // Planner reads
     input  logic       rd_valid_i,
     input  hf_rd_req_t rd_req_i,
@@ -174,12 +181,16 @@ module hf_bank_sched
   // Candidates were chosen last cycle. The second one shares a bank with the
   // first only behind a speculative read, so one compare against the lookup
   // bank each is enough. The head's array comes from a register of the port.
-  cand_t       cand_q    [2];
-  logic  [1:0] cand_live;
-  logic        rd_mine;
-  logic        use0;
-  logic        use1;
-  cand_t       grant;
+  cand_t              cand_q         [2];
+  logic  [       1:0] cand_live;
+  logic  [       1:0] cand_free;
+  logic               rd_mine;
+  logic               head_first;
+  logic               use0;
+  logic               use1;
+  cand_t              grant;
+  logic               lk_last_q;
+  logic  [BANK_W-1:0] lk_last_bank_q;
 
   assign rd_mine = rd_valid_i && (rd_req_i.array == ARRAY);
 
@@ -189,8 +200,31 @@ module hf_bank_sched
     end
   end
 
-  assign use0 = cand_live[0] && !(lk_req_i && (lk_bank_i == cand_q[0].bank));
-  assign use1 = !use0 && cand_live[1] && !(lk_req_i && (lk_bank_i == cand_q[1].bank));
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      cand_free[k] = !(lk_req_i && (lk_bank_i == cand_q[k].bank));
+    end
+  end
+
+  // A queue head in second place is granted ahead of the first candidate
+  // when the last lookup took the head's bank and not the other. Under
+  // hammering the first candidate's bank is free in every cycle, so without
+  // this the head could lose each idle slot of its bank to it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_last_q      <= 1'b0;
+      lk_last_bank_q <= '0;
+    end else begin
+      lk_last_q      <= lk_req_i;
+      lk_last_bank_q <= lk_bank_i;
+    end
+  end
+
+  assign head_first = cand_q[1].hot[REQ_OP] && lk_last_q &&
+      (lk_last_bank_q == cand_q[1].bank) && (lk_last_bank_q != cand_q[0].bank);
+
+  assign use0 = cand_live[0] && cand_free[0] && !(head_first && cand_live[1] && cand_free[1]);
+  assign use1 = !use0 && cand_live[1] && cand_free[1];
 
   always_comb begin
     grant       = use0 ? cand_q[0] : cand_q[1];
@@ -376,6 +410,8 @@ module hf_bank_sched
 
   logic                             op_mine;
   logic                             op_full;
+  logic                             op_next_mine;
+  logic                             op_next_full;
   logic                             rmw_ends;
   logic [REQ_CODES-1:0]             req_base;
   logic [REQ_CODES-1:0][BANK_W-1:0] req_bank;
@@ -383,8 +419,10 @@ module hf_bank_sched
   logic [REQ_CODES-1:0]             req_we;
   logic [REQ_CODES-1:0][CODE_W-1:0] req_wdata;
 
-  assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);
-  assign op_full  = (LANES == 1) || (&op_i.lanes);
+  assign op_mine = op_valid_i && op_eligible_i && (op_i.array == ARRAY);
+  assign op_full = (LANES == 1) || (&op_i.lanes);
+  assign op_next_mine = op_mine && op_next_valid_i;
+  assign op_next_full = (LANES == 1) || (&op_next_i.lanes);
   assign rmw_ends = scrub_clean;
 
   // The level-16 sweep reads a bank only in cycles that no update access
@@ -454,6 +492,7 @@ module hf_bank_sched
   logic                                 next_spec;
   logic [NUM_HYP-1:0][1:0][NUM_REQ-1:0] hyp_pick;
   logic [NUM_HYP-1:0]                   hyp_read_next;
+  logic [NUM_HYP-1:0]                   hyp_op_next;
 
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
   assign next_spec = next_mine && rd_valid_i && !rd_mine;
@@ -467,6 +506,9 @@ module hf_bank_sched
     logic                             rmw_busy;
     logic [   BANK_W-1:0]             rmw_bank;
     logic [    ROW_W-1:0]             rmw_row;
+    logic                             op_whole;
+    logic [   BANK_W-1:0]             op_bank;
+    logic [    ROW_W-1:0]             op_row;
     logic [REQ_CODES-1:0]             avail;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
     logic [   BANK_W-1:0]             first_bank;
@@ -498,10 +540,14 @@ module hf_bank_sched
         rmw_row  = taken_row;
       end
 
-      // A granted request still shows on its inputs this cycle
+      // A granted request still shows on its inputs this cycle. A head
+      // performed in this cycle leaves its queue, and the entry behind it
+      // takes its place.
       avail = req_base;
       bank = req_bank;
       hyp_read_next[h] = 1'b0;
+      hyp_op_next[h] = taken_valid &&
+          ((taken_hot[REQ_OP] && taken_we) || (taken_hot[REQ_RMW_WRITE] && rmw_q.is_op));
       if (taken_valid) begin
         avail[NUM_REQ-1:0] = avail[NUM_REQ-1:0] & ~taken_hot;
         if (taken_hot[REQ_READ]) begin
@@ -509,6 +555,17 @@ module hf_bank_sched
           bank[REQ_READ]   = rd_next_req_i.bank;
           hyp_read_next[h] = 1'b1;
         end
+      end
+
+      op_whole = op_full;
+      op_bank  = op_i.bank;
+      op_row   = op_i.row;
+      if (hyp_op_next[h]) begin
+        avail[REQ_OP] = op_next_mine;
+        bank[REQ_OP]  = op_next_i.bank;
+        op_whole      = op_next_full;
+        op_bank       = op_next_i.bank;
+        op_row        = op_next_i.row;
       end
       if (next_spec) begin
         avail[REQ_READ]  = 1'b1;
@@ -518,7 +575,7 @@ module hf_bank_sched
 
       // Hold writes to the word under read-modify-write, and further RMW reads
       if (rmw_busy) begin
-        if (!op_full || ((req_bank[REQ_OP] == rmw_bank) && (req_row[REQ_OP] == rmw_row))) begin
+        if (!op_whole || ((op_bank == rmw_bank) && (op_row == rmw_row))) begin
           avail[REQ_OP] = 1'b0;
         end
         if ((req_bank[REQ_CLEAN] == rmw_bank) && (req_row[REQ_CLEAN] == rmw_row)) begin
@@ -559,14 +616,18 @@ module hf_bank_sched
   always_comb begin
     logic [1:0][NUM_REQ-1:0] pick;
     logic                    read_next;
+    logic                    op_next;
     pick      = hyp_pick[0];
     read_next = hyp_read_next[0];
+    op_next   = hyp_op_next[0];
     if (use0) begin
       pick      = hyp_pick[1];
       read_next = hyp_read_next[1];
+      op_next   = hyp_op_next[1];
     end else if (use1) begin
       pick      = hyp_pick[2];
       read_next = hyp_read_next[2];
+      op_next   = hyp_op_next[2];
     end
     for (int k = 0; k < 2; k++) begin
       logic [       2:0] src;
@@ -586,6 +647,16 @@ module hf_bank_sched
         we    = we | (pick[k][r] && req_we[r]);
         wdata = wdata | (pick[k][r] ? req_wdata[r] : '0);
       end
+      if (pick[k][REQ_READ] && read_next) begin
+        bank = rd_next_req_i.bank;
+        row  = rd_next_req_i.row;
+      end
+      if (pick[k][REQ_OP] && op_next) begin
+        bank  = op_next_i.bank;
+        row   = op_next_i.row;
+        we    = op_next_full;
+        wdata = op_next_code_i;
+      end
       cand_d[k].valid    = (pick[k] != '0);
       cand_d[k].src      = req_e'(src);
       cand_d[k].hot      = pick[k];
@@ -595,10 +666,6 @@ module hf_bank_sched
       cand_d[k].row      = row;
       cand_d[k].we       = we;
       cand_d[k].wdata    = wdata;
-      if (pick[k][REQ_READ] && read_next) begin
-        cand_d[k].bank = rd_next_req_i.bank;
-        cand_d[k].row  = rd_next_req_i.row;
-      end
     end
   end
 

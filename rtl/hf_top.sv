@@ -163,6 +163,8 @@ module hf_top
   logic          [    NUM_WQ-1:0]       wq_full;
   logic          [    NUM_WQ-1:0]       wq_head_valid;
   hf_wq_op_t                            wq_head         [      NUM_WQ];
+  logic          [    NUM_WQ-1:0]       wq_next_valid;
+  hf_wq_op_t                            wq_next         [      NUM_WQ];
   logic          [    NUM_WQ-1:0]       wq_eligible;
   logic          [    NUM_WQ-1:0]       head_eligible;
   logic          [    NUM_WQ-1:0]       wq_pop;
@@ -455,6 +457,8 @@ module hf_top
         .head_valid_o   (wq_head_valid[q]),
         .head_o         (wq_head[q]),
         .pop_i          (wq_pop[q]),
+        .next_valid_o   (wq_next_valid[q]),
+        .next_o         (wq_next[q]),
         .eligible_i     (wq_eligible[q]),
         .head_eligible_o(head_eligible[q]),
         .hz_req_i       (hz_req),
@@ -628,6 +632,8 @@ module hf_top
         .op_i           (wq_head[l]),
         .op_eligible_i  (head_eligible[l]),
         .op_done_o      (sched_done[l]),
+        .op_next_valid_i(wq_next_valid[l]),
+        .op_next_i      (wq_next[l]),
         .rd_valid_i     (rd_valid),
         .rd_req_i       (rd_req),
         .rd_next_valid_i(rd_next_valid),
@@ -673,6 +679,8 @@ module hf_top
         .op_i           (wq_head[l]),
         .op_eligible_i  (head_eligible[l]),
         .op_done_o      (sched_done[S]),
+        .op_next_valid_i(wq_next_valid[l]),
+        .op_next_i      (wq_next[l]),
         .rd_valid_i     (rd_valid),
         .rd_req_i       (rd_req),
         .rd_next_valid_i(rd_next_valid),
@@ -715,6 +723,8 @@ module hf_top
       .op_i           (wq_head[WQ_SHARED]),
       .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_NH]),
+      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
+      .op_next_i      (wq_next[WQ_SHARED]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -756,6 +766,8 @@ module hf_top
       .op_i           (wq_head[WQ_SHARED]),
       .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_GROUP]),
+      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
+      .op_next_i      (wq_next[WQ_SHARED]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -797,6 +809,8 @@ module hf_top
       .op_i           (wq_head[WQ_SHARED]),
       .op_eligible_i  (head_eligible[WQ_SHARED]),
       .op_done_o      (sched_done[SCHED_BUCKET]),
+      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
+      .op_next_i      (wq_next[WQ_SHARED]),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
       .rd_next_valid_i(rd_next_valid),

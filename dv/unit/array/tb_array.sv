@@ -103,6 +103,8 @@ module tb_array;
   logic [NUM_WQ-1:0] wq_full;
   logic [NUM_WQ-1:0] head_valid;
   hf_wq_op_t head[NUM_WQ];
+  logic [NUM_WQ-1:0] next_valid;
+  hf_wq_op_t next[NUM_WQ];
   logic [NUM_WQ-1:0] eligible;
   logic [NUM_WQ-1:0] head_eligible;
   logic [NUM_WQ-1:0] pop;
@@ -170,6 +172,8 @@ module tb_array;
           .head_valid_o(head_valid[q]),
           .head_o      (head[q]),
           .pop_i       (pop[q]),
+          .next_valid_o(next_valid[q]),
+          .next_o      (next[q]),
           .eligible_i  (eligible[q]),
           .head_eligible_o(head_eligible[q]),
           .hz_req_i    (hz_req),
@@ -179,6 +183,8 @@ module tb_array;
       assign wq_full[q] = 1'b0;
       assign head_valid[q] = 1'b0;
       assign head[q] = '0;
+      assign next_valid[q] = 1'b0;
+      assign next[q] = '0;
       assign head_eligible[q] = 1'b0;
       assign hz_hit[q] = 1'b0;
     end
@@ -239,6 +245,8 @@ module tb_array;
       .op_i          (head[Q_LEVEL]),
       .op_eligible_i (head_eligible[Q_LEVEL]),
       .op_done_o     (done[0]),
+      .op_next_valid_i(next_valid[Q_LEVEL]),
+      .op_next_i     (next[Q_LEVEL]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -279,6 +287,8 @@ module tb_array;
       .op_i          (head[Q_LEVEL]),
       .op_eligible_i (head_eligible[Q_LEVEL]),
       .op_done_o     (done[1]),
+      .op_next_valid_i(next_valid[Q_LEVEL]),
+      .op_next_i     (next[Q_LEVEL]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -319,6 +329,8 @@ module tb_array;
       .op_i          (head[Q_SHARED]),
       .op_eligible_i (head_eligible[Q_SHARED]),
       .op_done_o     (done[2]),
+      .op_next_valid_i(next_valid[Q_SHARED]),
+      .op_next_i     (next[Q_SHARED]),
       .rd_valid_i    (rd_valid),
       .rd_req_i      (rd_req),
       .rd_next_valid_i(rd_next_valid),
@@ -574,6 +586,15 @@ module tb_array;
     return 1'b0;
   endfunction
 
+  function automatic bit next_expected(int unsigned fifo_ids[$]);
+    hf_wq_op_t first;
+    hf_wq_op_t second;
+    if (fifo_ids.size() < 2) return 1'b0;
+    first  = ops[fifo_ids[0]].op;
+    second = ops[fifo_ids[1]].op;
+    return first.seq == second.seq && first.cls == second.cls && first.array == second.array;
+  endfunction
+
   function automatic bit push_match(hf_wq_op_t op, hf_rd_req_t req);
     return op.array == req.array && op.bank == req.bank && op.row == req.row;
   endfunction
@@ -634,6 +655,19 @@ module tb_array;
                     "shared queue head differs from the model");
       end else begin
         expect_true(!head_valid[Q_SHARED], "shared queue has a head the model lacks");
+      end
+
+      // The entry behind each head is offered exactly when it shares the
+      // head's command, class and array
+      expect_true(next_valid[Q_LEVEL] == next_expected(level_fifo),
+                  "level queue next entry offer differs from the model");
+      expect_true(next_valid[Q_SHARED] == next_expected(shared_fifo),
+                  "shared queue next entry offer differs from the model");
+      if (next_valid[Q_LEVEL]) begin
+        expect_true(next[Q_LEVEL] == ops[level_fifo[1]].op, "level queue next entry differs");
+      end
+      if (next_valid[Q_SHARED]) begin
+        expect_true(next[Q_SHARED] == ops[shared_fifo[1]].op, "shared queue next entry differs");
       end
 
       // Hazard CAM against the model queues, with the op pushed this cycle
@@ -1264,6 +1298,94 @@ module tb_array;
   endtask
 
   // ===========================================================================
+  // Queued writes of one array
+  // ===========================================================================
+
+  // Whole-word writes of one command to one array are performed in
+  // consecutive cycles when no lookup takes their banks
+  task automatic back_to_back_case(ref int unsigned seq);
+    localparam int unsigned WRITES = 16;
+    hf_wq_op_t   op;
+    int unsigned first_id;
+    longint      span;
+    lookup_mode = 0;
+    first_id = ops.size();
+    for (int unsigned i = 0; i < WRITES; i++) begin
+      op = random_op(seq, WQ_LIVE, 1'b0);
+      op.array = ENT;
+      op.lanes = '1;
+      op.bank = BANK_W'(i);
+      op.row = ROW_W'(i / NUM_BANKS);
+      push_op(seq, op);
+    end
+    lifecycle(seq, 1'b1, 1'b0);
+    end_command(seq, ST_OK);
+    seq++;
+    wait_quiet();
+    span = ops[first_id+WRITES-1].perf_time - ops[first_id].perf_time;
+    $display("tb_array: %0d queued writes of one array performed over %0d cycles", WRITES,
+             span + 1);
+    expect_true(ops[first_id].op.array == ENT && span == longint'(WRITES - 1), $sformatf(
+                "%0d queued writes of one array took %0d cycles", WRITES, span + 1));
+  endtask
+
+  // With the entry array's bank hammered and a stream of reads of that
+  // array in other banks, a head in the hammered bank takes the bank's
+  // next idle slot
+  task automatic idle_slot_case(ref int unsigned seq);
+    localparam int unsigned READS = 800;
+    hf_rd_req_t  stream  [$];
+    hf_wq_op_t   op;
+    int unsigned id;
+    longint      eligible_time;
+    for (int unsigned i = 0; i < READS; i++) begin
+      hf_rd_req_t req;
+      req.array = ENT;
+      req.bank  = BANK_W'((HAMMER_BANK + 1 + i % (NUM_BANKS - 1)) % NUM_BANKS);
+      req.row   = ROW_W'($urandom_range(ENT_ROWS - 1));
+      stream.push_back(req);
+    end
+    lookup_mode = 2;
+    repeat (8) tick();
+    fork
+      begin
+        while (stream.size() != 0) begin
+          rd_valid      <= 1'b1;
+          rd_req        <= stream[0];
+          rd_next_valid <= (stream.size() > 1);
+          rd_next_req   <= (stream.size() > 1) ? stream[1] : '0;
+          tick();
+          if (|rd_gnt_q) void'(stream.pop_front());
+        end
+        rd_valid      <= 1'b0;
+        rd_next_valid <= 1'b0;
+      end
+      begin
+        repeat (20) tick();
+        op = random_op(seq, WQ_LIVE, 1'b0);
+        op.array = ENT;
+        op.lanes = '1;
+        op.bank = BANK_W'(HAMMER_BANK);
+        lifecycle(seq, 1'b1, 1'b0);
+        id = ops.size();
+        push_op(seq, op);
+        end_command(seq, ST_OK);
+        eligible_time = longint'(cycle);
+        seq++;
+        while (ops[id].perf_time < 0) tick();
+      end
+    join
+    lookup_mode = 0;
+    wait_quiet();
+    $display("tb_array: head in the hammered bank waited %0d cycles beside a read stream",
+             ops[id].perf_time - eligible_time);
+    expect_true(ops[id].op.bank == BANK_W'(HAMMER_BANK) &&
+                    ops[id].perf_time - eligible_time <= 128 + 8, $sformatf(
+                "head in the hammered bank waited %0d cycles beside a read stream",
+                ops[id].perf_time - eligible_time));
+  endtask
+
+  // ===========================================================================
   // Second write pass of an older command
   // ===========================================================================
 
@@ -1497,6 +1619,9 @@ module tb_array;
     late_pass_case(seq);
 
     read_stream_cases(seq);
+
+    back_to_back_case(seq);
+    idle_slot_case(seq);
 
     // Error correction cases
     lookup_mode = 1;
