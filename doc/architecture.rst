@@ -715,7 +715,10 @@ flops. The queue registers the sequencer's eligibility of its head, so a head
 is performed no earlier than the cycle after the sequencer finds it eligible.
 Across a pop, a new head of the same command, class and array keeps the
 registered eligibility, because the sequencer decides from those three
-alone, and any other new head waits a cycle for its own. An
+alone, and any other new head waits a cycle for its own. The queue also
+offers the operation behind its head, from a register of its own, when that
+operation has the head's command, class and array, so it is eligible
+whenever the head is. An
 operation carries its array, bank, row, lanes, data, sequence number and
 class. FRESH operations write chunks no lookup can reach yet, and LIVE
 operations write reachable state. The ordering rules are the following.
@@ -919,10 +922,14 @@ any arrays, and queued operations between them, are therefore granted in
 consecutive free bank cycles, and each granted read or head leaves the port
 or its queue in the cycle of its grant.
 
-A queued operation becomes a candidate only in the cycle after its queue
-shows it as the head, so after a pop the next head of the same queue waits
-one cycle, and one array performs queued operations at most every other
-cycle. A read or a cleaning write can use the cycle in between.
+An outcome that performs the queue head (a whole-word write, or the write
+half of the head's read-modify-write) takes the operation that the queue
+offers behind the head as its next candidate, in the same way as a granted
+read is followed by the next read. Queued writes of one command to one array
+are therefore performed in consecutive cycles whose lookups leave their banks
+free. An operation of another command, class or array becomes a candidate
+in the cycle after its queue shows it as the head, because the queue
+registers its eligibility first.
 
 The read grant rates below were measured by the array unit bench
 (``make test``, ``unit_array``) on the entry, header and next-hop arrays,
@@ -938,7 +945,15 @@ turn                                 per array
 ==================================== ========================= ==========
 
 Under hammering a bank is free of lookups in one cycle in 128, and every
-access to it waits for that idle slot. The update path makes progress only if
+access to it waits for that idle slot. The first candidate is granted
+whenever its bank is free, with one exception. When the second candidate is
+the queue head and the lookup of the previous cycle took the head's bank but
+not the first candidate's, the head is granted if its bank is now free, and
+the first candidate keeps its place for the next cycle. Without this rule a
+request whose bank is free in every cycle (a planner read in another bank)
+would take each idle slot of the head's bank in turn. The rule compares the
+candidates with a registered lookup bank, so it adds one gate to the grant
+path. The update path makes progress only if
 no access that a command waits on can lose the idle slot of its bank without
 end to a requester that asks again as soon as it is served. The scrub walk is
 such a requester, because it always has one read waiting and reaches every
@@ -959,7 +974,8 @@ because it ranks below the head and holds no read-modify-write.
 
 The bounds on progress follow from these rules. An access waiting for a
 hammered bank is granted at the bank's next idle slot unless a request of
-higher priority takes it. The longest chain of idle slots that pass without a
+higher priority in the same bank takes it, or a read-modify-write holds it
+back. The longest chain of idle slots that pass without a
 command access is four: a scrub read and its write-back, then the read and
 the write of a read-modify-write operation. Four slots take 512 cycles, and
 the planner's own steps between accesses, the 32-cycle drain before a
@@ -1070,10 +1086,11 @@ Same, hammered, 1,200 cycles    at most five accesses in hammered     under 700
                                 sweep of 2,048 rows in each of the    2,400 plus
                                 eight level-16 banks, header writes   2 cycles per
                                 and pushes through inheriting         inheriting
-                                children; the scheduler grants a      chunk of the
-                                queued write to one array every       largest
-                                other cycle, and each level has its   level
-                                own header array
+                                children; the scheduler grants        chunk of the
+                                queued writes of one command to one   largest
+                                array in consecutive free cycles,     level
+                                and each level has its own header
+                                array
 Single-entry modify, 16 cycles  walks of up to six younger            IPv4 /24
                                 commands overlap the plan of the      and /32
                                 oldest, one range read and one        about 8,
