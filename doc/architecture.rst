@@ -1018,8 +1018,11 @@ is not later than its own, so a report from a read between two events of the
 word is a new upset, and a new upset of the word is logged and repaired at
 once. A report waits at most one round of the arbiter and a hold lasts 64
 cycles, so compared stamps are always less than 128 cycles apart. A repair
-entry that was already loaded into the array's scrub request when its word
-was rewritten still runs, and its read reports like a walk read. A live
+entry is loaded only into the scrub request of its own array, which holds it
+until the grant, so the array's scrub grant issues the loaded entry from the
+entry's registered state without an address compare. A repair entry that was
+already loaded into the array's scrub request when its word was rewritten
+still runs, and its read reports like a walk read. A live
 double-bit error is left in place, so its record keeps filtering and the word
 is logged once. The FIFOs read each stored record once, so their reports are
 never compared with the last record. The scrubber sees no writes of the free

@@ -32,7 +32,6 @@ module hf_scrubber
     output logic         [   LOST_W-1:0] lost_count_o
 );
 
-  localparam int unsigned ERR_IDX_W = $clog2(NUM_ERR);
   localparam int unsigned SCHED_W = $clog2(NUM_SCHED);
   localparam int unsigned REPAIR_W = (REPAIR_DEPTH > 1) ? $clog2(REPAIR_DEPTH) : 1;
 
@@ -420,35 +419,36 @@ module hf_scrubber
   // Round-robin arbiter
   // ===========================================================================
 
-  logic [ERR_IDX_W-1:0] last_q;
-  logic [  NUM_ERR-1:0] above_last;
-  logic [ERR_IDX_W-1:0] pick;
-  logic                 pick_valid;
+  // Holders above the last grant
+  logic [NUM_ERR-1:0] above_q;
+  logic [NUM_ERR-1:0] above_d;
+  logic [NUM_ERR-1:0] upper;
+  logic [NUM_ERR-1:0] upper_below;
+  logic [NUM_ERR-1:0] valid_below;
+  logic               pick_valid;
+  logic               pick_upper;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_ERR; s++) begin
-      above_last[s] = (ERR_IDX_W'(s) > last_q);
-    end
-  end
+  assign upper = held_valid & above_q;
 
   // Lowest holder above the last grant, else the lowest holder
-  always_comb begin
-    pick = '0;
-    for (int s = NUM_ERR - 1; s >= 0; s--) begin
-      if (held_valid[s]) begin
-        pick = ERR_IDX_W'(s);
-      end
+  function automatic logic [NUM_ERR-1:0] any_below(logic [NUM_ERR-1:0] bits);
+    logic [NUM_ERR-1:0] span;
+    span = bits << 1;
+    for (int unsigned step = 1; step < NUM_ERR; step = step * 2) begin
+      span = span | (span << step);
     end
-    for (int s = NUM_ERR - 1; s >= 0; s--) begin
-      if (held_valid[s] && above_last[s]) begin
-        pick = ERR_IDX_W'(s);
-      end
-    end
-    pick_valid = |held_valid;
-    for (int unsigned s = 0; s < NUM_ERR; s++) begin
-      grant[s] = pick_valid && (pick == ERR_IDX_W'(s));
-    end
-  end
+    return span;
+  endfunction
+
+  assign upper_below = any_below(upper);
+  assign valid_below = any_below(held_valid);
+
+  assign pick_valid = |held_valid;
+  assign pick_upper = |upper;
+  assign grant = pick_upper ? (upper & ~upper_below) : (held_valid & ~valid_below);
+
+  // A holder lies above the grant when the granted set has a holder below it
+  assign above_d = pick_upper ? upper_below : valid_below;
 
   // One-hot select, so no index reaches past the last holder. A report
   // dropped in the cycle of its grant goes no further.
@@ -478,13 +478,13 @@ module hf_scrubber
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q       <= '0;
+      above_q      <= ~NUM_ERR'(1);
       cand_q       <= '0;
       cand_stale_q <= 1'b0;
       cand_stamp_q <= '0;
     end else begin
       if (pick_valid) begin
-        last_q       <= pick;
+        above_q      <= above_d;
         cand_q       <= picked;
         cand_q.valid <= !picked_drop;
         cand_stale_q <= picked_stale;
@@ -699,11 +699,10 @@ module hf_scrubber
   // ===========================================================================
 
   typedef struct packed {
-    logic                valid;
-    logic                repair;
-    logic [REPAIR_W-1:0] entry;
-    logic [BANK_W-1:0]   bank;
-    logic [ROW_W-1:0]    row;
+    logic              valid;
+    logic              repair;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
   } request_t;
 
   request_t                    request_q     [NUM_SCHED];
@@ -712,10 +711,26 @@ module hf_scrubber
   logic     [REPAIR_DEPTH-1:0] entry_loaded;
   logic     [REPAIR_DEPTH-1:0] entry_granted;
 
+  // Only the request of its own array can load an entry, and that request
+  // is held until granted, so a loaded entry always belongs to the pending
+  // request of its array. The grant then issues it from registered state
+  // alone. An entry that a rewrite has moved to the hold leaves its request
+  // to run as a plain scrub read.
   always_comb begin
-    entry_loaded  = '0;
-    entry_granted = '0;
-    walk_granted  = '0;
+    for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
+      entry_granted[e] = 1'b0;
+      for (int unsigned s = 0; s < NUM_SCHED; s++) begin
+        if (repair_q[e].sched == SCHED_W'(s)) begin
+          entry_granted[e] = scrub_gnt_i[s];
+        end
+      end
+      entry_granted[e] = entry_granted[e] && (repair_q[e].state == ENTRY_LOADED);
+    end
+  end
+
+  always_comb begin
+    entry_loaded = '0;
+    walk_granted = '0;
     for (int unsigned s = 0; s < NUM_SCHED; s++) begin
       logic                found;
       logic [REPAIR_W-1:0] entry;
@@ -723,19 +738,9 @@ module hf_scrubber
 
       request_d[s] = request_q[s];
       idle = !request_q[s].valid || scrub_gnt_i[s];
-      // An entry held since its request was loaded can be freed and taken by
-      // another array's repair before the request is granted, so the grant
-      // issues the entry only while it still names this request's word
       if (request_q[s].valid && scrub_gnt_i[s]) begin
         request_d[s].valid = 1'b0;
-        if (request_q[s].repair) begin
-          entry_granted[request_q[s].entry] = entry_granted[request_q[s].entry] ||
-              ((repair_q[request_q[s].entry].sched == SCHED_W'(s)) &&
-               (repair_q[request_q[s].entry].bank == request_q[s].bank) &&
-               (repair_q[request_q[s].entry].row == request_q[s].row));
-        end else begin
-          walk_granted[s] = 1'b1;
-        end
+        walk_granted[s]    = !request_q[s].repair;
       end
 
       // Oldest-index pending repair of this array first, then the walk
@@ -751,19 +756,12 @@ module hf_scrubber
         request_d[s] = '{
             valid: 1'b1,
             repair: 1'b1,
-            entry: entry,
             bank: repair_q[entry].bank,
             row: repair_q[entry].row
         };
         entry_loaded[entry] = 1'b1;
       end else if (idle && init_done_i && walk_due_q[s] && !walk_granted[s]) begin
-        request_d[s] = '{
-            valid: 1'b1,
-            repair: 1'b0,
-            entry: '0,
-            bank: walk_bank_q[s],
-            row: walk_row_q[s]
-        };
+        request_d[s] = '{valid: 1'b1, repair: 1'b0, bank: walk_bank_q[s], row: walk_row_q[s]};
       end
     end
   end
@@ -929,8 +927,8 @@ module hf_scrubber
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  `HF_ASSERT(a_pick_range, pick_valid |-> 32'(pick) < NUM_ERR)
   `HF_ASSERT(a_grant_onehot, $onehot0(grant))
+  `HF_ASSERT(a_grant_any, pick_valid |-> grant != '0)
   `HF_ASSERT(a_grant_held, (grant & ~held_valid) == '0)
   `HF_ASSERT(a_log_once, log_push_o |-> !$isunknown(log_o) && log_o.valid)
   `HF_ASSERT(a_inc_log, (single_inc_o || double_inc_o) |-> log_push_o)
@@ -963,6 +961,17 @@ module hf_scrubber
                    repair_q[f].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
                    repair_q[e].array == repair_q[f].array && repair_q[e].bank == repair_q[f].bank &&
                    repair_q[e].row == repair_q[f].row))
+      `HF_ASSERT(a_loaded_unique,
+                 !(repair_q[e].state == ENTRY_LOADED && repair_q[f].state == ENTRY_LOADED &&
+                   repair_q[e].sched == repair_q[f].sched))
+    end
+
+    // The grant issues a loaded entry without looking at the request
+    for (genvar s = 0; s < NUM_SCHED; s++) begin : g_owner
+      `HF_ASSERT(a_loaded_owner,
+                 repair_q[e].state == ENTRY_LOADED && repair_q[e].sched == SCHED_W'(s) |->
+                     request_q[s].valid && request_q[s].repair &&
+                     request_q[s].bank == repair_q[e].bank && request_q[s].row == repair_q[e].row)
     end
   end
 
