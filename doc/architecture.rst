@@ -929,7 +929,9 @@ read is followed by the next read. Queued writes of one command to one array
 are therefore performed in consecutive cycles whose lookups leave their banks
 free. An operation of another command, class or array becomes a candidate
 in the cycle after its queue shows it as the head, because the queue
-registers its eligibility first.
+registers its eligibility first. The array unit bench (``make test``,
+``unit_array``) performs 16 whole-word writes of one command to one array in
+16 cycles.
 
 The read grant rates below were measured by the array unit bench
 (``make test``, ``unit_array``) on the entry, header and next-hop arrays,
@@ -940,7 +942,7 @@ Reads                                Lookups                   Cycles
 ==================================== ========================= ==========
 64 reads of one array                none                      65
 96 reads of the three arrays in turn none                      97
-256 reads of the three arrays in     random, in 60% of cycles  279
+256 reads of the three arrays in     random, in 60% of cycles  282
 turn                                 per array
 ==================================== ========================= ==========
 
@@ -953,7 +955,9 @@ the first candidate keeps its place for the next cycle. Without this rule a
 request whose bank is free in every cycle (a planner read in another bank)
 would take each idle slot of the head's bank in turn. The rule compares the
 candidates with a registered lookup bank, so it adds one gate to the grant
-path. The update path makes progress only if
+path. In the array unit bench a head in the hammered bank, beside a stream
+of reads of its array in the other banks, must be performed within 136
+cycles, and is performed at the first idle slot. The update path makes progress only if
 no access that a command waits on can lose the idle slot of its bank without
 end to a requester that asks again as soon as it is served. The scrub walk is
 such a requester, because it always has one read waiting and reaches every
