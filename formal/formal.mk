@@ -42,7 +42,7 @@ FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
 # Contracts of the bank scheduler, the banked RAM and the completion FIFO,
 # which the block invariants take as given
 FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.starve \
-                        hf_ag_sched.idle     hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
+                        hf_ag_sched.idle     hf_ag_sched.hammer    hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
                         hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head
 FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8 hf_cpl_fifo.head64 \
                              hf_ag_sched.cover  hf_ag_mem.cover    hf_cpl_fifo.cover

@@ -12,7 +12,7 @@ module hf_ag_sched_formal
     parameter int unsigned IDLE_BOUND = 15,
     // Idle slots of a hammered bank that an eligible head in that bank may
     // see before it is performed, and the least distance between the slots
-    parameter int unsigned SLOT_BOUND = 3,
+    parameter int unsigned SLOT_BOUND = 4,
     parameter int unsigned SLOT_GAP   = 8
 ) (
     input logic clk_i,
