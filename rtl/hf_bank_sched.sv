@@ -493,6 +493,7 @@ module hf_bank_sched
   logic [NUM_HYP-1:0][1:0][NUM_REQ-1:0] hyp_pick;
   logic [NUM_HYP-1:0]                   hyp_read_next;
   logic [NUM_HYP-1:0]                   hyp_op_next;
+  logic [NUM_HYP-1:0][1:0]              hyp_rmw_read;
 
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
   assign next_spec = next_mine && rd_valid_i && !rd_mine;
@@ -515,6 +516,7 @@ module hf_bank_sched
     logic                             first_spec;
     logic [  NUM_REQ-1:0]             second;
     logic [  NUM_REQ-1:0]             ahead;
+    logic [  NUM_REQ-1:0]             pick_we;
 
     always_comb begin
       taken_valid = 1'b0;
@@ -606,6 +608,15 @@ module hf_bank_sched
         hyp_pick[h][1][r] = second[r] && (ahead == '0);
         ahead[r] = second[r];
       end
+
+      // Whether each pick starts a read-modify-write, worked out here so that
+      // the outcome select drives only the final mux of the flag
+      pick_we = req_we[NUM_REQ-1:0];
+      pick_we[REQ_OP] = op_whole;
+      for (int k = 0; k < 2; k++) begin
+        hyp_rmw_read[h][k] = (hyp_pick[h][k] != '0) && !hyp_pick[h][k][REQ_READ] &&
+            ((hyp_pick[h][k] & pick_we) == '0);
+      end
     end
   end
 
@@ -617,17 +628,21 @@ module hf_bank_sched
     logic [1:0][NUM_REQ-1:0] pick;
     logic                    read_next;
     logic                    op_next;
-    pick      = hyp_pick[0];
-    read_next = hyp_read_next[0];
-    op_next   = hyp_op_next[0];
+    logic [1:0]              starts_rmw;
+    pick       = hyp_pick[0];
+    read_next  = hyp_read_next[0];
+    op_next    = hyp_op_next[0];
+    starts_rmw = hyp_rmw_read[0];
     if (use0) begin
-      pick      = hyp_pick[1];
-      read_next = hyp_read_next[1];
-      op_next   = hyp_op_next[1];
+      pick       = hyp_pick[1];
+      read_next  = hyp_read_next[1];
+      op_next    = hyp_op_next[1];
+      starts_rmw = hyp_rmw_read[1];
     end else if (use1) begin
-      pick      = hyp_pick[2];
-      read_next = hyp_read_next[2];
-      op_next   = hyp_op_next[2];
+      pick       = hyp_pick[2];
+      read_next  = hyp_read_next[2];
+      op_next    = hyp_op_next[2];
+      starts_rmw = hyp_rmw_read[2];
     end
     for (int k = 0; k < 2; k++) begin
       logic [       2:0] src;
@@ -661,7 +676,7 @@ module hf_bank_sched
       cand_d[k].src      = req_e'(src);
       cand_d[k].hot      = pick[k];
       cand_d[k].spec     = pick[k][REQ_READ] && next_spec;
-      cand_d[k].rmw_read = (pick[k] != '0) && !pick[k][REQ_READ] && !we;
+      cand_d[k].rmw_read = starts_rmw[k];
       cand_d[k].bank     = bank;
       cand_d[k].row      = row;
       cand_d[k].we       = we;
