@@ -106,9 +106,9 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | /24 insert with a new level-24 chunk | 400 cycles | 49 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,450 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 16,729 cycles | long list in the simulator (`meas_default_change.full`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,055 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 640 cycles | `make test` (`meas_change8`) |
-| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 7,345 cycles | long list in the simulator (`meas_change8.full`) |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,251 cycles | long list in the simulator (`meas_change8.full`) |
 | /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,068 and 626 cycles | `make test` (`meas_change_short`) |
 | The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,051 and 5,247 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget; 262,069 and 262,114 cycles for a modify and a delete on the RTL before the merge (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
@@ -122,6 +122,12 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all pass on the current RTL (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
 | Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
+
+The /24 insert, /0, /8 and /1 change and short modify-rate rows above, and
+the scheduler and write-queue proofs, were run again after the bank
+schedulers began to take the op behind a queue head and to give a hammered
+head its idle slot. The 100,000-command modify runs, the seed sweep,
+coverage, the mutants and `make formal-deep` were not run again on that RTL.
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders, are given below. A row includes its
@@ -171,7 +177,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 |---|---|---|---|
 | `hf_array`, level-56 entries (8 macros) | 4,423 | 120.6 / 50.7 | 354.2 / 18.5 |
 | `hf_bank_sched`, level-16 entries | 2,422 | 166.6 / 33.7 | 355.0 / 5.3 |
-| `hf_write_queue` | 17,305 | 71.1 / 32.8 | 314.1 / 25.9 |
+| `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
 | `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
