@@ -957,9 +957,11 @@ would take each idle slot of the head's bank in turn. The rule compares the
 candidates with a registered lookup bank, so it adds one gate to the grant
 path. In the array unit bench a head in the hammered bank, beside a stream
 of reads of its array in the other banks, must be performed within 136
-cycles, and is performed at the first idle slot. The update path makes progress only if
-no access that a command waits on can lose the idle slot of its bank without
-end to a requester that asks again as soon as it is served. The scrub walk is
+cycles, and is performed at the first idle slot.
+
+The update path makes progress only if no access that a command waits on
+can lose the idle slot of its bank without end to a requester that asks
+again as soon as it is served. The scrub walk is
 such a requester, because it always has one read waiting and reaches every
 bank within a few cycles. It ranks below every command access, which
 therefore takes the slot. The level-16 sweep, however, reads a bank only in
@@ -979,8 +981,8 @@ because it ranks below the head and holds no read-modify-write.
 The bounds on progress follow from these rules. An access waiting for a
 hammered bank is granted at the bank's next idle slot unless a request of
 higher priority in the same bank takes it, or a read-modify-write holds it
-back. The longest chain of idle slots that pass without a
-command access is four: a scrub read and its write-back, then the read and
+back. The longest chain of idle slots that pass without a command access is
+four: a scrub read and its write-back, then the read and
 the write of a read-modify-write operation. Four slots take 512 cycles, and
 the planner's own steps between accesses, the 32-cycle drain before a
 reclaim and the 32-cycle wait of ordering rule 7 stay within another 512, so
