@@ -175,8 +175,8 @@ Slacks are those of the final report at 1,667 ps, measured by
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) | 4,423 | 120.6 / 50.7 | 354.2 / 18.5 |
-| `hf_bank_sched`, level-16 entries | 2,422 | 166.6 / 33.7 | 355.0 / 5.3 |
+| `hf_array`, level-56 entries (8 macros) | 4,711 | 8.0 / 53.6 | 301.4 / 19.6 |
+| `hf_bank_sched`, level-16 entries | 2,613 | 116.6 / 29.7 | 329.8 / 2.8 |
 | `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
