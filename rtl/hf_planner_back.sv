@@ -218,6 +218,13 @@ module hf_planner_back
   logic       [   WQ_IDX_W-1:0]              emit_queue_q;
   logic                                      emit_range_q;
   logic                                      range_update_q;
+  logic                                      rec_read;
+  logic       [    LEVEL_W-1:0]              rec_read_level;
+  logic       [    CHUNK_W-1:0]              rec_read_id;
+  logic                                      rec_read_q;
+  logic       [    LEVEL_W-1:0]              rec_read_level_q;
+  logic       [    CHUNK_W-1:0]              rec_read_id_q;
+  logic                                      rec_ready;
 
   // The level index is 3 bits wide, so the chunks are widened to eight levels
   logic       [LEVEL_SLOTS-1:0][CHUNK_W-1:0] walk_chunk;
@@ -247,47 +254,51 @@ module hf_planner_back
   state_e meta_after;
   assign meta_after = rec_want_i ? S_META_WB : S_END;
 
+  // The record unit drops its ready flag only after it has seen the
+  // registered read, so the flag is masked while the read is in the register
+  assign rec_ready  = rec_ready_i && !rec_read_q;
+
   always_comb begin
-    state_d          = state_q;
-    commit_d         = 1'b0;
-    abort_d          = 1'b0;
-    err_d            = 1'b0;
-    rsp_pop_o        = 1'b0;
-    end_fire         = 1'b0;
-    readback_d       = 1'b0;
-    fail_req         = 1'b0;
-    fail_status      = ST_OK;
-    one_now_o        = 1'b0;
-    one_req_o        = '0;
-    walk_step_o      = 1'b0;
-    range_start_o    = 1'b0;
-    range_chunk_o    = '0;
-    range_single     = 1'b0;
-    scan_start_o     = 1'b0;
-    write_start_o    = 1'b0;
-    eval_pop_o       = 1'b0;
-    check_o          = 1'b0;
-    emit_load        = 1'b0;
-    emit_op          = 1'b0;
-    emit_op_data     = '0;
-    emit_queue       = '0;
-    leaf_capture_o   = 1'b0;
-    header_load_o    = 1'b0;
-    pop_start_o      = 1'b0;
-    pop_return_o     = 1'b0;
-    chunk_write_o    = 1'b0;
-    emit_start_o     = 1'b0;
-    emit_advance_o   = 1'b0;
-    rec_read_o       = 1'b0;
-    rec_read_level_o = '0;
-    rec_read_id_o    = '0;
-    rec_want_set_o   = 1'b0;
-    range_update     = 1'b0;
-    range_close_o    = 1'b0;
-    leaf_close_o     = 1'b0;
-    parent_close_o   = 1'b0;
-    rebuilt_close_o  = 1'b0;
-    reclaim_fire_o   = 1'b0;
+    state_d         = state_q;
+    commit_d        = 1'b0;
+    abort_d         = 1'b0;
+    err_d           = 1'b0;
+    rsp_pop_o       = 1'b0;
+    end_fire        = 1'b0;
+    readback_d      = 1'b0;
+    fail_req        = 1'b0;
+    fail_status     = ST_OK;
+    one_now_o       = 1'b0;
+    one_req_o       = '0;
+    walk_step_o     = 1'b0;
+    range_start_o   = 1'b0;
+    range_chunk_o   = '0;
+    range_single    = 1'b0;
+    scan_start_o    = 1'b0;
+    write_start_o   = 1'b0;
+    eval_pop_o      = 1'b0;
+    check_o         = 1'b0;
+    emit_load       = 1'b0;
+    emit_op         = 1'b0;
+    emit_op_data    = '0;
+    emit_queue      = '0;
+    leaf_capture_o  = 1'b0;
+    header_load_o   = 1'b0;
+    pop_start_o     = 1'b0;
+    pop_return_o    = 1'b0;
+    chunk_write_o   = 1'b0;
+    emit_start_o    = 1'b0;
+    emit_advance_o  = 1'b0;
+    rec_read        = 1'b0;
+    rec_read_level  = '0;
+    rec_read_id     = '0;
+    rec_want_set_o  = 1'b0;
+    range_update    = 1'b0;
+    range_close_o   = 1'b0;
+    leaf_close_o    = 1'b0;
+    parent_close_o  = 1'b0;
+    rebuilt_close_o = 1'b0;
+    reclaim_fire_o  = 1'b0;
 
     unique case (state_q)
       S_IDLE: begin
@@ -347,10 +358,10 @@ module hf_planner_back
               range_chunk_o = walk_entry_i.payload;
               range_single  = (range_words_i == WORDS_W'(1));
               if (is_add || is_delete) begin
-                rec_read_o       = 1'b1;
-                rec_read_level_o = target_i;
-                rec_read_id_o    = walk_entry_i.payload;
-                rec_want_set_o   = 1'b1;
+                rec_read       = 1'b1;
+                rec_read_level = target_i;
+                rec_read_id    = walk_entry_i.payload;
+                rec_want_set_o = 1'b1;
               end
             end else begin
               walk_step_o = 1'b1;
@@ -360,9 +371,9 @@ module hf_planner_back
           end else if (is_add) begin
             leaf_capture_o = 1'b1;
             if (walk_level_i != '0) begin
-              rec_read_o       = 1'b1;
-              rec_read_level_o = walk_level_i;
-              rec_read_id_o    = chunk_i;
+              rec_read       = 1'b1;
+              rec_read_level = walk_level_i;
+              rec_read_id    = chunk_i;
             end
             if (walk_entry_i.inherited) begin
               one_now_o = 1'b1;
@@ -387,7 +398,7 @@ module hf_planner_back
       // Single-word range: decide and emit from the same read. A word read
       // ahead can come before the chunk record it updates
       S_RANGE_ONE: begin
-        if (rsp_valid_i && emit_ready && (!rec_want_i || rec_ready_i)) begin
+        if (rsp_valid_i && emit_ready && (!rec_want_i || rec_ready)) begin
           rsp_pop_o  = 1'b1;
           eval_pop_o = 1'b1;
           if (rsp_i.double) begin
@@ -527,8 +538,9 @@ module hf_planner_back
         end
       end
 
+      // The leaf's record is closed with the commit, so it must be in
       S_POP: begin
-        if (!pop_busy_i) begin
+        if (!pop_busy_i && ((leaf_level_i == '0) || rec_ready)) begin
           if (pop_failed_i) begin
             pop_return_o  = 1'b1;
             fail_req    = 1'b1;
@@ -584,7 +596,7 @@ module hf_planner_back
 
       // Range chunk record; a delete that empties the chunk collapses it
       S_META_WB: begin
-        if (rec_ready_i && !range_update_q) begin
+        if (rec_ready && !range_update_q) begin
           range_close_o = 1'b1;
           if (rec_bad_i && is_delete) begin
             state_d = S_REBUILD;
@@ -626,17 +638,17 @@ module hf_planner_back
           reclaim_fire_o = 1'b1;
           state_d        = S_END;
           if (parent_level_i != '0) begin
-            rec_read_o       = 1'b1;
-            rec_read_level_o = parent_level_i;
-            rec_read_id_o    = walk_chunk[parent_level_i];
-            state_d          = S_COL_META;
+            rec_read       = 1'b1;
+            rec_read_level = parent_level_i;
+            rec_read_id    = walk_chunk[parent_level_i];
+            state_d        = S_COL_META;
           end
         end
       end
 
       // Parent record, and the parent in turn when it is left empty
       S_COL_META: begin
-        if (rec_ready_i && !reclaim_busy_i) begin
+        if (rec_ready && !reclaim_busy_i) begin
           parent_close_o = 1'b1;
           if (rec_bad_i) begin
             state_d = S_REBUILD;
@@ -650,7 +662,7 @@ module hf_planner_back
       // rebuild reads wait for this command's queued writes, so the counts
       // already include the deletion or the unlink.
       S_REBUILD: begin
-        if (!rebuild_pend_i && !rebuild_busy_i && rec_ready_i) begin
+        if (!rebuild_pend_i && !rebuild_busy_i && rec_ready) begin
           rebuilt_close_o = 1'b1;
           state_d         = rebuilt_collapse_i ? S_COL_HDR : S_END;
         end
@@ -723,6 +735,26 @@ module hf_planner_back
     end
   end
 
+  // Record reads leave from a register, so that no walk or sweep word path
+  // reaches the allocators' metadata ports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_read_q       <= 1'b0;
+      rec_read_level_q <= '0;
+      rec_read_id_q    <= '0;
+    end else begin
+      rec_read_q <= rec_read;
+      if (rec_read) begin
+        rec_read_level_q <= rec_read_level;
+        rec_read_id_q    <= rec_read_id;
+      end
+    end
+  end
+
+  assign rec_read_o          = rec_read_q;
+  assign rec_read_level_o    = rec_read_level_q;
+  assign rec_read_id_o       = rec_read_id_q;
+
   assign emit_ready          = !emit_load_q || emit_free_i;
   assign eval_capture_o      = emit_ready;
   assign emit_idle           = !emit_load_q && emit_idle_i;
@@ -767,6 +799,8 @@ module hf_planner_back
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
   `HF_ASSERT(a_emit_load_ready, emit_load |-> emit_ready)
   `HF_ASSERT(a_update_with_load, range_update |-> emit_load)
+  `HF_ASSERT(a_update_on_record, (range_update && rec_want_i) |-> rec_ready)
+  `HF_ASSERT(a_record_read_apart, rec_read |=> !rec_read)
 
   // Only the uncorrectable flag of a response decides
   logic unused;
