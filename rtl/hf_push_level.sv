@@ -65,7 +65,10 @@ module hf_push_level
   localparam int unsigned PATH_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
   localparam bit HAS_CHILDREN = (LEVEL < NUM_LEVELS - 1);
   localparam int unsigned QUEUE_CNT_W = $clog2(CHUNK_DEPTH + 1);
-  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+  localparam int unsigned GROUP_WORDS = (CHUNK_WORDS < 8) ? CHUNK_WORDS : 8;
+  localparam int unsigned GROUPS = CHUNK_WORDS / GROUP_WORDS;
+  localparam int unsigned RECORD_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + WORD_IDX_W + 2;
 
   function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);
     logic [CNT_W-1:0] count;
@@ -85,37 +88,40 @@ module hf_push_level
     end
   endfunction
 
-  // Words of a mask that have a set word below them, by a prefix OR in
-  // log2(CHUNK_WORDS) steps. A subtract of one is built as a borrow chain
-  // through all the words, which does not fit in the cycle.
-  function automatic logic [CHUNK_WORDS-1:0] set_below(logic [CHUNK_WORDS-1:0] mask);
-    logic [CHUNK_WORDS-1:0] prefix;
-    logic [CHUNK_WORDS-1:0] below;
-    prefix = mask;
-    for (int shift = 1; shift < CHUNK_WORDS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
+  // Lowest set word of a mask, one-hot. The words are searched in groups of
+  // eight, each word masked by the groups below it and by the words below it
+  // in its own group, because a subtract of one or a prefix OR over the whole
+  // mask was built as a chain through all the words.
+  function automatic logic [CHUNK_WORDS-1:0] lowest_word(logic [CHUNK_WORDS-1:0] mask);
+    logic [     GROUPS-1:0] group_any;
+    logic [     GROUPS-1:0] group_below;
+    logic [CHUNK_WORDS-1:0] lowest;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = |mask[group*GROUP_WORDS+:GROUP_WORDS];
     end
-    below = '0;
-    for (int word = 1; word < CHUNK_WORDS; word++) begin
-      below[word] = prefix[word-1];
+    for (int group = 0; group < GROUPS; group++) begin
+      group_below[group] = 1'b0;
+      for (int other = 0; other < group; other++) begin
+        group_below[group] = group_below[group] | group_any[other];
+      end
     end
-    return below;
+    for (int word = 0; word < CHUNK_WORDS; word++) begin
+      logic below;
+      below = group_below[word/GROUP_WORDS];
+      for (int other = (word / GROUP_WORDS) * GROUP_WORDS; other < word; other++) begin
+        below = below | mask[other];
+      end
+      lowest[word] = mask[word] && !below;
+    end
+    return lowest;
   endfunction
 
-  // Mask with its lowest word cleared
-  function automatic logic [CHUNK_WORDS-1:0] clear_first(logic [CHUNK_WORDS-1:0] mask);
-    return mask & set_below(mask);
-  endfunction
-
-  // Index of the lowest word of a mask. Each bit of the index is an OR of
-  // one-hot bits, so no priority chain runs through the words.
-  function automatic logic [WORD_INDEX_W-1:0] first_word(logic [CHUNK_WORDS-1:0] mask);
-    logic [ CHUNK_WORDS-1:0] first;
+  // Index of a one-hot word; each bit is an OR of the one-hot bits
+  function automatic logic [WORD_INDEX_W-1:0] word_index(logic [CHUNK_WORDS-1:0] onehot);
     logic [WORD_INDEX_W-1:0] index;
-    first = mask & ~set_below(mask);
     index = '0;
     for (int word = 0; word < CHUNK_WORDS; word++) begin
-      if (first[word]) begin
+      if (onehot[word]) begin
         index = index | WORD_INDEX_W'(word);
       end
     end
@@ -137,9 +143,15 @@ module hf_push_level
   logic     [  PATH_BITS-1:0] stage2_path_q;
   logic     [  PATH_BITS-1:0] stage3_path_q;
   logic                       stage4_valid_q;
-  logic     [    QUEUE_W-1:0] stage4_data_q;
+  logic     [   RECORD_W-1:0] stage4_data_q;
   logic                       record_push;
-  logic     [    QUEUE_W-1:0] record_push_data;
+  logic     [   RECORD_W-1:0] record_push_data;
+  logic     [    CHUNK_W-1:0] stage4_chunk;
+  logic     [  PATH_BITS-1:0] stage4_path;
+  logic     [CHUNK_WORDS-1:0] stage4_mask;
+  logic     [CHUNK_WORDS-1:0] stage4_first;
+  logic     [CHUNK_WORDS-1:0] stage4_rest;
+  logic                       stage4_bad;
   logic     [            2:0] in_flight;
   logic                       record_hold;
   logic                       record_write;
@@ -167,14 +179,16 @@ module hf_push_level
   logic                       solo_go_q;
   logic                       solo_go;
   logic     [CHILD_CNT_W-1:0] out_q;
-  logic     [CHUNK_WORDS-1:0] queue_rest;
+  logic     [CHUNK_WORDS-1:0] frame_first;
   logic     [CHUNK_WORDS-1:0] next_rest;
   logic                       last_issue;
   logic                       solo_done;
   logic                       frame_load;
   logic     [    CHUNK_W-1:0] queue_chunk;
   logic     [  PATH_BITS-1:0] queue_path;
-  logic     [CHUNK_WORDS-1:0] queue_mask;
+  logic     [CHUNK_WORDS-1:0] queue_rest;
+  logic     [ WORD_IDX_W-1:0] queue_word;
+  logic                       queue_last;
   logic                       queue_bad;
   logic                       child_room;
   logic                       child_alloc;
@@ -251,8 +265,21 @@ module hf_push_level
     end
   end
 
-  assign queue_push      = stage4_valid_q;
-  assign queue_push_data = stage4_data_q;
+  // The first word of each chunk is found before it enters the queue, so a
+  // frame load only copies the queue head
+  assign {stage4_chunk, stage4_path, stage4_mask, stage4_bad} = stage4_data_q;
+  assign stage4_first = lowest_word(stage4_mask);
+  assign stage4_rest = stage4_mask & ~stage4_first;
+
+  assign queue_push = stage4_valid_q;
+  assign queue_push_data = {
+    stage4_chunk,
+    stage4_path,
+    stage4_rest,
+    word_index(stage4_first),
+    (stage4_rest == '0),
+    stage4_bad
+  };
 
   hf_push_fifo #(
       .WIDTH(QUEUE_W),
@@ -275,14 +302,14 @@ module hf_push_level
   // A chunk with an uncorrectable record is rebuilt alone: it starts once
   // every earlier read of the level has returned, so the answers it counts
   // are its own, and the next chunk waits for its record write.
-  assign {queue_chunk, queue_path, queue_mask, queue_bad} = queue_data;
+  assign {queue_chunk, queue_path, queue_rest, queue_word, queue_last, queue_bad} = queue_data;
 
   // The frame keeps the mask of the words left after its next read, the
-  // index of that read and two flags, all worked out when the frame is
+  // index of that read and two flags, all worked out before the frame is
   // loaded or a read is granted. The grant then only selects the next set,
   // and no compare over the mask lies between the grant and the record port.
-  assign queue_rest = clear_first(queue_mask);
-  assign next_rest = clear_first(frame_rest_q);
+  assign frame_first = lowest_word(frame_rest_q);
+  assign next_rest = frame_rest_q & ~frame_first;
 
   assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
 
@@ -318,7 +345,7 @@ module hf_push_level
 
       if (rd_gnt_i) begin
         frame_rest_q <= next_rest;
-        frame_word_q <= first_word(frame_rest_q);
+        frame_word_q <= word_index(frame_first);
         frame_left_q <= !frame_last_q;
         frame_last_q <= (next_rest == '0);
       end
@@ -337,9 +364,9 @@ module hf_push_level
         frame_chunk_q <= queue_chunk;
         frame_path_q  <= queue_path;
         frame_rest_q  <= queue_rest;
-        frame_word_q  <= first_word(queue_mask);
-        frame_left_q  <= (queue_mask != '0);
-        frame_last_q  <= (queue_rest == '0);
+        frame_word_q  <= queue_word;
+        frame_left_q  <= 1'b1;
+        frame_last_q  <= queue_last;
         frame_push_q  <= HAS_CHILDREN;
         frame_solo_q  <= queue_bad;
         solo_go_q     <= 1'b0;
@@ -347,7 +374,7 @@ module hf_push_level
         frame_valid_q <= 1'b1;
         frame_chunk_q <= rebuild_chunk_i;
         frame_path_q  <= rebuild_path_i[63-:PATH_BITS];
-        frame_rest_q  <= clear_first('1);
+        frame_rest_q  <= CHUNK_WORDS'('1) & ~CHUNK_WORDS'(1);
         frame_word_q  <= '0;
         frame_left_q  <= 1'b1;
         frame_last_q  <= (CHUNK_WORDS == 1);
@@ -476,6 +503,7 @@ module hf_push_level
   `HF_ASSERT(a_meta_answered, stage3_valid_q |-> meta_rd_valid_i)
   `HF_ASSERT(a_take_ready, take_i |-> take_ready_o)
   `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
+  `HF_ASSERT(a_queue_word_set, queue_push |-> (stage4_mask != '0))
   `HF_ASSERT(a_queue_reserved, queue_push |-> (queue_free != '0) || queue_pop)
   `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage3_valid_q)
   `HF_ASSERT(a_record_held, record_write |=> $stable(frame_chunk_q) && $stable(record_data))
