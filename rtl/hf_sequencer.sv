@@ -278,32 +278,52 @@ module hf_sequencer
   // Per rank, the age of the newest LIVE write and the age of the newest one
   // by a command older than its writer. LIVE writes are performed in command
   // order, so these two ages cover every earlier command.
-  logic [RANKS-1:0][AGE_W-1:0] age_q;
-  logic [RANKS-1:0][AGE_W-1:0] age_d;
-  logic [RANKS-1:0][AGE_W-1:0] older_age_q;
-  logic [RANKS-1:0][AGE_W-1:0] older_age_d;
-  logic [SEQ_W-1:0]            writer_q     [RANKS];
-  logic [SEQ_W-1:0]            writer_d     [RANKS];
-  logic [AGE_W-1:0]            live_age_q;
-  logic [AGE_W-1:0]            live_age_d;
+  logic [ RANKS-1:0][AGE_W-1:0] age_q;
+  logic [ RANKS-1:0][AGE_W-1:0] age_d;
+  logic [ RANKS-1:0][AGE_W-1:0] older_age_q;
+  logic [ RANKS-1:0][AGE_W-1:0] older_age_d;
+  logic [ SEQ_W-1:0]            writer_q     [RANKS];
+  logic [ SEQ_W-1:0]            writer_d     [RANKS];
+  logic [ AGE_W-1:0]            live_age_q;
+  logic [ AGE_W-1:0]            live_age_d;
 
-  logic [RANKS-1:0]            rank_written;
-  logic [SEQ_W-1:0]            rank_seq     [RANKS];
-  logic                        live_written;
+  logic [ RANKS-1:0]            rank_written;
+  logic [ RANKS-1:0]            rank_newer;
+  logic [ SEQ_W-1:0]            rank_seq     [RANKS];
+  logic                         live_written;
+  logic [NUM_WQ-1:0][RANKS-1:0] head_rank;
+  logic [NUM_WQ-1:0][RANKS-1:0] head_newer;
 
   function automatic logic [AGE_W-1:0] age_step(logic [AGE_W-1:0] age);
     return (age >= AGE_DRAINED) ? AGE_DRAINED : age + 1'b1;
   endfunction
 
+  // Rank and writer compare of each LIVE head
+  always_comb begin
+    for (int q = 0; q < NUM_WQ; q++) begin
+      for (int r = 0; r < RANKS; r++) begin
+        head_rank[q][r]  = (head_i[q].cls == WQ_LIVE) && (rank_of(head_i[q].array) == RANK_W'(r));
+        head_newer[q][r] = head_rank[q][r] && (head_i[q].seq != writer_q[r]);
+      end
+    end
+  end
+
+  // The pops arrive late in the cycle, so they only select among the
+  // compares above. Every LIVE pop of a cycle is of one command, so any one
+  // of them gives the writer.
   always_comb begin
     rank_written = '0;
+    rank_newer   = '0;
     for (int r = 0; r < RANKS; r++) begin
       rank_seq[r] = '0;
     end
     for (int q = 0; q < NUM_WQ; q++) begin
-      if (head_pop_i[q] && (head_i[q].cls == WQ_LIVE)) begin
-        rank_written[rank_of(head_i[q].array)] = 1'b1;
-        rank_seq[rank_of(head_i[q].array)]     = head_i[q].seq;
+      for (int r = 0; r < RANKS; r++) begin
+        if (head_pop_i[q] && head_rank[q][r]) begin
+          rank_written[r] = 1'b1;
+          rank_newer[r]   = rank_newer[r] | head_newer[q][r];
+          rank_seq[r]     = rank_seq[r] | head_i[q].seq;
+        end
       end
     end
     live_written = |rank_written;
@@ -317,7 +337,7 @@ module hf_sequencer
       if (rank_written[r]) begin
         age_d[r]    = AGE_W'(1);
         writer_d[r] = rank_seq[r];
-        if (rank_seq[r] != writer_q[r]) begin
+        if (rank_newer[r]) begin
           older_age_d[r] = age_step(age_q[r]);
         end
       end
