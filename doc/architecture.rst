@@ -612,13 +612,16 @@ its responses with the level and the word.
 
 The word reads of a chunk are issued from a frame that holds the chunk, the
 mask of the words left after its next read, the index of that read, and two
-flags (a word is left, the next read is the last). These are formed from the
-queue's mask when the frame is loaded and from the held mask when a read is
-granted. The grant then only selects between prepared values, and no compare
-over the 64-bit mask lies between the grant and the next frame, or between
-the frame and the record port. The lowest word of a mask is found by a prefix
-OR in six steps rather than by subtracting one, which would be built as a
-borrow chain through the 64 words.
+flags (a word is left, the next read is the last). The chunk queue holds each
+chunk in this form, worked out from the registered record before the chunk
+enters the queue, so a frame load only copies the queue head. When a read is
+granted, the next set is formed from the held mask. The grant then only
+selects between prepared values, and no compare over the 64-bit mask lies
+between the queue, the grant and the next frame, or between the frame and the
+record port. The lowest word of a mask is found in groups of eight words, each
+word masked by the groups below it and by the lower words of its own group,
+because synthesis built both a subtract of one and a prefix OR over the whole
+mask as a chain through the 64 words.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
@@ -656,11 +659,13 @@ rewriting its dirty words and header at a priority below command writes, and
 it returns to its free list after its last cleaning write.
 
 The metadata port (``hf_chunk_meta``) gives planner reads the port first, so
-their answer always comes two cycles after the request. A record write is
-first taken into a register and then written in the next cycle that has no
-read, or held in a four-entry buffer, one entry per chunk, while reads take
-the port. Reads are answered from the register and the buffer, so a read sees
-every write of the cycles before it. The write data of both RAMs comes from
+their answer always comes two cycles after the request. The back sends its
+record reads from a register, one cycle after it decides them, and holds its
+copy of the record unit's ready flag low while the read is in that register.
+A record write is first taken into a register and then written in the next
+cycle that has no read, or held in a four-entry buffer, one entry per chunk,
+while reads take the port. Reads are answered from the register and the
+buffer, so a read sees every write of the cycles before it. The write data of both RAMs comes from
 registers, and the requests of the current cycle only choose between encoded
 words.
 
@@ -747,7 +752,11 @@ after it, as before.
 For ordering rule 7 the sequencer keeps, per array rank (levels, next hop,
 group, bucket), the age of the newest LIVE write, its writer's sequence
 number, and the age of the newest LIVE write by an older command. Ages count
-up to 32 and stop, and they take the LIVE pops of a cycle at once.
+up to 32 and stop, and they take the LIVE pops of a cycle at once. Each LIVE
+queue head's rank and its compare with the rank's writer are formed from
+registers before the pops arrive, so a pop only selects among them. The LIVE
+pops of one cycle are always of one command, so the writer is taken from any
+of them.
 
 Boundaries between update units
 -------------------------------
@@ -817,10 +826,13 @@ read valid, request and ready   planner walk and      700 ps     900 ps     a re
 response pop                    planner back and      600 ps     700 ps     a response is popped in the cycle it is
                                 push engine to read                         offered, so the shared stream moves one
                                 port                                        response per cycle
-record read and write requests  planner back, through 700 ps     900 ps     record reads take the metadata port
-of the back                     the record unit, to                         first and are answered two cycles
-                                chunk allocators                            later, which the back's record
-                                                                            pipeline counts on
+record read and write requests  planner back's read   400 ps     1,200 ps   the record unit only selects which
+of the back                     register and the                            registered request of the back, the
+                                record unit's write                         split or the push engine takes each
+                                register, through the                       level's metadata port, and a second
+                                record unit's port                          register would add a cycle to every
+                                select, to chunk                            record read
+                                allocators
 seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the
