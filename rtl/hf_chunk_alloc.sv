@@ -117,6 +117,10 @@ module hf_chunk_alloc
   logic         [      OCC_W-1:0] ready_count_q;
   logic         [      OCC_W-1:0] allocated_q;
   logic         [      OCC_W-1:0] reclaiming_q;
+  logic         [      OCC_W-1:0] free_kept;
+  logic         [      OCC_W-1:0] ready_kept;
+  logic         [      OCC_W-1:0] allocated_kept;
+  logic         [      OCC_W-1:0] reclaiming_kept;
 
   // List port
   list_op_e                       list_op;
@@ -327,6 +331,13 @@ module hf_chunk_alloc
   // Pointers and counts
   // ===========================================================================
 
+  // A release can follow from the list word read in the same cycle, so the
+  // counts are formed without it and the release only selects the step
+  assign free_kept = free_count_q + OCC_W'(list_op == LIST_PUSH) - OCC_W'(list_op == LIST_POP);
+  assign ready_kept = ready_count_q + OCC_W'(list_op == LIST_APPEND);
+  assign allocated_kept = allocated_q + OCC_W'(list_op == LIST_POP) - OCC_W'(list_op == LIST_PUSH);
+  assign reclaiming_kept = reclaiming_q + OCC_W'(reclaim_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
@@ -357,13 +368,11 @@ module hf_chunk_alloc
       if (init_last) begin
         free_count_q <= OCC_W'(POOL);
       end else begin
-        free_count_q <= free_count_q + OCC_W'(list_op == LIST_PUSH) + OCC_W'(release_chunk) -
-            OCC_W'(list_op == LIST_POP);
+        free_count_q <= release_chunk ? free_kept + OCC_W'(1) : free_kept;
       end
-      ready_count_q <= ready_count_q + OCC_W'(list_op == LIST_APPEND) - OCC_W'(release_chunk);
-      allocated_q <= allocated_q + OCC_W'(list_op == LIST_POP) - OCC_W'(list_op == LIST_PUSH) -
-          OCC_W'(release_chunk);
-      reclaiming_q <= reclaiming_q + OCC_W'(reclaim_i) - OCC_W'(release_chunk);
+      ready_count_q <= release_chunk ? ready_kept - OCC_W'(1) : ready_kept;
+      allocated_q   <= release_chunk ? allocated_kept - OCC_W'(1) : allocated_kept;
+      reclaiming_q  <= release_chunk ? reclaiming_kept - OCC_W'(1) : reclaiming_kept;
     end
   end
 
