@@ -67,8 +67,9 @@ module hf_push_level
   localparam int unsigned QUEUE_CNT_W = $clog2(CHUNK_DEPTH + 1);
   localparam int unsigned GROUP_WORDS = (CHUNK_WORDS < 8) ? CHUNK_WORDS : 8;
   localparam int unsigned GROUPS = CHUNK_WORDS / GROUP_WORDS;
+  localparam logic [CHUNK_WORDS-1:0] REBUILD_REST = CHUNK_WORDS'('1) & ~CHUNK_WORDS'(1);
   localparam int unsigned RECORD_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
-  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + WORD_IDX_W + 2;
+  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + GROUPS + WORD_IDX_W + 2;
 
   function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);
     logic [CNT_W-1:0] count;
@@ -88,30 +89,44 @@ module hf_push_level
     end
   endfunction
 
-  // Lowest set word of a mask, one-hot. The words are searched in groups of
-  // eight, each word masked by the groups below it and by the words below it
-  // in its own group, because a subtract of one or a prefix OR over the whole
-  // mask was built as a chain through all the words.
-  function automatic logic [CHUNK_WORDS-1:0] lowest_word(logic [CHUNK_WORDS-1:0] mask);
-    logic [     GROUPS-1:0] group_any;
-    logic [     GROUPS-1:0] group_below;
-    logic [CHUNK_WORDS-1:0] lowest;
+  // Groups of eight words that hold a set word
+  function automatic logic [GROUPS-1:0] group_any(logic [CHUNK_WORDS-1:0] mask);
+    logic [GROUPS-1:0] any;
     for (int group = 0; group < GROUPS; group++) begin
-      group_any[group] = |mask[group*GROUP_WORDS+:GROUP_WORDS];
+      any[group] = |mask[group*GROUP_WORDS+:GROUP_WORDS];
     end
+    return any;
+  endfunction
+
+  // Lowest set word of a mask, one-hot, from the mask and its group flags.
+  // The flags must come from a register. Worked out from the mask itself,
+  // the search was built as one chain through the 64 words, which does not
+  // fit in the cycle.
+  function automatic logic [CHUNK_WORDS-1:0] lowest_word(logic [CHUNK_WORDS-1:0] mask,
+                                                         logic [GROUPS-1:0] any);
+    logic [     GROUPS-1:0] first_group;
+    logic [GROUP_WORDS-1:0] words;
+    logic [GROUP_WORDS-1:0] first_word;
+    logic [CHUNK_WORDS-1:0] lowest;
+    logic                   seen;
+    seen = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
-      group_below[group] = 1'b0;
-      for (int other = 0; other < group; other++) begin
-        group_below[group] = group_below[group] | group_any[other];
+      first_group[group] = any[group] && !seen;
+      seen = seen || any[group];
+    end
+    words = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (first_group[group]) begin
+        words = words | mask[group*GROUP_WORDS+:GROUP_WORDS];
       end
+    end
+    seen = 1'b0;
+    for (int word = 0; word < GROUP_WORDS; word++) begin
+      first_word[word] = words[word] && !seen;
+      seen = seen || words[word];
     end
     for (int word = 0; word < CHUNK_WORDS; word++) begin
-      logic below;
-      below = group_below[word/GROUP_WORDS];
-      for (int other = (word / GROUP_WORDS) * GROUP_WORDS; other < word; other++) begin
-        below = below | mask[other];
-      end
-      lowest[word] = mask[word] && !below;
+      lowest[word] = first_group[word/GROUP_WORDS] && first_word[word%GROUP_WORDS];
     end
     return lowest;
   endfunction
@@ -146,11 +161,14 @@ module hf_push_level
   logic     [   RECORD_W-1:0] stage4_data_q;
   logic                       record_push;
   logic     [   RECORD_W-1:0] record_push_data;
+  logic     [     GROUPS-1:0] record_push_any;
   logic     [    CHUNK_W-1:0] stage4_chunk;
   logic     [  PATH_BITS-1:0] stage4_path;
   logic     [CHUNK_WORDS-1:0] stage4_mask;
+  logic     [     GROUPS-1:0] stage4_any_q;
   logic     [CHUNK_WORDS-1:0] stage4_first;
   logic     [CHUNK_WORDS-1:0] stage4_rest;
+  logic     [     GROUPS-1:0] stage4_rest_any;
   logic                       stage4_bad;
   logic     [            2:0] in_flight;
   logic                       record_hold;
@@ -179,8 +197,11 @@ module hf_push_level
   logic                       solo_go_q;
   logic                       solo_go;
   logic     [CHILD_CNT_W-1:0] out_q;
+  logic     [     GROUPS-1:0] frame_any_q;
   logic     [CHUNK_WORDS-1:0] frame_first;
   logic     [CHUNK_WORDS-1:0] next_rest;
+  logic     [     GROUPS-1:0] next_any;
+  logic     [     GROUPS-1:0] queue_any;
   logic                       last_issue;
   logic                       solo_done;
   logic                       frame_load;
@@ -251,16 +272,19 @@ module hf_push_level
       mask = '1;
     end
     record_push_data = {stage3_chunk_q, stage3_path_q, mask, meta_rd_double_i};
+    record_push_any  = group_any(mask);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage4_valid_q <= 1'b0;
       stage4_data_q  <= '0;
+      stage4_any_q   <= '0;
     end else begin
       stage4_valid_q <= record_push;
       if (record_push) begin
         stage4_data_q <= record_push_data;
+        stage4_any_q  <= record_push_any;
       end
     end
   end
@@ -268,16 +292,18 @@ module hf_push_level
   // The first word of each chunk is found before it enters the queue, so a
   // frame load only copies the queue head
   assign {stage4_chunk, stage4_path, stage4_mask, stage4_bad} = stage4_data_q;
-  assign stage4_first = lowest_word(stage4_mask);
+  assign stage4_first = lowest_word(stage4_mask, stage4_any_q);
   assign stage4_rest = stage4_mask & ~stage4_first;
+  assign stage4_rest_any = group_any(stage4_rest);
 
   assign queue_push = stage4_valid_q;
   assign queue_push_data = {
     stage4_chunk,
     stage4_path,
     stage4_rest,
+    stage4_rest_any,
     word_index(stage4_first),
-    (stage4_rest == '0),
+    (stage4_rest_any == '0),
     stage4_bad
   };
 
@@ -302,14 +328,16 @@ module hf_push_level
   // A chunk with an uncorrectable record is rebuilt alone: it starts once
   // every earlier read of the level has returned, so the answers it counts
   // are its own, and the next chunk waits for its record write.
-  assign {queue_chunk, queue_path, queue_rest, queue_word, queue_last, queue_bad} = queue_data;
+  assign {queue_chunk, queue_path, queue_rest, queue_any, queue_word, queue_last, queue_bad} =
+      queue_data;
 
   // The frame keeps the mask of the words left after its next read, the
   // index of that read and two flags, all worked out before the frame is
   // loaded or a read is granted. The grant then only selects the next set,
   // and no compare over the mask lies between the grant and the record port.
-  assign frame_first = lowest_word(frame_rest_q);
+  assign frame_first = lowest_word(frame_rest_q, frame_any_q);
   assign next_rest = frame_rest_q & ~frame_first;
+  assign next_any = group_any(next_rest);
 
   assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
 
@@ -332,6 +360,7 @@ module hf_push_level
       frame_chunk_q <= '0;
       frame_path_q  <= '0;
       frame_rest_q  <= '0;
+      frame_any_q   <= '0;
       frame_word_q  <= '0;
       frame_left_q  <= 1'b0;
       frame_last_q  <= 1'b1;
@@ -345,9 +374,10 @@ module hf_push_level
 
       if (rd_gnt_i) begin
         frame_rest_q <= next_rest;
+        frame_any_q  <= next_any;
         frame_word_q <= word_index(frame_first);
         frame_left_q <= !frame_last_q;
-        frame_last_q <= (next_rest == '0);
+        frame_last_q <= (next_any == '0);
       end
 
       if (last_issue && !frame_solo_q) begin
@@ -364,6 +394,7 @@ module hf_push_level
         frame_chunk_q <= queue_chunk;
         frame_path_q  <= queue_path;
         frame_rest_q  <= queue_rest;
+        frame_any_q   <= queue_any;
         frame_word_q  <= queue_word;
         frame_left_q  <= 1'b1;
         frame_last_q  <= queue_last;
@@ -374,7 +405,8 @@ module hf_push_level
         frame_valid_q <= 1'b1;
         frame_chunk_q <= rebuild_chunk_i;
         frame_path_q  <= rebuild_path_i[63-:PATH_BITS];
-        frame_rest_q  <= CHUNK_WORDS'('1) & ~CHUNK_WORDS'(1);
+        frame_rest_q  <= REBUILD_REST;
+        frame_any_q   <= group_any(REBUILD_REST);
         frame_word_q  <= '0;
         frame_left_q  <= 1'b1;
         frame_last_q  <= (CHUNK_WORDS == 1);
@@ -512,6 +544,7 @@ module hf_push_level
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
   `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word_q) < CHUNK_WORDS))
   `HF_ASSERT(a_frame_last, frame_last_q == (frame_rest_q == '0))
+  `HF_ASSERT(a_frame_groups, frame_any_q == group_any(frame_rest_q))
   `HF_ASSERT(a_frame_left_rest, !frame_left_q |-> frame_last_q)
   `HF_ASSERT(a_rsp_word_range, rsp_i |-> (32'(rsp_word_i) < CHUNK_WORDS))
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
