@@ -65,7 +65,11 @@ module hf_push_level
   localparam int unsigned PATH_BITS = ROOT_BITS + STRIDE * (LEVEL - 1);
   localparam bit HAS_CHILDREN = (LEVEL < NUM_LEVELS - 1);
   localparam int unsigned QUEUE_CNT_W = $clog2(CHUNK_DEPTH + 1);
-  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+  localparam int unsigned GROUP_WORDS = (CHUNK_WORDS < 8) ? CHUNK_WORDS : 8;
+  localparam int unsigned GROUPS = CHUNK_WORDS / GROUP_WORDS;
+  localparam logic [CHUNK_WORDS-1:0] REBUILD_REST = CHUNK_WORDS'('1) & ~CHUNK_WORDS'(1);
+  localparam int unsigned RECORD_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + 1;
+  localparam int unsigned QUEUE_W = CHUNK_W + PATH_BITS + CHUNK_WORDS + GROUPS + WORD_IDX_W + 2;
 
   function automatic logic [CNT_W-1:0] count_pivots(hf_word_t word);
     logic [CNT_W-1:0] count;
@@ -85,37 +89,54 @@ module hf_push_level
     end
   endfunction
 
-  // Words of a mask that have a set word below them, by a prefix OR in
-  // log2(CHUNK_WORDS) steps. A subtract of one is built as a borrow chain
-  // through all the words, which does not fit in the cycle.
-  function automatic logic [CHUNK_WORDS-1:0] set_below(logic [CHUNK_WORDS-1:0] mask);
-    logic [CHUNK_WORDS-1:0] prefix;
-    logic [CHUNK_WORDS-1:0] below;
-    prefix = mask;
-    for (int shift = 1; shift < CHUNK_WORDS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
+  // Groups of eight words that hold a set word
+  function automatic logic [GROUPS-1:0] group_any(logic [CHUNK_WORDS-1:0] mask);
+    logic [GROUPS-1:0] any;
+    for (int group = 0; group < GROUPS; group++) begin
+      any[group] = |mask[group*GROUP_WORDS+:GROUP_WORDS];
     end
-    below = '0;
-    for (int word = 1; word < CHUNK_WORDS; word++) begin
-      below[word] = prefix[word-1];
-    end
-    return below;
+    return any;
   endfunction
 
-  // Mask with its lowest word cleared
-  function automatic logic [CHUNK_WORDS-1:0] clear_first(logic [CHUNK_WORDS-1:0] mask);
-    return mask & set_below(mask);
+  // Lowest set word of a mask, one-hot, from the mask and its group flags.
+  // The flags must come from a register. Worked out from the mask itself,
+  // the search was built as one chain through the 64 words, which does not
+  // fit in the cycle.
+  function automatic logic [CHUNK_WORDS-1:0] lowest_word(logic [CHUNK_WORDS-1:0] mask,
+                                                         logic [GROUPS-1:0] any);
+    logic [     GROUPS-1:0] first_group;
+    logic [GROUP_WORDS-1:0] words;
+    logic [GROUP_WORDS-1:0] first_word;
+    logic [CHUNK_WORDS-1:0] lowest;
+    logic                   seen;
+    seen = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      first_group[group] = any[group] && !seen;
+      seen = seen || any[group];
+    end
+    words = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (first_group[group]) begin
+        words = words | mask[group*GROUP_WORDS+:GROUP_WORDS];
+      end
+    end
+    seen = 1'b0;
+    for (int word = 0; word < GROUP_WORDS; word++) begin
+      first_word[word] = words[word] && !seen;
+      seen = seen || words[word];
+    end
+    for (int word = 0; word < CHUNK_WORDS; word++) begin
+      lowest[word] = first_group[word/GROUP_WORDS] && first_word[word%GROUP_WORDS];
+    end
+    return lowest;
   endfunction
 
-  // Index of the lowest word of a mask. Each bit of the index is an OR of
-  // one-hot bits, so no priority chain runs through the words.
-  function automatic logic [WORD_INDEX_W-1:0] first_word(logic [CHUNK_WORDS-1:0] mask);
-    logic [ CHUNK_WORDS-1:0] first;
+  // Index of a one-hot word; each bit is an OR of the one-hot bits
+  function automatic logic [WORD_INDEX_W-1:0] word_index(logic [CHUNK_WORDS-1:0] onehot);
     logic [WORD_INDEX_W-1:0] index;
-    first = mask & ~set_below(mask);
     index = '0;
     for (int word = 0; word < CHUNK_WORDS; word++) begin
-      if (first[word]) begin
+      if (onehot[word]) begin
         index = index | WORD_INDEX_W'(word);
       end
     end
@@ -137,9 +158,18 @@ module hf_push_level
   logic     [  PATH_BITS-1:0] stage2_path_q;
   logic     [  PATH_BITS-1:0] stage3_path_q;
   logic                       stage4_valid_q;
-  logic     [    QUEUE_W-1:0] stage4_data_q;
+  logic     [   RECORD_W-1:0] stage4_data_q;
   logic                       record_push;
-  logic     [    QUEUE_W-1:0] record_push_data;
+  logic     [   RECORD_W-1:0] record_push_data;
+  logic     [     GROUPS-1:0] record_push_any;
+  logic     [    CHUNK_W-1:0] stage4_chunk;
+  logic     [  PATH_BITS-1:0] stage4_path;
+  logic     [CHUNK_WORDS-1:0] stage4_mask;
+  logic     [     GROUPS-1:0] stage4_any_q;
+  logic     [CHUNK_WORDS-1:0] stage4_first;
+  logic     [CHUNK_WORDS-1:0] stage4_rest;
+  logic     [     GROUPS-1:0] stage4_rest_any;
+  logic                       stage4_bad;
   logic     [            2:0] in_flight;
   logic                       record_hold;
   logic                       record_write;
@@ -167,14 +197,19 @@ module hf_push_level
   logic                       solo_go_q;
   logic                       solo_go;
   logic     [CHILD_CNT_W-1:0] out_q;
-  logic     [CHUNK_WORDS-1:0] queue_rest;
+  logic     [     GROUPS-1:0] frame_any_q;
+  logic     [CHUNK_WORDS-1:0] frame_first;
   logic     [CHUNK_WORDS-1:0] next_rest;
+  logic     [     GROUPS-1:0] next_any;
+  logic     [     GROUPS-1:0] queue_any;
   logic                       last_issue;
   logic                       solo_done;
   logic                       frame_load;
   logic     [    CHUNK_W-1:0] queue_chunk;
   logic     [  PATH_BITS-1:0] queue_path;
-  logic     [CHUNK_WORDS-1:0] queue_mask;
+  logic     [CHUNK_WORDS-1:0] queue_rest;
+  logic     [ WORD_IDX_W-1:0] queue_word;
+  logic                       queue_last;
   logic                       queue_bad;
   logic                       child_room;
   logic                       child_alloc;
@@ -237,22 +272,40 @@ module hf_push_level
       mask = '1;
     end
     record_push_data = {stage3_chunk_q, stage3_path_q, mask, meta_rd_double_i};
+    record_push_any  = group_any(mask);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage4_valid_q <= 1'b0;
       stage4_data_q  <= '0;
+      stage4_any_q   <= '0;
     end else begin
       stage4_valid_q <= record_push;
       if (record_push) begin
         stage4_data_q <= record_push_data;
+        stage4_any_q  <= record_push_any;
       end
     end
   end
 
-  assign queue_push      = stage4_valid_q;
-  assign queue_push_data = stage4_data_q;
+  // The first word of each chunk is found before it enters the queue, so a
+  // frame load only copies the queue head
+  assign {stage4_chunk, stage4_path, stage4_mask, stage4_bad} = stage4_data_q;
+  assign stage4_first = lowest_word(stage4_mask, stage4_any_q);
+  assign stage4_rest = stage4_mask & ~stage4_first;
+  assign stage4_rest_any = group_any(stage4_rest);
+
+  assign queue_push = stage4_valid_q;
+  assign queue_push_data = {
+    stage4_chunk,
+    stage4_path,
+    stage4_rest,
+    stage4_rest_any,
+    word_index(stage4_first),
+    (stage4_rest_any == '0),
+    stage4_bad
+  };
 
   hf_push_fifo #(
       .WIDTH(QUEUE_W),
@@ -275,14 +328,16 @@ module hf_push_level
   // A chunk with an uncorrectable record is rebuilt alone: it starts once
   // every earlier read of the level has returned, so the answers it counts
   // are its own, and the next chunk waits for its record write.
-  assign {queue_chunk, queue_path, queue_mask, queue_bad} = queue_data;
+  assign {queue_chunk, queue_path, queue_rest, queue_any, queue_word, queue_last, queue_bad} =
+      queue_data;
 
   // The frame keeps the mask of the words left after its next read, the
-  // index of that read and two flags, all worked out when the frame is
+  // index of that read and two flags, all worked out before the frame is
   // loaded or a read is granted. The grant then only selects the next set,
   // and no compare over the mask lies between the grant and the record port.
-  assign queue_rest = clear_first(queue_mask);
-  assign next_rest = clear_first(frame_rest_q);
+  assign frame_first = lowest_word(frame_rest_q, frame_any_q);
+  assign next_rest = frame_rest_q & ~frame_first;
+  assign next_any = group_any(next_rest);
 
   assign solo_go = frame_solo_q && (solo_go_q || (out_q == '0));
 
@@ -305,6 +360,7 @@ module hf_push_level
       frame_chunk_q <= '0;
       frame_path_q  <= '0;
       frame_rest_q  <= '0;
+      frame_any_q   <= '0;
       frame_word_q  <= '0;
       frame_left_q  <= 1'b0;
       frame_last_q  <= 1'b1;
@@ -318,9 +374,10 @@ module hf_push_level
 
       if (rd_gnt_i) begin
         frame_rest_q <= next_rest;
-        frame_word_q <= first_word(frame_rest_q);
+        frame_any_q  <= next_any;
+        frame_word_q <= word_index(frame_first);
         frame_left_q <= !frame_last_q;
-        frame_last_q <= (next_rest == '0);
+        frame_last_q <= (next_any == '0);
       end
 
       if (last_issue && !frame_solo_q) begin
@@ -337,9 +394,10 @@ module hf_push_level
         frame_chunk_q <= queue_chunk;
         frame_path_q  <= queue_path;
         frame_rest_q  <= queue_rest;
-        frame_word_q  <= first_word(queue_mask);
-        frame_left_q  <= (queue_mask != '0);
-        frame_last_q  <= (queue_rest == '0);
+        frame_any_q   <= queue_any;
+        frame_word_q  <= queue_word;
+        frame_left_q  <= 1'b1;
+        frame_last_q  <= queue_last;
         frame_push_q  <= HAS_CHILDREN;
         frame_solo_q  <= queue_bad;
         solo_go_q     <= 1'b0;
@@ -347,7 +405,8 @@ module hf_push_level
         frame_valid_q <= 1'b1;
         frame_chunk_q <= rebuild_chunk_i;
         frame_path_q  <= rebuild_path_i[63-:PATH_BITS];
-        frame_rest_q  <= clear_first('1);
+        frame_rest_q  <= REBUILD_REST;
+        frame_any_q   <= group_any(REBUILD_REST);
         frame_word_q  <= '0;
         frame_left_q  <= 1'b1;
         frame_last_q  <= (CHUNK_WORDS == 1);
@@ -476,6 +535,7 @@ module hf_push_level
   `HF_ASSERT(a_meta_answered, stage3_valid_q |-> meta_rd_valid_i)
   `HF_ASSERT(a_take_ready, take_i |-> take_ready_o)
   `HF_ASSERT(a_meta_rd_not_wr, !(meta_rd_o && meta_wr_o))
+  `HF_ASSERT(a_queue_word_set, queue_push |-> (stage4_mask != '0))
   `HF_ASSERT(a_queue_reserved, queue_push |-> (queue_free != '0) || queue_pop)
   `HF_ASSERT(a_record_alone, record_write |-> !meta_rd_o && !stage3_valid_q)
   `HF_ASSERT(a_record_held, record_write |=> $stable(frame_chunk_q) && $stable(record_data))
@@ -484,6 +544,7 @@ module hf_push_level
   `HF_ASSERT(a_gnt_valid, rd_gnt_i |-> rd_valid_o)
   `HF_ASSERT(a_gnt_word_range, rd_gnt_i |-> (32'(frame_word_q) < CHUNK_WORDS))
   `HF_ASSERT(a_frame_last, frame_last_q == (frame_rest_q == '0))
+  `HF_ASSERT(a_frame_groups, frame_any_q == group_any(frame_rest_q))
   `HF_ASSERT(a_frame_left_rest, !frame_left_q |-> frame_last_q)
   `HF_ASSERT(a_rsp_word_range, rsp_i |-> (32'(rsp_word_i) < CHUNK_WORDS))
   `HF_ASSERT(a_rsp_outstanding, rsp_i |-> (out_q != '0))
