@@ -83,6 +83,9 @@ module hf_planner_read
 
   slot_t                slot_q     [SLOTS];
   slot_t                slot_d     [SLOTS];
+  slot_t                slot_stay  [SLOTS];
+  slot_t                slot_shift [SLOTS];
+  slot_t                slot_new;
   logic  [   SLOTS-1:0] slot_clear;
   logic  [  SLOT_W-1:0] count_q;
   logic  [  SLOT_W-1:0] count_left;
@@ -134,30 +137,36 @@ module hf_planner_read
   assign rd_next_valid_o = slot_q[0].offer && slot_q[1].offer;
   assign rd_next_req_o   = slot_q[1].req;
 
+  // Both outcomes of the grant are formed from flops and the grant selects
+  // between them last, because it arrives late in the cycle.
   always_comb begin
+    slot_new       = '0;
+    slot_new.valid = 1'b1;
+    slot_new.root  = (req_i.array == ARR_HDR_ROOT);
+    slot_new.req   = req_i;
+    slot_new.tag   = req_tag_i;
     for (int i = 0; i < SLOTS; i++) begin
-      slot_d[i]       = slot_q[i];
-      slot_d[i].clear = slot_clear[i];
+      slot_stay[i]       = slot_q[i];
+      slot_stay[i].clear = slot_clear[i];
     end
-    count_left = count_q;
-    if (issue_done) begin
-      for (int i = 0; i < SLOTS - 1; i++) begin
-        slot_d[i] = slot_d[i+1];
-      end
-      slot_d[SLOTS-1] = '0;
-      count_left      = count_q - 1'b1;
+    for (int i = 0; i < SLOTS - 1; i++) begin
+      slot_shift[i] = slot_stay[i+1];
     end
+    slot_shift[SLOTS-1] = '0;
     if (req_fire) begin
-      slot_d[count_left].valid = 1'b1;
-      slot_d[count_left].clear = 1'b0;
-      slot_d[count_left].root  = (req_i.array == ARR_HDR_ROOT);
-      slot_d[count_left].req   = req_i;
-      slot_d[count_left].tag   = req_tag_i;
+      slot_stay[count_q] = slot_new;
+      if (count_q != '0) begin
+        slot_shift[count_q-1'b1] = slot_new;
+      end
     end
     for (int i = 0; i < SLOTS; i++) begin
-      slot_d[i].offer = slot_d[i].valid && slot_d[i].clear && !slot_d[i].root;
+      slot_stay[i].offer  = slot_stay[i].valid && slot_stay[i].clear && !slot_stay[i].root;
+      slot_shift[i].offer = slot_shift[i].valid && slot_shift[i].clear && !slot_shift[i].root;
+      slot_d[i]           = issue_done ? slot_shift[i] : slot_stay[i];
     end
   end
+
+  assign count_left = issue_done ? count_q - 1'b1 : count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,9 +267,11 @@ module hf_planner_read
   assign rsp_tag_o   = head_tag_q;
   assign idle_o      = (pending_q == '0);
 
-  // Data only, qualified by head_valid_q and fill_q
+  // Data only, qualified by head_valid_q and fill_q. An arriving word is
+  // written at the write pointer even when it goes straight to the head, into
+  // a slot that is free then, to keep the response pop out of the enables.
   always_ff @(posedge clk_i) begin
-    if (fifo_push) begin
+    if (arrive) begin
       fifo_q[wr_ptr_q]     <= arrive_rsp;
       tag_fifo_q[wr_ptr_q] <= track_tag_q[RSP_LATENCY-1];
     end
