@@ -415,7 +415,10 @@ ahead.
 The back takes a command only once no read of its walk is in flight. Its
 walk logic is the one used for a serial walk, and the first reads it issues
 for a walked command are answered from the front's words in order, one per
-cycle, without using the read port. The words the front read are exactly
+cycle, without using the read port. The port holds the word it answers with
+in a register, which takes the command's first word in the cycle after the
+back takes the command and the next word whenever one is popped, so the
+front's word select does not reach the back. The words the front read are exactly
 the words that walk asks for, because both follow the same pivots from the
 same words. Any later read of the command, such as the header read of a
 split, goes to the read port. A walk that the front has not started when the
@@ -850,11 +853,11 @@ operation pushed in the cycle   planner emitter,      600 ps     1,067 ps   the 
 of a hazard check               through each write                          read's record is written only when it
 (``hz_push``)                   queue's compare, to                         passes, so the check must count it
                                 the planner read port
-replayed walk word to the back  planner front,        700 ps     967 ps     the back's first reads of a walked
-(``back_rsp_o``)                through the read                            command are answered from the front's
-                                port's replay select,                       words, one per cycle, where a register
-                                to the back                                 would add a cycle to every walked
-                                                                            command
+replayed walk word              read port's replay    1,000 ps   667 ps     the port asks for the word after the
+(``replay_rsp_o``)              index, through the                          one it holds and loads it when that
+                                front's word select,                        one is popped, and a register in the
+                                to the port's replay                        front would have to ask two words
+                                register                                    ahead
 front read ready                planner back's read   700 ps     967 ps     a walk read of the front yields the
                                 valid, through the                          port to a back read of the same cycle
                                 read port, to the

@@ -84,6 +84,8 @@ module hf_planner_port
   logic       [REPLAY_W-1:0] replay_left_q;
   logic       [REPLAY_W-1:0] replay_pend_q;
   logic       [ LEVEL_W-1:0] replay_index_q;
+  hf_rd_rsp_t                replay_rsp_q;
+  logic                      take_q;
   logic                      replay_issue;
   logic                      replay_pop;
   logic       [         3:0] back_reads_q;
@@ -127,7 +129,7 @@ module hf_planner_port
   assign front_pass_o      = pass && !pass_tag[RD_TAG_W-1] && pass_tag[FRONT_TAG_W];
   assign front_pass_tag_o  = pass_tag[FRONT_TAG_W-1:0];
   assign back_rsp_valid_o  = (replay_pend_q != '0) || (rsp_any && !rsp_push && !rsp_front);
-  assign back_rsp_o        = (replay_pend_q != '0) ? replay_rsp_i : rsp_o;
+  assign back_rsp_o        = (replay_pend_q != '0) ? replay_rsp_q : rsp_o;
   assign back_port_pop     = back_pop_i && (replay_pend_q == '0);
   assign back_idle_o       = (back_reads_q == '0);
 
@@ -137,8 +139,19 @@ module hf_planner_port
 
   assign replay_issue      = back_valid_i && (replay_left_q != '0);
   assign replay_pop        = back_pop_i && (replay_pend_q != '0);
-  assign replay_index_o    = replay_index_q;
   assign replaying_o       = (replay_left_q != '0) || (replay_pend_q != '0);
+
+  // The replayed word waits in a register, so the front's word select stays
+  // off the back's response path. The front is asked for the word after the
+  // one held, and for word 0 in the cycle after a take, which is before the
+  // back can issue its first read.
+  assign replay_index_o    = replay_index_q + LEVEL_W'(!take_q);
+
+  always_ff @(posedge clk_i) begin
+    if (take_q || replay_pop) begin
+      replay_rsp_q <= replay_rsp_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,8 +159,10 @@ module hf_planner_port
       replay_pend_q  <= '0;
       replay_index_q <= '0;
       back_reads_q   <= '0;
+      take_q         <= 1'b0;
     end else begin
       back_reads_q <= back_reads_q + 4'(back_port_fire) - 4'(back_port_pop);
+      take_q       <= take_i;
       if (take_i) begin
         replay_left_q  <= replay_i ? replay_words_i : '0;
         replay_pend_q  <= '0;
@@ -200,6 +215,7 @@ module hf_planner_port
   `HF_ASSERT(a_replay_index_range,
              (replay_pend_q != '0) |-> (replay_index_q < LEVEL_W'(NUM_LEVELS)))
   `HF_ASSERT(a_replay_first, replay_issue |-> (back_reads_q == '0))
+  `HF_ASSERT(a_replay_loaded, take_q |-> (replay_pend_q == '0))
   `HF_ASSERT(a_back_reads_bound, back_reads_q <= 4'(8))
   `HF_ASSERT(a_back_pop_valid, back_pop_i |-> back_rsp_valid_o)
   `HF_ASSERT(a_front_rsp_taken, front_rsp_valid_o |-> !back_port_pop && !push_pop_i)
