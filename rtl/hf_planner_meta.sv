@@ -237,24 +237,28 @@ module hf_planner_meta
   hf_header_t                   col_header_q;
   logic       [LEVEL_SLOTS-1:0] reclaim_q;
   logic       [    LEVEL_W-1:0] parent_level;
+  logic                         parent_own;
+  logic       [ WORD_IDX_W-1:0] parent_word;
+  logic                         parent_inherit;
+  logic                         parent_own_q;
+  logic       [ WORD_IDX_W-1:0] parent_word_q;
+  logic                         parent_inherit_q;
 
   // The parent entry takes the chunk's header route: its own when the route
   // lies within the parent's level, else the parent's inherited header.
   always_comb begin
-    logic      [     IDX_W-1:0] index;
-    logic      [WORD_IDX_W-1:0] word;
-    logic                       own;
-    hf_entry_t                  leaf;
-    hf_word_t                   data;
-    hf_word_t                   after;
+    logic      [IDX_W-1:0] index;
+    hf_entry_t             leaf;
+    hf_word_t              data;
+    hf_word_t              after;
     parent_level = col_level_q - 1'b1;
     index = key_index(prefix_i, parent_level);
-    word = index_word(index);
-    own = col_header_q.valid && (col_header_q.length > level_base(parent_level));
+    parent_word = index_word(index);
+    parent_own = col_header_q.valid && (col_header_q.length > level_base(parent_level));
     leaf.child = 1'b0;
-    leaf.inherited = !own;
-    leaf.length = own ? ELEN_W'(col_header_q.length - level_base(parent_level)) : '0;
-    leaf.payload = own ? col_header_q.nh : '0;
+    leaf.inherited = !parent_own;
+    leaf.length = parent_own ? ELEN_W'(col_header_q.length - level_base(parent_level)) : '0;
+    leaf.payload = parent_own ? col_header_q.nh : '0;
     data = '0;
     data[index[LANE_W-1:0]] = leaf;
     unlink_op_o = make_op(
@@ -268,11 +272,30 @@ module hf_planner_meta
     );
     after = walk_word[parent_level];
     after[index[LANE_W-1:0]] = leaf;
-    parent_rec = rec_q;
-    parent_rec.pivots = rec_q.pivots - 1'b1;
-    parent_rec.owns = rec_q.owns + CNT_W'(own);
-    parent_rec.inherit_mask[word] = inherit_word(after);
-    parent_rec.dirty_mask[word] = 1'b1;
+    parent_inherit = inherit_word(after);
+  end
+
+  // The parent's record is closed several cycles after the collapse level
+  // and header settle, so its word and inherit bit are taken from flops to
+  // keep the walk word select off the record write path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parent_own_q     <= 1'b0;
+      parent_word_q    <= '0;
+      parent_inherit_q <= 1'b0;
+    end else begin
+      parent_own_q     <= parent_own;
+      parent_word_q    <= parent_word;
+      parent_inherit_q <= parent_inherit;
+    end
+  end
+
+  always_comb begin
+    parent_rec                             = rec_q;
+    parent_rec.pivots                      = rec_q.pivots - 1'b1;
+    parent_rec.owns                        = rec_q.owns + CNT_W'(parent_own_q);
+    parent_rec.inherit_mask[parent_word_q] = parent_inherit_q;
+    parent_rec.dirty_mask[parent_word_q]   = 1'b1;
   end
 
   assign range_collapse_o = !rec_bad_q && delete_i && (rec_q.owns == '0) && (rec_q.pivots == '0);
@@ -442,5 +465,7 @@ module hf_planner_meta
   `HF_ASSERT(a_rebuilt_ready, rebuilt_close_i |-> (rec_ready_q && !rebuild_busy_q))
   `HF_ASSERT(a_rebuilt_once, rebuilt |-> !(read_i || read_stage_q != '0))
   `HF_ASSERT(a_reclaim_one, $onehot0(reclaim_o))
+  `HF_ASSERT(a_parent_settled, parent_close_i |-> ($past(col_level_q) == col_level_q) && ($past
+                               (col_header_q) == col_header_q))
 
 endmodule
