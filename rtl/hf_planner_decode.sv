@@ -78,7 +78,9 @@ module hf_planner_decode
     level_length = ELEN_W'(length - level_base(target));
     prefix_masked = cmd_i.prefix & ~(64'hffff_ffff_ffff_ffff >> length);
 
-    // Entry range of the prefix at its level
+    // Entry range of the prefix at its level. The masked prefix already
+    // clears the index bits below the length, so the base needs only its
+    // lane bits cleared, which keeps the range size off this path.
     index = key_index(prefix_masked, target);
     if (target == '0) begin
       span = PLEN_W'(ROOT_BITS) - length;
@@ -245,7 +247,7 @@ module hf_planner_decode
       new_header_o   <= new_header;
       repl_own_o     <= repl_own;
       repl_length_o  <= repl_level_length;
-      range_base_o   <= range_base & ~IDX_W'(range_words * WORDS_W'(LANES) - 1'b1);
+      range_base_o   <= range_base & ~IDX_W'(LANES - 1);
       range_words_o  <= range_words;
       range_lanes_o  <= range_lanes;
     end
@@ -265,6 +267,9 @@ module hf_planner_decode
   `HF_ASSERT(a_target_in_range, route_cmd |-> (32'(target) < NUM_LEVELS))
   `HF_ASSERT(a_range_in_chunk, route_cmd |-> (32'(range_words) <= (1 << (ROOT_BITS - LANE_W))))
   `HF_ASSERT(a_lanes_present, route_cmd |-> (range_lanes != '0))
+  `HF_ASSERT(
+      a_base_aligned,
+      route_cmd |-> (range_base & IDX_W'(range_words * WORDS_W'(LANES) - 1'b1) & ~IDX_W'(LANES - 1)) == '0)
   `HF_ASSERT_KNOWN(a_known_held, {target_o, range_words_o, range_lanes_o})
 
   // Reserved fields and the tag are not decoded
