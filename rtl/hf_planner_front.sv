@@ -137,8 +137,6 @@ module hf_planner_front
   logic       [         LANES-1:0]                           dec_range_lanes;
 
   logic       [         OCC_W-1:0]                           walking;
-  logic                                                      start_any;
-  logic       [        SLOT_W-1:0]                           start_slot;
   logic                                                      issue_any;
   logic       [        SLOT_W-1:0]                           issue_slot;
   logic                                                      issue_fire;
@@ -146,6 +144,8 @@ module hf_planner_front
   logic       [        SLOT_W-1:0]                           read_slot;
   logic       [        SLOT_W-1:0]                           match_slot;
   logic       [         SLOTS-1:0]                           from_head_q;
+  logic       [         SLOTS-1:0]                           start_want;
+  logic       [         SLOTS-1:0]                           start_hot;
   logic       [         SLOTS-1:0]                           issue_want;
   logic       [         SLOTS-1:0]                           match_want;
   logic       [         SLOTS-1:0]                           issue_hot;
@@ -237,28 +237,9 @@ module hf_planner_front
   // Walk selection
   // ===========================================================================
 
-  // Walks start and issue oldest first
-  always_comb begin
-    walking    = '0;
-    start_any  = 1'b0;
-    start_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
-    end
-    for (int age = SLOTS - 1; age >= 0; age--) begin
-      logic [SLOT_W-1:0] s;
-      s = head_slot + SLOT_W'(age);
-      if (valid_q[s] && (walk_q[s] == W_PEND) && !(take_q && (take_slot_q == s)) &&
-          !(back_take_i && (s == head_slot))) begin
-        start_any  = 1'b1;
-        start_slot = s;
-      end
-    end
-  end
-
-  // Walk reads waiting for the port, oldest first. The slots from the head on
-  // are held as a mask, so the choice is a circular priority over single
-  // bits rather than a walk from the head's index.
+  // Walks start and issue oldest first. The slots from the head on are held
+  // as a mask, so each choice is a circular priority over single bits rather
+  // than a walk from the head's index.
   function automatic logic [SLOTS-1:0] oldest(logic [SLOTS-1:0] want, logic [SLOTS-1:0] from_head);
     logic [SLOTS-1:0] late;
     logic [SLOTS-1:0] pool;
@@ -277,12 +258,17 @@ module hf_planner_front
   endfunction
 
   always_comb begin
+    walking = '0;
     for (int s = 0; s < SLOTS; s++) begin
+      walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
+      start_want[s] = valid_q[s] && (walk_q[s] == W_PEND) &&
+          !(take_q && (take_slot_q == SLOT_W'(s))) && !(back_take_i && (head_slot == SLOT_W'(s)));
       issue_want[s] = valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s];
       match_want[s] = issue_want[s] && (req_q[s].array == last_array_q);
     end
   end
 
+  assign start_hot   = oldest(start_want, from_head_q);
   assign issue_hot   = oldest(issue_want, from_head_q);
   assign match_hot   = oldest(match_want, from_head_q);
   assign issue_any   = (issue_want != '0);
@@ -497,8 +483,10 @@ module hf_planner_front
         range_lanes_q[take_slot_q] <= dec_range_lanes;
       end
 
-      if (start_any && (walking < OCC_W'(WALKS))) begin
-        walk_q[start_slot] <= W_ISSUE;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (start_hot[s] && (walking < OCC_W'(WALKS))) begin
+          walk_q[s] <= W_ISSUE;
+        end
       end
 
       if (issue_fire) begin
