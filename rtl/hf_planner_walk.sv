@@ -133,14 +133,26 @@ module hf_planner_walk
 
   // Words in flight and the seed room they need, kept in registers so that
   // the throttle is a single compare
-  always_comb begin
+  function automatic logic [NEED_W-1:0] seed_need(logic [WORDS_W-1:0] words);
     logic [31:0] need;
+    need = LANES * (32'(words) + 2);
+    return (need > NEED_MAX) ? NEED_W'(NEED_MAX) : NEED_W'(need);
+  endfunction
+
+  // The room for one word more or less is worked out from the count's
+  // register, and the late issue and pop only select it.
+  always_comb begin
     words_out_d = words_out_q + WORDS_W'(issue_taken) - WORDS_W'(eval_pop_i);
+    room_need_d = seed_need(words_out_q);
+    if (issue_taken && !eval_pop_i) begin
+      room_need_d = seed_need(words_out_q + 1'b1);
+    end else if (!issue_taken && eval_pop_i) begin
+      room_need_d = seed_need(words_out_q - 1'b1);
+    end
     if (range_start_i || scan_start_i || write_start_i) begin
       words_out_d = '0;
+      room_need_d = seed_need('0);
     end
-    need = LANES * (32'(words_out_d) + 2);
-    room_need_d = (need > NEED_MAX) ? NEED_W'(NEED_MAX) : NEED_W'(need);
   end
 
   // The range base is aligned to the range, so a word's index is the base
