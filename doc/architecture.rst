@@ -1006,7 +1006,10 @@ unmarked. A stale lookup or command-read report of a repaired word is dropped
 at once. A stale report of a rewritten word is kept, because its upset may
 not have been logged, and it is passed to the filter without a repair. A
 report that is not stale and matches a stale held report of its reader takes
-the holding register.
+the holding register. The planner's reader repeats, some cycles later, the
+update port's report of a command or push-engine read of a lookup-visible
+array, without sight of the writes in between, so those reports are dropped
+on arrival.
 
 The first event of its word moves a repair entry to its hold and starts the
 hold of the last logged record, for 64 cycles, and later events leave the

@@ -648,6 +648,10 @@ A report is dropped in the following cases.
   the scrubber's repair write of its word, whatever its kind. The report that
   queued the repair, or the scrubber's own report of the repair read, logs
   that upset.
+* It is the planner's own report of a word of a lookup-visible array. The
+  planner reports a double-bit word that a command read again, some cycles
+  after the update port of the array has reported the same read, and the
+  update port's report stands for that read.
 
 The hold of the last logged record starts at the first end event of its word
 that follows the read of the logged report, and lasts 64 cycles. Until then

@@ -351,9 +351,18 @@ module hf_scrubber
     end else begin : g_any
       assign held_stale[s]   = held_q[s].stale;
       assign held_drop[s]    = 1'b0;
-      assign arrive_drop[s]  = 1'b0;
       assign arrive_stale[s] = 1'b0;
       assign arrive_stamp[s] = stamp_q;
+
+      // The planner reports a double-bit word of a lookup-visible array again,
+      // some cycles after the update port has reported the same read and with
+      // no sight of the writes in between. The update port's report stands
+      // for that read, so the planner's is dropped.
+      if (s == ERR_PLANNER) begin : g_planner
+        assign arrive_drop[s] = target_of(err_i[s].array).repairable;
+      end else begin : g_other
+        assign arrive_drop[s] = 1'b0;
+      end
     end
 
     assign held_valid[s] = held_q[s].report.valid;

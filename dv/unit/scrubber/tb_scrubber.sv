@@ -65,7 +65,7 @@ module tb_scrubber;
   int unsigned checks = 0;
 
 `ifdef HF_SCRUB_OPEN
-  localparam int unsigned MIN_CHECKS = 1;
+  localparam int unsigned MIN_CHECKS = 5;
 `else
   localparam int unsigned MIN_CHECKS = 21;
 `endif
@@ -316,12 +316,20 @@ module tb_scrubber;
   endtask
 
   // Every holder busy, then a second distinct double on every slot
+  // The planner's reader reports a metadata word, because its reports of
+  // lookup-visible words repeat those of the update ports and are dropped
+  function automatic hf_array_e overflow_array(int unsigned slot);
+    return (slot == ERR_PLANNER) ? ARR_META_L24 : ARR_NH;
+  endfunction
+
   task automatic test_overflow();
     reset_counts();
     @(negedge clk);
-    for (int s = 0; s < NUM_ERR; s++) err[s] = report(SRC_PLANNER, 1'b1, ARR_NH, s % 8, s);
+    for (int s = 0; s < NUM_ERR; s++)
+      err[s] = report(SRC_PLANNER, 1'b1, overflow_array(s), s % 8, s);
     @(negedge clk);
-    for (int s = 0; s < NUM_ERR; s++) err[s] = report(SRC_PLANNER, 1'b1, ARR_NH, s % 8, 200 + s);
+    for (int s = 0; s < NUM_ERR; s++)
+      err[s] = report(SRC_PLANNER, 1'b1, overflow_array(s), s % 8, 200 + s);
     @(negedge clk);
     clear_reports();
     repeat (3 * NUM_ERR) @(negedge clk);
@@ -1044,24 +1052,46 @@ module tb_scrubber;
     check("fifo: two upsets of one slot counted", singles, 2);
   endtask
 
-  // The planner's own report of a double-bit word read by a command comes
-  // later than the update port's report of the same read. A rewrite of the
-  // word between the two starts the hold of the record, and the planner's
-  // report, from a read before it, is a repeat.
-  task automatic test_planner_late();
-    restart();
+  // The planner reports a double-bit word that a command read again, some
+  // cycles after the update port's report of the same read. That later report
+  // is dropped, also when the word has been rewritten or another record has
+  // been logged in between. Its reports of metadata words are logged.
+  task automatic drive_report(int unsigned slot, hf_err_rpt_t word);
     @(negedge clk);
     clear_reports();
     drive_write();
-    err[ERR_SCHED+REPEAT_SCHED] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    err[slot] = word;
+  endtask
+
+  task automatic test_planner_late();
+    int unsigned found;
+    restart();
+
+    // Rewrite between the read and the planner's report
+    drive_report(ERR_SCHED + REPEAT_SCHED, report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44));
     request_write(4, 44);
     hammer_cycles(6);
-    @(negedge clk);
-    clear_reports();
-    drive_write();
-    err[ERR_PLANNER] = report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44);
+    drive_report(ERR_PLANNER, report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 4, 44));
     hammer_cycles(20);
-    check("open: planner's late report of a rewritten word filtered", count_word(4, 44, 1), 1);
+    check("planner late: rewritten word logged once", count_word(4, 44, 1), 1);
+
+    // Another record between the read and the planner's report
+    drive_report(ERR_SCHED + REPEAT_SCHED, report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 5, 45));
+    hammer_cycles(6);
+    drive_report(ERR_LK_ENT + OTHER_SCHED, report(SRC_LOOKUP, 1'b1, array_of(OTHER_SCHED), 6, 46));
+    hammer_cycles(6);
+    drive_report(ERR_PLANNER, report(SRC_PLANNER, 1'b1, REPEAT_ARRAY, 5, 45));
+    hammer_cycles(20);
+    check("planner late: word logged once across another record", count_word(5, 45, 1), 1);
+
+    // Metadata word
+    drive_report(ERR_PLANNER, report(SRC_PLANNER, 1'b1, ARR_META_L24, 0, 7));
+    hammer_cycles(20);
+    found = 0;
+    foreach (logged[i]) if (logged[i].array == ARR_META_L24 && logged[i].row == 7) found++;
+    check("planner late: metadata word logged", found, 1);
+    check("planner late: double count", doubles, 4);
+    check("planner late: nothing lost", overflows, 0);
   endtask
 
   // ===========================================================================
@@ -1086,8 +1116,7 @@ module tb_scrubber;
     repeat (2) @(negedge clk);
     init_done = 1'b1;
 
-    // The open cases run on their own, because they fail on the current
-    // design and are listed with their reasons
+    // The planner's late reports alone
 `ifdef HF_SCRUB_OPEN
     test_planner_late();
 `else
@@ -1105,6 +1134,7 @@ module tb_scrubber;
     test_event_order();
     test_entry_reuse();
     test_fifo_repeat();
+    test_planner_late();
 `endif
 
     if (errors == 0 && checks >= MIN_CHECKS) begin
