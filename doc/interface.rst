@@ -686,7 +686,8 @@ appears in the rewritten word is a new upset.
 
 The scrubber sees no writes of the free lists and metadata arrays, so a record
 of one of their words filters every matching report until another record is
-logged. The command and completion FIFOs read each stored record once, so
+logged. A new upset of such a word in that time is neither logged nor
+counted. The command and completion FIFOs read each stored record once, so
 every report of a FIFO word is a new upset and is never dropped as a match of
 the last logged record.
 
@@ -701,7 +702,7 @@ the new report takes the register and the waiting one is counted instead.
 When an end event of the word lies between the reads of a waiting report and
 a new matching one, the new report takes the register and the waiting one is
 dropped without a count. The waiting report is then usually a repeat of a
-logged upset. When it was not, the word is logged once for both upsets.
+logged upset. When it was not, the two upsets give one record and one count.
 ``ERR_SINGLE`` and ``ERR_DOUBLE`` count every report that the rules pass,
 whether or not the log has room for its record.
 
