@@ -8,7 +8,8 @@ FORMAL_JOBS  ?= 3
 
 # Runs that decide within a few minutes, as file.task, longest first so that
 # the slots finish together. These run in CI.
-FORMAL_RUNS := hf_sequencer.rule7    hf_sequencer.progress \
+FORMAL_RUNS := hf_sequencer.progress  hf_sequencer.ages_nh \
+               hf_sequencer.ages_group hf_sequencer.ages_level hf_sequencer.rule7 \
                hf_inv_pool.prove      hf_inv_fifo.cmd       hf_inv_fifo.cpl \
                hf_inv_latency.ontime  hf_inv_latency.stray  hf_sequencer.cover \
                hf_write_queue.prove   hf_reclaim_wait.prove hf_chunk_alloc.count \

@@ -462,14 +462,16 @@ module hf_sequencer_formal
   end
 
   // The sequencer's ages agree with the reference. Its newest age per rank
-  // is the least reference age. While its last writer is in flight, its
-  // older age is at most every other command's age, and a writer that has
-  // completed lies no further back than its age.
+  // is the least reference age, and it is the age of its last writer, kept
+  // in that writer's slot while it is in flight and in the completed age
+  // after. While its last writer is in flight, its older age is at most
+  // every other command's age, and a writer that has completed lies no
+  // further back than its age. The writer's age is named so that the
+  // induction compares ages pairwise instead of through a minimum.
   logic [RANKS-1:0] r7_ages_ok;
 
   always_comb begin
     for (int r = 0; r < RANKS; r++) begin
-      logic [LAT_W-1:0] least;
       logic [SEQ_W-1:0] writer;
       logic [SEQ_W-1:0] behind;
       logic [SLOT_W-1:0] writer_slot;
@@ -483,24 +485,21 @@ module hf_sequencer_formal
       behind      = expect_done_q - writer;
       writer_in   = (SEQ_W'(writer - expect_done_q) < SEQ_W'(SLOTS)) &&
           h_started_q[writer_slot] && (h_seq_q[writer_slot] == writer);
-      least       = r7_done_age_q[r];
+      r7_ages_ok[r] = (age >= LAT_W'(1)) && (older >= age) && (older <= DRAINED) &&
+          (age <= r7_done_age_q[r]);
       for (int t = 0; t < SLOTS; t++) begin
-        if (r7_age_q[t][r] < least) begin
-          least = r7_age_q[t][r];
-        end
+        r7_ages_ok[r] &= (age <= r7_age_q[t][r]);
       end
-      r7_ages_ok[r] = (age == least) && (age >= LAT_W'(1)) && (older >= age) &&
-          (older <= DRAINED);
       if (writer_in) begin
-        r7_ages_ok[r] &= (older <= r7_done_age_q[r]);
+        r7_ages_ok[r] &= (r7_age_q[writer_slot][r] == age) && (older <= r7_done_age_q[r]);
         for (int t = 0; t < SLOTS; t++) begin
           if (SLOT_W'(t) != writer_slot) begin
             r7_ages_ok[r] &= (older <= r7_age_q[t][r]);
           end
         end
       end else begin
-        r7_ages_ok[r] &= (age == DRAINED) ||
-            ((behind >= SEQ_W'(1)) && (behind <= SEQ_W'(age)));
+        r7_ages_ok[r] &= (r7_done_age_q[r] == age) &&
+            ((age == DRAINED) || ((behind >= SEQ_W'(1)) && (behind <= SEQ_W'(age))));
       end
     end
   end
@@ -677,9 +676,14 @@ module hf_sequencer_formal
 `ifdef HF_FORMAL_PROGRESS
       p_progress : assert (wait_q < WAIT_W'(BOUND));
 `endif
+      // The age agreement is proved one rank at a time by the ages runs,
+      // which take no rule 7 property, and the rule 7 run assumes it
 `ifdef HF_FORMAL_RULE7
       p_rule7 : assert (&(~head_eligible | r7_clear));
-      p_rule7_ages : assert (&r7_ages_ok);
+      p_rule7_ages : assume (&r7_ages_ok);
+`endif
+`ifdef HF_FORMAL_AGE_RANK
+      p_rule7_ages : assert (r7_ages_ok[`HF_FORMAL_AGE_RANK]);
 `endif
 
       c_live_eligible : cover (head_eligible[2] && head[2].cls == WQ_LIVE && head[2].seq == 8'd1);
