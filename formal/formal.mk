@@ -44,8 +44,9 @@ FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
 # which the block invariants take as given
 FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.starve \
                         hf_ag_sched.idle     hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
-                        hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head
-FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8 hf_cpl_fifo.head64 \
+                        hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head \
+                        hf_cpl_fifo.order8
+FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
                              hf_ag_sched.cover  hf_ag_mem.cover    hf_cpl_fifo.cover
 
 FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)

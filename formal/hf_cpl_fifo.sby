@@ -7,6 +7,7 @@ head8
 head64
 order
 order8
+order8bmc
 cover
 
 [options]
@@ -14,8 +15,10 @@ head: mode prove
 head8: mode prove
 head64: mode prove
 order: mode prove
-order8: mode bmc
-order8: depth 16
+order8: mode prove
+order8: depth 3
+order8bmc: mode bmc
+order8bmc: depth 16
 cover: mode cover
 cover: depth 24
 
@@ -24,7 +27,8 @@ head: abc pdr
 head8: abc pdr
 head64: abc pdr
 order: abc pdr
-order8: abc bmc3
+order8: smtbmc bitwuzla
+order8bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
@@ -33,7 +37,8 @@ cover: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_for
 head8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 head64: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -I. --top hf_cpl_fifo_formal -G DEPTH=64 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 order: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
-order8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal -G DEPTH=8 -G DATA_BITS=1 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+order8bmc: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -I. --top hf_cpl_fifo_formal -G DEPTH=8 -G DATA_BITS=1 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
+order8: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_CPL_ORDER -DHF_CPL_LEMMAS -I. --top hf_cpl_fifo_formal -G DEPTH=8 hf_pkg.sv hf_secded_enc.sv hf_secded_dec.sv hf_ram_tiles.sv hf_ram_sp.sv hf_fifo_head.sv hf_cpl_fifo.sv hf_cpl_fifo_formal.sv
 prep -top hf_cpl_fifo_formal
 
 [files]

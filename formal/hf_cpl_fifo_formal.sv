@@ -107,6 +107,83 @@ module hf_cpl_fifo_formal
     return cpl;
   endfunction
 
+  // ===========================================================================
+  // Lemmas that close the induction
+  // ===========================================================================
+
+  // Records are held oldest first in the head slots, the fetch stage, the
+  // read stage and the RAM from the read address, and each one equals the
+  // reference record at its distance from the reference read pointer
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned CODE_W = CPL_W + secded_check_w(CPL_W);
+
+  logic [CODE_W-1:0] ref_code[DEPTH];
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_ref_code
+    hf_secded_enc #(
+        .DATA_W(CPL_W)
+    ) u_enc (
+        .data_i(push_cpl_of(queue_q[i])),
+        .code_o(ref_code[i])
+    );
+  end
+
+  logic [ SLOTS-1:0] slot_valid;
+  logic [ PTR_W-1:0] fetch_pos;
+  logic [ PTR_W-1:0] read_pos;
+  logic [ PTR_W-1:0] ram_pos;
+  logic [CODE_W-1:0] read_code;
+  logic              counts_ok;
+  logic              slots_ok;
+  logic              fetch_ok;
+  logic              read_ok;
+  logic              ram_ok;
+
+  assign slot_valid = u_fifo.u_head.slot_valid_q;
+  assign fetch_pos = rd_q + PTR_W'(u_fifo.slot_count);
+  assign read_pos = fetch_pos + PTR_W'(u_fifo.fetch_q);
+  assign ram_pos = read_pos + PTR_W'(u_fifo.read_q);
+  assign read_code  = !u_fifo.read_ram_q ? u_fifo.late_code_q :
+      u_fifo.read_addr_q[0] ? u_fifo.g_bank[1].u_ram.u_tiles.g_flops.rdata_q :
+                              u_fifo.g_bank[0].u_ram.u_tiles.g_flops.rdata_q;
+
+  // Counts and pointers
+  assign counts_ok = (count_q <= LEVEL_W'(DEPTH)) && (wr_q == rd_q + PTR_W'(count_q)) &&
+      (32'(level) == 32'(u_fifo.stored_q) + 32'(u_fifo.slots_held)) &&
+      (u_fifo.slots_held <= LEVEL_W'(SLOTS)) &&
+      (u_fifo.wr_addr_q == u_fifo.rd_addr_q + PTR_W'(u_fifo.stored_q)) &&
+      (!u_fifo.fetch_ram_q || u_fifo.fetch_q) && (!u_fifo.read_ram_q || u_fifo.read_q) &&
+      (!u_fifo.read_ram_q || (u_fifo.read_addr_q + 1'b1 == u_fifo.rd_addr_q));
+
+  // Head slots, packed from slot 0
+  always_comb begin
+    slots_ok = (((slot_valid + 1'b1) & slot_valid) == '0);
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slot_valid[i]) begin
+        slots_ok &= (u_fifo.u_head.slot_q[i] == CPL_W'(push_cpl_of(queue_q[rd_q+PTR_W'(i)])));
+      end
+    end
+  end
+
+  // Read stages
+  assign fetch_ok = !u_fifo.fetch_q || (u_fifo.fetch_code_q == ref_code[fetch_pos]);
+  assign read_ok  = !u_fifo.read_q || (read_code == ref_code[read_pos]);
+
+  // RAM words from the read address
+  always_comb begin
+    ram_ok = 1'b1;
+    for (int j = 0; j < DEPTH; j++) begin
+      logic [ PTR_W-1:0] addr;
+      logic [CODE_W-1:0] word;
+      addr = u_fifo.rd_addr_q + PTR_W'(j);
+      word = addr[0] ? u_fifo.g_bank[1].u_ram.u_tiles.g_flops.mem_q[addr[PTR_W-1:1]] :
+                       u_fifo.g_bank[0].u_ram.u_tiles.g_flops.mem_q[addr[PTR_W-1:1]];
+      if (LEVEL_W'(j) < u_fifo.stored_q) begin
+        ram_ok &= (word == ref_code[ram_pos+PTR_W'(j)]);
+      end
+    end
+  end
+
   // The register block pushes only with room, pops only a valid head, and
   // leaves a cycle between pops
   logic env_ok;
@@ -134,6 +211,13 @@ module hf_cpl_fifo_formal
     if (rst_ni) begin
 `ifdef HF_CPL_ORDER
       p_cpl_order : assert (order_ok);
+`ifdef HF_CPL_LEMMAS
+      p_cpl_counts : assert (counts_ok);
+      p_cpl_slots : assert (slots_ok);
+      p_cpl_fetch : assert (fetch_ok);
+      p_cpl_read : assert (read_ok);
+      p_cpl_ram : assert (ram_ok);
+`endif
 `else
       p_cpl_head : assert (head_ok);
 `endif
@@ -153,6 +237,11 @@ module hf_cpl_fifo_formal
 
   `HF_ASSERT(s_cpl_head, head_ok)
   `HF_ASSERT(s_cpl_order, order_ok)
+  `HF_ASSERT(s_cpl_counts, counts_ok)
+  `HF_ASSERT(s_cpl_slots, slots_ok)
+  `HF_ASSERT(s_cpl_fetch, fetch_ok)
+  `HF_ASSERT(s_cpl_read, read_ok)
+  `HF_ASSERT(s_cpl_ram, ram_ok)
 
   c_cpl_full_pop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (level == LEVEL_W'(DEPTH)) && pop_i);

@@ -293,7 +293,7 @@ CONTRACT_FAULTS = [
     ("fetch_from_ram_only", "rtl/hf_cpl_fifo.sv",
      "fetch_code_q <= read_ram_q ? bank_rdata[read_addr_q[0]] : late_code_q;",
      "fetch_code_q <= bank_rdata[read_addr_q[0]];",
-     "hf_cpl_fifo", "order8", "p_cpl_order"),
+     "hf_cpl_fifo", "order8bmc", "p_cpl_order"),
     ("entry_fence_dropped", "rtl/hf_chunk_alloc.sv",
      "assign pop_fenced = (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||",
      "assign pop_fenced = 1'b0 && (scrub_ent_i.req && scrub_ent_id == pop_id_q) ||",
