@@ -52,6 +52,14 @@ FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
 FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
+# The longest runs of make formal start first, so that the slots finish
+# together
+FORMAL_LONGEST := hf_ag_secded.entry      hf_chunk_alloc.scrub    hf_sequencer.progress \
+                  hf_sequencer.ages_group hf_sequencer.ages_nh    hf_sequencer.ages_level \
+                  hf_inv_pool.prove       hf_ag_sched.prove       hf_ag_walk.prove
+FORMAL_RUNS    := $(foreach run,$(FORMAL_LONGEST),$(filter $(run),$(FORMAL_RUNS))) \
+                  $(filter-out $(FORMAL_LONGEST),$(FORMAL_RUNS))
+
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
 FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
