@@ -513,6 +513,16 @@ module hf_inv_pool_formal
     assume (env_ok);
   end
 
+  // The directed run follows chunks alone through pop, reclaim, drain and
+  // cleaning, with no record access, no return and cleaning granted at
+  // once, so that its bounded run reaches a cleaning after the full drain
+`ifdef HF_POOL_DIRECTED
+  always_comb begin
+    assume (!meta_rd_req_i && !meta_wr_i && !push_i);
+    assume ((clean_ent_gnt_i == clean_ent.req) && (clean_hdr_gnt_i == clean_hdr.req));
+  end
+`endif
+
   always_comb begin
     if (rst_ni) begin
       p_pop_free : assert (pop_ok);

@@ -236,9 +236,17 @@ PROOF_FAULTS = [
       ("hf_pkg.sv", "localparam int unsigned LOOKUP_LATENCY = 32;",
        "localparam int unsigned LOOKUP_LATENCY = 4;")],
      None, "hf_inv_pool", "bmc", "p_release_owner"),
+    # The same fault with the design's drain, in the directed bounded run
+    ("clean_from_head_32", "hf_chunk_alloc.sv",
+     "list_addr = tail_q;", "list_addr = head_q;",
+     "hf_inv_pool", "reach", "p_release_owner"),
     ("free_count_short", "hf_chunk_alloc.sv",
      "free_count_q <= OCC_W'(POOL);", "free_count_q <= OCC_W'(POOL - 1);",
      "hf_inv_pool", "bmc", "p_count"),
+    ("rule7_dropped", "hf_sequencer.sv",
+     "(fresh_zero[slot] && older_done[distance] && rank_clear));",
+     "(fresh_zero[slot] && older_done[distance]));",
+     "hf_sequencer", "rule7", "p_rule7", 6),
     ("failed_after_write", "hf_sequencer.sv",
      "cpl_out_q <= cpl_q[next_slot];",
      "cpl_out_q <= cpl_q[next_slot];\n"
