@@ -8,7 +8,8 @@ FORMAL_JOBS  ?= 3
 
 # Runs that decide within a few minutes, as file.task, longest first so that
 # the slots finish together. These run in CI.
-FORMAL_RUNS := hf_sequencer.rule7    hf_sequencer.progress \
+FORMAL_RUNS := hf_sequencer.progress  hf_sequencer.ages_nh \
+               hf_sequencer.ages_group hf_sequencer.ages_level hf_sequencer.rule7 \
                hf_inv_pool.prove      hf_inv_fifo.cmd       hf_inv_fifo.cpl \
                hf_inv_latency.ontime  hf_inv_latency.stray  hf_sequencer.cover \
                hf_write_queue.prove   hf_reclaim_wait.prove hf_chunk_alloc.count \
@@ -43,12 +44,21 @@ FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
 # which the block invariants take as given
 FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.starve \
                         hf_ag_sched.idle     hf_ag_sched.hammer    hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
-                        hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head
-FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8 hf_cpl_fifo.head64 \
+                        hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head \
+                        hf_cpl_fifo.order8
+FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
                              hf_ag_sched.cover  hf_ag_mem.cover    hf_cpl_fifo.cover
 
 FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
+
+# The longest runs of make formal start first, so that the slots finish
+# together
+FORMAL_LONGEST := hf_ag_secded.entry      hf_chunk_alloc.scrub    hf_sequencer.progress \
+                  hf_sequencer.ages_group hf_sequencer.ages_nh    hf_sequencer.ages_level \
+                  hf_inv_pool.prove       hf_ag_sched.prove       hf_ag_walk.prove
+FORMAL_RUNS    := $(foreach run,$(FORMAL_LONGEST),$(filter $(run),$(FORMAL_RUNS))) \
+                  $(filter-out $(FORMAL_LONGEST),$(FORMAL_RUNS))
 
 # The same properties as concurrent assertions, on random stimulus, one
 # simulation at a time
