@@ -107,11 +107,18 @@ module hf_ag_planner_front_formal
   logic [      8:0] cpl_free;
   logic [      3:0] inflight;
 
-  // The back takes the next command when it has ended the one before, then
-  // starts it once and ends it, as the whole planner's proof shows
-  assign back_take = back_take_pick_i && next_valid && (back_q == ended_q);
-  assign start = back_start_pick_i && (started_q != back_q);
-  assign cmd_end = back_end_pick_i && (ended_q != back_q) && ((started_q != ended_q) || start);
+  // The back starts each command once and ends it, and takes the next one
+  // once the one before has started. That one then ends in the next cycle,
+  // because the end leaves the back a cycle after the take. The plan's proof
+  // shows this (p_take, p_start and p_end).
+  logic             back_two;
+
+  assign back_two = (SEQ_W'(back_q - ended_q) == SEQ_W'(2));
+  assign start = back_start_pick_i && (started_q != back_q) && (started_q == ended_q);
+  assign back_take = back_take_pick_i && next_valid && ((back_q == ended_q) ||
+      ((SEQ_W'(back_q - ended_q) == SEQ_W'(1)) && ((started_q == back_q) || start)));
+  assign cmd_end = (back_end_pick_i || back_two) && (ended_q != back_q) &&
+      ((started_q != ended_q) || start);
 
   // As in the whole planner's harness, the sequencer and the register block
   // may report more busy slots and fewer free entries, never the reverse
@@ -229,7 +236,8 @@ module hf_ag_planner_front_formal
   assign counts_ok = (SEQ_W'(taken_q - ended_q) <= SEQ_W'(SLOTS)) &&
       (SEQ_W'(back_q - ended_q) <= SEQ_W'(taken_q - ended_q)) &&
       (SEQ_W'(started_q - ended_q) <= SEQ_W'(back_q - ended_q)) &&
-      (SEQ_W'(back_q - ended_q) <= SEQ_W'(1)) &&
+      (SEQ_W'(back_q - ended_q) <= SEQ_W'(2)) &&
+      ((SEQ_W'(back_q - ended_q) != SEQ_W'(2)) || (started_q != ended_q)) &&
       (SEQ_W'(ended_q - done_q) <= SEQ_W'(taken_q - done_q)) &&
       (SEQ_W'(done_q - done_seen_q) <= SEQ_W'(1)) && (level_q <= SEQ_W'(CPL_FIFO_DEPTH)) &&
       (SEQ_W'(taken_q - done_q) <= SEQ_W'(taken_q - done_seen_q)) &&
