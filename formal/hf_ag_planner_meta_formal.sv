@@ -183,19 +183,20 @@ module hf_ag_planner_meta_formal
   // Back model
   // ===========================================================================
 
-  // Closes come one at a time on a ready record, the range only after the
-  // wish and below level 16, the parent only after a collapse of the
-  // command and below level 16; a reclaim is
+  // Closes come one at a time: the range on a ready record after the wish
+  // and below level 16, the leaf below level 16, the parent on a ready
+  // record after a collapse of the command and below level 16, and the
+  // rebuilt record once ready, its rebuild fired and done. A reclaim is
   // fired only after a collapse of the command and a rebuild only while one
-  // waits, as the plan's proof shows (p_meta_close, p_reclaim_fire). The
-  // rebuilt record is closed only after its rebuild was fired in the
-  // command, which no proof shows yet.
+  // waits. The plan's proof shows each of these (p_meta_close,
+  // p_reclaim_fire).
   logic want_q;
-  logic closed_q;
   logic collapsed_q;
   logic rebuild_fired_q;
   logic pend_q;
   logic close_q;
+  logic close_bad_q;
+  logic rebuild_fire_q;
   logic any_close_q;
   logic [LEVEL_W-1:0] parent_prev_q;
   logic reclaim_fire_q;
@@ -203,24 +204,25 @@ module hf_ag_planner_meta_formal
 
   assign range_close = range_close_pick_i && ready && want_q && (target_i != '0) &&
       (32'(target_i) < NUM_LEVELS);
-  assign leaf_close = leaf_close_pick_i && ready && !range_close && (leaf_level_i != '0) &&
+  assign leaf_close = leaf_close_pick_i && !range_close && (leaf_level_i != '0) &&
       (32'(leaf_level_i) < NUM_LEVELS);
   assign parent_close = parent_close_pick_i && ready && !range_close && !leaf_close &&
       collapsed_q && (parent_level != '0);
   assign rebuilt_close = rebuilt_close_pick_i && ready && !rebuild_busy && rebuild_fired_q &&
       !range_close && !leaf_close && !parent_close;
   assign reclaim_fire = reclaim_fire_pick_i && collapsed_q;
-  assign rebuild_fire = rebuild_fire_pick_i && rebuild_pend && !rebuild_busy;
+  assign rebuild_fire = rebuild_fire_pick_i && rebuild_pend;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_stage_q    <= '0;
       want_q          <= 1'b0;
-      closed_q        <= 1'b0;
       collapsed_q     <= 1'b0;
       rebuild_fired_q <= 1'b0;
       pend_q          <= 1'b0;
       close_q         <= 1'b0;
+      close_bad_q     <= 1'b0;
+      rebuild_fire_q  <= 1'b0;
       any_close_q     <= 1'b1;
       parent_prev_q   <= '0;
       reclaim_fire_q  <= 1'b0;
@@ -229,17 +231,17 @@ module hf_ag_planner_meta_formal
       read_stage_q <= {read_stage_q[0], read_i};
       if (take_i) begin
         want_q      <= 1'b0;
-        closed_q    <= 1'b0;
         collapsed_q <= 1'b0;
       end else begin
         want_q <= want_q || want_set_i;
-        closed_q <= closed_q || range_close || leaf_close || parent_close;
         collapsed_q <= collapsed_q || (range_close && range_collapse) ||
             (parent_close && parent_collapse) || (rebuilt_close && rebuilt_collapse);
       end
       rebuild_fired_q <= !take_i && (rebuild_fired_q || rebuild_fire);
       pend_q          <= rebuild_pend;
       close_q         <= range_close || leaf_close || parent_close;
+      close_bad_q     <= (range_close || leaf_close || parent_close) && bad;
+      rebuild_fire_q  <= rebuild_fire;
       any_close_q     <= range_close || parent_close || rebuilt_close;
       parent_prev_q   <= parent_level;
       reclaim_fire_q  <= reclaim_fire;
@@ -251,13 +253,13 @@ module hf_ag_planner_meta_formal
   // Contract
   // ===========================================================================
 
-  // The record wish follows its set and clear, a rebuild starts to wait
-  // only in the cycle after a close, the unlink is a LIVE entry write of the
-  // command, the parent level changes only in the cycle after a range,
-  // parent or rebuilt close (or after reset), a reclaim leaves exactly in
-  // the cycle after its fire, at one level, with the number the command had
-  // at the fire, and the push engine receives the rebuild of a chunk level in
-  // the cycle of its fire
+  // The record wish follows its set and clear, and a rebuild waits from the
+  // cycle after a close of a bad record to the cycle after its fire. The unlink is a LIVE
+  // entry write of the command. The parent level changes only in the cycle
+  // after a range, parent or rebuilt close (or after reset). A reclaim
+  // leaves exactly in the cycle after its fire, at one level, with the
+  // number the command had at the fire, and the push engine receives the
+  // rebuild of a chunk level in the cycle of its fire.
   logic want_ok;
   logic pend_ok;
   logic unlink_array;
@@ -267,7 +269,8 @@ module hf_ag_planner_meta_formal
   logic rebuild_ok;
 
   assign want_ok = (want == want_q);
-  assign pend_ok = !rebuild_pend || pend_q || close_q;
+  assign pend_ok = (!rebuild_pend || pend_q || close_q) && (!close_bad_q || rebuild_pend) &&
+      (!pend_q || rebuild_pend || rebuild_fire_q);
   assign unlink_array = entry_array(unlink_op.array);
   assign unlink_ok = (unlink_op.seq == seq_i) && (unlink_op.cls == WQ_LIVE) &&
       (!collapsed_q || unlink_array);
@@ -289,7 +292,7 @@ module hf_ag_planner_meta_formal
   end
 
   // The command in the back keeps its number in the cycle after a reclaim
-  // fire, no rebuild waits at a take, and record reads come one at a time
+  // fire, and no rebuild waits at a take
   always_comb begin
     assume (rst_ni == !init_q);
     if (rst_ni) begin
@@ -298,9 +301,6 @@ module hf_ag_planner_meta_formal
       end
       if (take_i) begin
         assume (!rebuild_pend);
-      end
-      if (read_i) begin
-        assume ((read_stage_q == '0) && (read_level_i != '0) && (32'(read_level_i) < NUM_LEVELS));
       end
     end
   end
