@@ -19,7 +19,7 @@ MODEL_TIMEOUT ?= 300
 
 MSG_SWITCHES  := NEXTHOP_WAIT DRAIN_WAIT FRESH_FIRST LIVE_IN_ORDER
 PIPE_SWITCHES := READ_WAITS RESTART_ON_WRITE SAME_CYCLE_COMPARE PUSH_IN_CHECK \
-                 BACK_WAITS_OLDER ALONE_WAITS_OLDER SAME_WORD_HOLD RESPONSE_GUARD
+                 BACK_WAITS_OLDER ALONE_WAITS_OLDER SAME_WORD_HOLD PUSH_READ_WAITS
 
 EXPECT_NEXTHOP_WAIT       := lookup result matches no version in its flight window
 EXPECT_DRAIN_WAIT         := no chunk is reclaimed while a lookup can reach it
@@ -29,17 +29,16 @@ EXPECT_READ_WAITS         := command planned from stale data
 EXPECT_RESTART_ON_WRITE   := command planned from stale data
 EXPECT_SAME_CYCLE_COMPARE := command planned from stale data
 EXPECT_PUSH_IN_CHECK      := command planned from stale data
-EXPECT_BACK_WAITS_OLDER   := command planned from stale data
+EXPECT_BACK_WAITS_OLDER   := command planned from stale data\|arrays match the reference once writes are performed
 EXPECT_ALONE_WAITS_OLDER  := command planned from stale data
 EXPECT_SAME_WORD_HOLD     := arrays match the reference once writes are performed
-EXPECT_RESPONSE_GUARD     := command planned from stale data
+EXPECT_PUSH_READ_WAITS    := arrays match the reference once writes are performed
 
-# A response can outlive its walk only with a read latency of 3 or more
-VARIANT_SED_RESPONSE_GUARD := -e 's/^\(  LATENCY *\): 2;/\1: 3;/'
+.PHONY: model model-msg model-pipe model-pipe-latency4 model-pipe-latency4-live \
+        model-pipe-wide model-pipe-orders model-variants
 
-.PHONY: model model-msg model-pipe model-pipe-latency4 model-variants
-
-model: model-msg model-pipe model-pipe-latency4 model-variants
+model: model-msg model-pipe model-pipe-latency4 model-pipe-latency4-live \
+       model-pipe-wide model-pipe-orders model-variants
 
 # -----------------------------------------------------------------------------
 # Verifier build
@@ -57,6 +56,25 @@ $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
 
 .PRECIOUS: $(MODEL_BUILD)/%.c $(MODEL_BUILD)/%.m
 
+# Copies of the pipeline model with other sizes or orders
+PIPE_SAFETY   := -e '/^liveness "every command completes"/,$$$$d'
+PIPE_LATENCY4 := -e 's/^\(  LATENCY *\): 2;/\1: 4;/'
+PIPE_NO_SCRUB := -e 's/^\(  SCRUBS *\): true;/\1: false;/'
+PIPE_NO_COPY  := -e 's/^\(  COPIES *\): true;/\1: false;/'
+
+PIPE_WIDE     := -e 's/^\(  IN_FLIGHT *\): 3;/\1: 4;/' -e 's/^\(  WALKS *\): 2;/\1: 3;/'
+
+# Each edit must have taken, or the copy would run the full model again.
+# The checks are given as NAME:VALUE.
+define pipe_copy
+$(MODEL_BUILD)/ordering_pipe_$(1).m: $(MODEL_SRC)/ordering_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(2) $$< > $$@
+	@for check in $(3); do \
+	  grep -q "^  $$$${check%%:*} *: $$$${check#*:};" $$@ || \
+	  { echo "ordering_pipe_$(1): $$$$check not set"; rm -f $$@; exit 1; }; done
+endef
+
 # -----------------------------------------------------------------------------
 # Full runs
 # -----------------------------------------------------------------------------
@@ -69,17 +87,36 @@ model-pipe: $(MODEL_BUILD)/ordering_pipe
 	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
 	@grep -A2 "State Space Explored" $<.log
 
-# Read latency of 4, the design's array read and response head register, in
-# which a response outlives a restarted walk; safety only, because the
-# liveness pass of this size runs past the time limit
-$(MODEL_BUILD)/ordering_pipe_latency4.m: $(MODEL_SRC)/ordering_pipe.m
-	@mkdir -p $(MODEL_BUILD)
-	sed -e 's/^\(  LATENCY *\): 2;/\1: 4;/' -e '/^liveness "every command completes"/,$$d' $< > $@
-	grep -q '^  LATENCY *: 4;' $@
+# Read latency of 4, the design's array read and response head register.
+# The safety run has the scrubber. The liveness pass of that size runs past
+# the time limit, so liveness is checked on a copy without scrub reads,
+# whose read-modify-write always finishes in the next cycle without a lookup.
+$(eval $(call pipe_copy,latency4,$(PIPE_LATENCY4) $(PIPE_SAFETY),LATENCY:4))
+$(eval $(call pipe_copy,latency4_live,$(PIPE_LATENCY4) $(PIPE_NO_SCRUB),LATENCY:4 SCRUBS:false))
 
-model-pipe-latency4: $(MODEL_BUILD)/ordering_pipe_latency4
-	timeout $(MODEL_TIMEOUT) $< > $<.log 2>&1 || { tail -40 $<.log; exit 1; }
-	@grep -A2 "State Space Explored" $<.log
+# Four commands in flight with three walks, safety only, without scrub reads,
+# which only the same-word hold needs, and without copies, which the back
+# walks alone
+$(eval $(call pipe_copy,wide,$(PIPE_WIDE) $(PIPE_NO_SCRUB) $(PIPE_NO_COPY) $(PIPE_SAFETY),IN_FLIGHT:4 WALKS:3 SCRUBS:false COPIES:false))
+
+# The rules must also hold with the hazard check made after the bank access
+# of its cycle, and with the front offering its reads oldest first
+$(eval $(call pipe_copy,check_after_bank,$(PIPE_SAFETY) -e 's/^\(  CHECK_BEFORE_BANK *\): true;/\1: false;/',CHECK_BEFORE_BANK:false))
+$(eval $(call pipe_copy,oldest_first,$(PIPE_SAFETY) -e 's/^\(  SAME_ARRAY_FIRST *\): true;/\1: false;/',SAME_ARRAY_FIRST:false))
+
+define pipe_run
+model-pipe-$(1): $(MODEL_BUILD)/ordering_pipe_$(2)
+	timeout $(MODEL_TIMEOUT) $$< > $$<.log 2>&1 || { tail -40 $$<.log; exit 1; }
+	@grep -A2 "State Space Explored" $$<.log
+endef
+
+$(eval $(call pipe_run,latency4,latency4))
+$(eval $(call pipe_run,latency4-live,latency4_live))
+$(eval $(call pipe_run,wide,wide))
+$(eval $(call pipe_run,check-after-bank,check_after_bank))
+$(eval $(call pipe_run,oldest-first,oldest_first))
+
+model-pipe-orders: model-pipe-check-after-bank model-pipe-oldest-first
 
 # -----------------------------------------------------------------------------
 # Variants with one rule dropped, each of which must fail as expected
@@ -99,7 +136,7 @@ model-variant-$(1)-$(2): $(MODEL_BUILD)/ordering_$(1)_$(2)
 	  echo "ordering_$(1) without $(2): no error found"; exit 1; fi
 	@grep -q "$(EXPECT_$(2))" $$<.log || { \
 	  echo "ordering_$(1) without $(2): unexpected result"; tail -40 $$<.log; exit 1; }
-	@echo "ordering_$(1) without $(2): $(EXPECT_$(2))"
+	@echo "ordering_$(1) without $(2): $$$$(grep -m1 -o "$(EXPECT_$(2))" $$<.log)"
 endef
 
 $(foreach s,$(MSG_SWITCHES),$(eval $(call model_variant,msg,$(s))))

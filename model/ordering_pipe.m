@@ -11,6 +11,8 @@ const
   WALKS              : 2;
   WORDS              : 2;
   LATENCY            : 2;
+  SCRUBS             : true;
+  COPIES             : true;
 
   -- Setting a switch to false drops that rule, and the model must then
   -- fail. The make fragment checks each of these variants.
@@ -21,7 +23,13 @@ const
   BACK_WAITS_OLDER   : true;
   ALONE_WAITS_OLDER  : true;
   SAME_WORD_HOLD     : true;
-  RESPONSE_GUARD     : true;
+  PUSH_READ_WAITS    : true;
+
+  -- Order switches, which change no rule. The check is made against the
+  -- queues as they stand before the bank access of its cycle, and the front
+  -- offers a waiting read of its last read's word first.
+  CHECK_BEFORE_BANK  : true;
+  SAME_ARRAY_FIRST   : true;
 
 -- ===========================================================================
 -- Types
@@ -30,7 +38,6 @@ const
 type
   Slot      : 0..IN_FLIGHT-1;
   SlotOrNone: 0..IN_FLIGHT;
-  WalkSlot  : 0..WALKS-1;
   Word      : 0..WORDS-1;
   Lane      : 0..1;
   Bit       : 0..1;
@@ -42,17 +49,23 @@ type
   -- pointer in lane 0 of word 0 and sets the lane of word 1 that it names. A
   -- copy rewrites word 1 in full with lane 0 of word 0 placed in one lane, as
   -- a split copies a leaf, and is never walked ahead. Lane 1 of word 0 is
-  -- never written, which keeps the state space small.
+  -- never written, which keeps the state space small. Word 0 and word 1 stand
+  -- for two arrays, one level and the level below it.
   Kind      : enum { K_SET, K_WALK, K_COPY };
   Arrival   : enum { NONE, SET_CMD, WALK_CMD, COPY_CMD };
-  Steal     : enum { FREE, LOOKUP, SCRUB_W0, SCRUB_W1 };
+  Steal     : enum { FREE, LOOKUP, SCRUB };
 
   -- FRONT: walked ahead by the front, or waiting there for the back
   -- BACK:  walked again by the back, alone
-  -- PUSH:  main write queued, push write still to be queued
+  -- PUSH:  main write queued, push engine read and write still to come
   -- DONE:  every write queued
   Phase     : enum { FRONT, BACK, PUSH, DONE };
-  Port      : enum { IDLE, PASSED, FLIGHT };
+
+  -- QUEUED:  in the read port, hazard check not yet cleared
+  -- CHECKED: check cleared in this cycle, offered from the next
+  -- PASSED:  offered to the bank, in the read record
+  -- FLIGHT:  granted, word on its way back
+  Port      : enum { IDLE, QUEUED, CHECKED, PASSED, FLIGHT };
 
   -- A partial write changes one lane by read-modify-write at the bank, and a
   -- full write replaces the whole word.
@@ -63,32 +76,24 @@ type
     data    : Data;
     busy    : boolean;
     fresh   : boolean;
-    late    : boolean;
   end;
 
-  -- planner table entry
+  -- Planner table entry. A command's reads are tagged with its own slot, as
+  -- the design tags walk reads with the command slot, so a walk that is
+  -- marked stale keeps its read until the word comes back.
   Command   : record
     kind    : Kind;
     value   : Bit;
     phase   : Phase;
     stale   : boolean;
+    walking : boolean;
     port    : Port;
     latency : 0..LATENCY;
     pending : Word;
     answer  : Data;
-    walk    : WalkSlot;
     read    : array [Word] of Data;
     seen    : array [Word] of boolean;
     op      : array [OpIndex] of Write;
-  end;
-
-  -- walk slot of the front, with the response of a discarded walk still on
-  -- its way back
-  Walker    : record
-    owner   : Slot;
-    late    : boolean;
-    due     : 0..LATENCY;
-    answer  : Data;
   end;
 
   -- read-modify-write in flight
@@ -111,7 +116,8 @@ var
   cmd       : array [Slot] of Command;
   count     : 0..IN_FLIGHT;
   rmw       : Modify;
-  walker    : array [WalkSlot] of Walker;
+  last      : Word;
+  presented : SlotOrNone;
 
 -- ===========================================================================
 -- Helpers
@@ -130,14 +136,15 @@ begin
   return i = 0 | cmd[s].phase = DONE;
 end;
 
-function AnyQueued(s: Slot): boolean;
-begin
-  return Queued(s, 0) | Queued(s, 1);
-end;
-
--- Word that a command reads next, or WORDS when its reads are done.
+-- Word that a command reads next, or WORDS when its reads are done. The push
+-- engine reads word 1.
 function NextRead(s: Slot): 0..WORDS;
 begin
+  if cmd[s].phase = PUSH then
+    if isundefined(cmd[s].read[1][0]) then return 1; end;
+    return WORDS;
+  end;
+  if cmd[s].phase = DONE then return WORDS; end;
   if isundefined(cmd[s].read[0][0]) then return 0; end;
   if cmd[s].kind = K_SET then return WORDS; end;
   if isundefined(cmd[s].read[1][0]) then return 1; end;
@@ -149,13 +156,10 @@ begin
   return cmd[s].port = IDLE & NextRead(s) = WORDS;
 end;
 
-function WantsRead(s: Slot): boolean;
+function FrontWants(s: Slot): boolean;
 begin
-  if s >= count then return false; end;
-  if cmd[s].port != IDLE | NextRead(s) = WORDS then return false; end;
-  if cmd[s].phase = BACK then return true; end;
-  return cmd[s].phase = FRONT & cmd[s].kind != K_COPY & !cmd[s].stale &
-         !isundefined(cmd[s].walk);
+  return s < count & cmd[s].phase = FRONT & cmd[s].walking & !cmd[s].stale &
+         cmd[s].port = IDLE & NextRead(s) != WORDS;
 end;
 
 function RmwOn(w: Word): boolean;
@@ -231,42 +235,27 @@ begin
   return a.lane = b.lane & a.data[a.lane] = b.data[b.lane];
 end;
 
--- Drop the words and record of a command whose record was hit. A read still
--- in the port is dropped. A response in flight stays with the walk slot, which
--- the command gives up, until it comes back.
+-- Drop the words and record of a command whose record was hit. A read that
+-- is already in the port goes on, and its word is dropped when it comes back.
 procedure MarkStale(s: Slot);
-var k: WalkSlot;
 begin
-  if !isundefined(cmd[s].walk) then
-    k := cmd[s].walk;
-    if cmd[s].port = FLIGHT then
-      walker[k].late   := true;
-      walker[k].due    := cmd[s].latency;
-      walker[k].answer := cmd[s].answer;
-    end;
-    undefine walker[k].owner;
-    undefine cmd[s].walk;
-  end;
   cmd[s].stale := true;
   undefine cmd[s].read;
-  undefine cmd[s].pending;
-  undefine cmd[s].answer;
   for w: Word do cmd[s].seen[w] := false; end;
-  cmd[s].port := IDLE;
-  cmd[s].latency := 0;
 end;
 
 -- A queued write is compared with the records of every younger command that
--- the front walked. The word of a read that passed the hazard check in this
--- cycle is in the record only with the same-cycle compare. A command never
--- reads one word twice, so that word was not in its record before.
+-- the front walked, and with the read that passes in this cycle, whose word
+-- enters its record only at the end of the cycle.
 procedure Compare(s: Slot; w: Word; passed: SlotOrNone);
 begin
   if RESTART_ON_WRITE then
     for t: Slot do
       if t > s & t < count then
         if cmd[t].phase = FRONT & !cmd[t].stale & cmd[t].seen[w] then
-          if SAME_CYCLE_COMPARE | passed != t | NextRead(t) != w then
+          if SAME_CYCLE_COMPARE | passed != t then
+            MarkStale(t);
+          elsif cmd[t].pending != w then
             MarkStale(t);
           end;
         end;
@@ -276,43 +265,106 @@ begin
 end;
 
 -- ===========================================================================
--- Read port, one hazard check per cycle, oldest read first
+-- Read port
 -- ===========================================================================
 
--- The design registers the hazard check, which covers the queues and the
--- write queued in the cycle of the check, and offers the read from the next
--- cycle, in which it passes. Check and pass are modelled together at the
--- start of that next cycle, against the queues as they then stand. A write
--- performed in the cycle of the check still counts as a hazard in the design
--- and not here, so the model lets through a read that the design holds back
--- for a cycle. Without PUSH_IN_CHECK the check misses the write queued in its
--- own cycle, which is marked late at the start of the next.
-function ReadPort(): SlotOrNone;
-var w: Word; head: SlotOrNone;
+-- A read cleared in the cycle before passes now: it is offered to the bank,
+-- and a read of the front enters its command's record.
+function Pass(): SlotOrNone;
+var passed: SlotOrNone;
 begin
-  head := IN_FLIGHT;
+  passed := IN_FLIGHT;
   for s: Slot do
-    if head = IN_FLIGHT & WantsRead(s) then head := s; end;
-  end;
-  if head = IN_FLIGHT then return IN_FLIGHT; end;
-  w := NextRead(head);
-
-  if READ_WAITS then
-    if RmwOn(w) then return IN_FLIGHT; end;
-    for t: Slot do
-      for i: OpIndex do
-        if t < head & Queued(t, i) then
-          if cmd[t].op[i].word = w & !cmd[t].op[i].late then
-            return IN_FLIGHT;
-          end;
-        end;
+    if s < count & cmd[s].port = CHECKED then
+      passed := s;
+      cmd[s].port := PASSED;
+      if cmd[s].phase = FRONT & !cmd[s].stale then
+        cmd[s].seen[cmd[s].pending] := true;
       end;
     end;
   end;
+  return passed;
+end;
 
-  cmd[head].port := PASSED;
-  if cmd[head].phase = FRONT then cmd[head].seen[w] := true; end;
-  return head;
+-- The port takes a read when it holds none waiting for its check: the push
+-- engine first, then the back, then the front. The front offers the read
+-- that follows the word presented in this cycle, unless another walk waits
+-- with a read of the last read's word, and otherwise the oldest waiting
+-- read of that word ahead of the oldest waiting read.
+procedure Enter();
+var pick: SlotOrNone; match: SlotOrNone; oldest: SlotOrNone;
+begin
+  for s: Slot do
+    if s < count & cmd[s].port = QUEUED then return; end;
+  end;
+
+  pick := IN_FLIGHT;
+  for s: Slot do
+    if pick = IN_FLIGHT & s < count & cmd[s].port = IDLE & NextRead(s) != WORDS &
+       cmd[s].phase = PUSH then
+      pick := s;
+    end;
+  end;
+  for s: Slot do
+    if pick = IN_FLIGHT & s < count & cmd[s].port = IDLE & NextRead(s) != WORDS &
+       cmd[s].phase = BACK then
+      pick := s;
+    end;
+  end;
+
+  if pick = IN_FLIGHT then
+    match  := IN_FLIGHT;
+    oldest := IN_FLIGHT;
+    for s: Slot do
+      if FrontWants(s) & presented != s then
+        if oldest = IN_FLIGHT then oldest := s; end;
+        if match = IN_FLIGHT & NextRead(s) = last & SAME_ARRAY_FIRST then match := s; end;
+      end;
+    end;
+    if presented != IN_FLIGHT & FrontWants(presented) &
+       (match = IN_FLIGHT | NextRead(presented) = last) then
+      pick := presented;
+    elsif match != IN_FLIGHT then
+      pick := match;
+    elsif oldest != IN_FLIGHT then
+      pick := oldest;
+    elsif presented != IN_FLIGHT & FrontWants(presented) then
+      pick := presented;
+    end;
+    if pick != IN_FLIGHT then last := NextRead(pick); end;
+  end;
+
+  if pick != IN_FLIGHT then
+    cmd[pick].pending := NextRead(pick);
+    cmd[pick].port := QUEUED;
+  end;
+end;
+
+-- One hazard check per cycle, on the read that waits in the port. It covers
+-- every queued write, the write queued in this cycle with PUSH_IN_CHECK, and
+-- a write still queued while the bank performs it in this cycle. A scrub
+-- read-modify-write is not checked, because it writes back the word it read.
+procedure Check();
+var w: Word; hit: boolean;
+begin
+  for s: Slot do
+    if s < count & cmd[s].port = QUEUED then
+      w := cmd[s].pending;
+      hit := false;
+      if (cmd[s].phase = PUSH & PUSH_READ_WAITS) | (cmd[s].phase != PUSH & READ_WAITS) then
+        for t: Slot do
+          for i: OpIndex do
+            if Queued(t, i) then
+              if cmd[t].op[i].word = w & (!cmd[t].op[i].fresh | PUSH_IN_CHECK) then
+                hit := true;
+              end;
+            end;
+          end;
+        end;
+      end;
+      if !hit then cmd[s].port := CHECKED; end;
+    end;
+  end;
 end;
 
 -- ===========================================================================
@@ -332,24 +384,36 @@ begin
 
   undefine cmd[s].read;
   undefine cmd[s].kind;
-  undefine cmd[s].value;
   for w: Word do cmd[s].seen[w] := false; end;
   cmd[s].op[0] := main;
   cmd[s].op[1] := push;
+  cmd[s].walking := false;
   if !isundefined(main.word) then
     cmd[s].op[0].fresh := true;
-    cmd[s].op[0].late := false;
+    Compare(s, main.word, passed);
   end;
-  if !isundefined(push.word) then
-    cmd[s].op[1].fresh := true;
-    cmd[s].op[1].late := false;
-  end;
-  if !isundefined(main.word) then Compare(s, main.word, passed); end;
   if isundefined(push.word) then
+    undefine cmd[s].value;
     cmd[s].phase := DONE;
   else
     cmd[s].phase := PUSH;
   end;
+end;
+
+-- The push engine writes word 1 in full, lane 0 with the new value and lane
+-- 1 as its read found it, standing for the header writes that it derives
+-- from the words it reads.
+procedure PushWrite(s: Slot; passed: SlotOrNone);
+begin
+  cmd[s].op[1].full := true;
+  cmd[s].op[1].data[0] := cmd[s].value;
+  cmd[s].op[1].data[1] := cmd[s].read[1][1];
+  undefine cmd[s].op[1].lane;
+  cmd[s].op[1].fresh := true;
+  undefine cmd[s].read;
+  undefine cmd[s].value;
+  cmd[s].phase := DONE;
+  Compare(s, 1, passed);
 end;
 
 procedure Back(passed: SlotOrNone; push_now: boolean);
@@ -364,35 +428,36 @@ begin
     end;
   end;
 
+  -- The back takes a command only once no read of its walk is in the port
+  -- or in flight. A command whose words are not all there (a copy, a stale
+  -- walk, or a walk the front has not started) is walked again by the back.
   if b != IN_FLIGHT then
     older_done := OlderDone(b);
-    if cmd[b].phase = FRONT then
-      if cmd[b].kind = K_COPY | cmd[b].stale then
+    if cmd[b].phase = FRONT & cmd[b].port = IDLE then
+      if cmd[b].kind = K_COPY | cmd[b].stale |
+         (!cmd[b].walking & NextRead(b) = 0) then
         if older_done | !ALONE_WAITS_OLDER then
           undefine cmd[b].read;
+          undefine cmd[b].pending;
           for w: Word do cmd[b].seen[w] := false; end;
           cmd[b].stale := false;
-          cmd[b].port := IDLE;
-          cmd[b].latency := 0;
+          cmd[b].walking := false;
           cmd[b].phase := BACK;
         end;
       elsif ReadsDone(b) & (older_done | !BACK_WAITS_OLDER) then
         Decide(b, passed);
       end;
-    elsif ReadsDone(b) then
+    elsif cmd[b].phase = BACK & ReadsDone(b) then
       Decide(b, passed);
     end;
   end;
 
-  -- The push engine queues a header write after its own reads, which take
-  -- any number of cycles, so the cycle input decides when it is ready.
+  -- The push engine queues a header write after its reads, and its record
+  -- reads take any number of cycles, so the cycle input decides when.
   if push_now then
     for s: Slot do
-      if s < count & cmd[s].phase = PUSH then
-        cmd[s].phase := DONE;
-        cmd[s].op[1].fresh := true;
-        cmd[s].op[1].late := false;
-        Compare(s, cmd[s].op[1].word, passed);
+      if s < count & cmd[s].phase = PUSH & ReadsDone(s) then
+        PushWrite(s, passed);
       end;
     end;
   end;
@@ -449,13 +514,11 @@ begin
     granted := true;
   end;
 
-  -- oldest planner read that passed its hazard check
+  -- oldest planner read offered
   for t: Slot do
     if !granted & t < count & cmd[t].port = PASSED then
       granted := true;
-      w := NextRead(t);
-      cmd[t].pending := w;
-      cmd[t].answer := mem[w];
+      cmd[t].answer := mem[cmd[t].pending];
       cmd[t].port := FLIGHT;
       cmd[t].latency := LATENCY;
     end;
@@ -483,9 +546,10 @@ begin
     end;
   end;
 
-  -- scrub read
-  if !granted & (steal = SCRUB_W0 | steal = SCRUB_W1) & isundefined(rmw.word) then
-    if steal = SCRUB_W0 then w := 0; else w := 1; end;
+  -- Scrub read of word 1. Word 0 takes only partial writes, which wait for
+  -- any read-modify-write, so a scrub of word 0 could only delay them.
+  if !granted & steal = SCRUB & isundefined(rmw.word) then
+    w := 1;
     rmw.word  := w;
     rmw.scrub := true;
     rmw.data  := mem[w];
@@ -497,36 +561,20 @@ end;
 -- Responses, completion and arrival
 -- ===========================================================================
 
--- A planner read's word is used LATENCY cycles after the bank grant. In the
--- design that is the array read and the read port's response head register,
--- four cycles, which the latency run checks. The response of a discarded
--- walk comes back on its walk slot's tag. With the guard the slot cannot have
--- moved on, because it waits for that response, and the response is dropped.
--- Without it the response is taken as the answer to the read that the slot's
--- next command has in flight, as it would be with no generation bit.
+-- A planner read's word is used LATENCY cycles after the bank grant, from
+-- the cycle after its last one. The word of a stale walk is dropped, and the
+-- walk then ends.
 procedure Settle();
-var o: Slot;
 begin
-  for k: WalkSlot do
-    if walker[k].late then
-      walker[k].due := walker[k].due - 1;
-      if walker[k].due = 0 then
-        if !isundefined(walker[k].owner) & !RESPONSE_GUARD then
-          o := walker[k].owner;
-          if cmd[o].port = FLIGHT then cmd[o].answer := walker[k].answer; end;
-        end;
-        walker[k].late := false;
-        undefine walker[k].due;
-        undefine walker[k].answer;
-      end;
-    end;
-  end;
-
+  presented := IN_FLIGHT;
   for s: Slot do
     if s < count & cmd[s].port = FLIGHT then
       cmd[s].latency := cmd[s].latency - 1;
       if cmd[s].latency = 0 then
-        cmd[s].read[cmd[s].pending] := cmd[s].answer;
+        if !cmd[s].stale then
+          cmd[s].read[cmd[s].pending] := cmd[s].answer;
+          if cmd[s].phase = FRONT then presented := s; end;
+        end;
         undefine cmd[s].pending;
         undefine cmd[s].answer;
         cmd[s].port := IDLE;
@@ -535,46 +583,38 @@ begin
   end;
 end;
 
--- A walk gives up its slot once its last word is back. A slot is handed to
--- the oldest waiting walk, and with the guard only once the response of a
--- discarded walk has come back.
+-- A walk ends once its last word is back, or once it is stale with no read
+-- left in the port. Walks start oldest first while fewer than WALKS run.
 procedure Walks();
-var given: boolean;
+var running: 0..IN_FLIGHT;
 begin
+  running := 0;
   for s: Slot do
-    if s < count & !isundefined(cmd[s].walk) then
-      if cmd[s].phase != FRONT | ReadsDone(s) then
-        undefine walker[cmd[s].walk].owner;
-        undefine cmd[s].walk;
+    if s < count & cmd[s].walking then
+      if cmd[s].port = IDLE & (cmd[s].stale | NextRead(s) = WORDS) then
+        cmd[s].walking := false;
+      else
+        running := running + 1;
       end;
     end;
   end;
 
   for s: Slot do
-    if s < count & isundefined(cmd[s].walk) & cmd[s].phase = FRONT &
-       cmd[s].kind != K_COPY & !cmd[s].stale & NextRead(s) != WORDS then
-      given := false;
-      for k: WalkSlot do
-        if !given & isundefined(walker[k].owner) & (!walker[k].late | !RESPONSE_GUARD) then
-          given := true;
-          walker[k].owner := s;
-          cmd[s].walk := k;
-        end;
-      end;
+    if s < count & !cmd[s].walking & cmd[s].phase = FRONT & cmd[s].kind != K_COPY &
+       !cmd[s].stale & NextRead(s) = 0 & running < WALKS then
+      cmd[s].walking := true;
+      running := running + 1;
     end;
   end;
 end;
 
 -- A write queue registers the eligibility of its head, so a write is
--- performed no earlier than the cycle after it is queued. A write is fresh in
--- the cycle it is queued. Without PUSH_IN_CHECK it is late in the next cycle,
--- whose hazard check stands for the check of the cycle it was queued in.
+-- performed no earlier than the cycle after it is queued.
 procedure Age();
 begin
   for s: Slot do
     for i: OpIndex do
       if Queued(s, i) then
-        cmd[s].op[i].late := cmd[s].op[i].fresh & !PUSH_IN_CHECK;
         cmd[s].op[i].fresh := false;
       end;
     end;
@@ -592,9 +632,11 @@ begin
       if !isundefined(rmw.word) then
         if !rmw.scrub then rmw.slot := rmw.slot - 1; end;
       end;
-      for k: WalkSlot do
-        if !isundefined(walker[k].owner) then
-          walker[k].owner := walker[k].owner - 1;
+      if presented != IN_FLIGHT then
+        if presented = 0 then
+          presented := IN_FLIGHT;
+        else
+          presented := presented - 1;
         end;
       end;
       count := count - 1;
@@ -610,6 +652,7 @@ begin
       x.value   := value;
       x.phase   := FRONT;
       x.stale   := false;
+      x.walking := false;
       x.port    := IDLE;
       x.latency := 0;
       for w: Word do x.seen[w] := false; end;
@@ -640,27 +683,33 @@ begin
   undefine cmd;
   count := 0;
   undefine rmw;
-  for k: WalkSlot do
-    undefine walker[k];
-    walker[k].late := false;
-  end;
+  last := 0;
+  presented := IN_FLIGHT;
 end;
 
 -- Every cycle picks whether a lookup takes the bank or the scrubber asks for a
 -- word, whether the push engine has its write ready, and which command
--- arrives. A lookup and a scrub request in one cycle
--- act as the lookup alone, because the lookup wins the bank. A copy takes its
--- target lane from the value parameter.
+-- arrives. A lookup and a scrub request in one cycle act as the lookup
+-- alone, because the lookup wins the bank. A copy takes its target lane from
+-- the value parameter.
 ruleset steal: Steal; push_now: boolean; arrival: Arrival; value: Bit do
   rule "cycle"
     (arrival != NONE | value = 0) & (arrival = NONE | count < IN_FLIGHT) &
-    (!push_now | exists s: Slot do s < count & cmd[s].phase = PUSH end)
+    (steal != SCRUB | SCRUBS) & (arrival != COPY_CMD | COPIES) &
+    (!push_now | exists s: Slot do s < count & cmd[s].phase = PUSH & ReadsDone(s) end)
   ==>
   var passed: SlotOrNone;
   begin
-    passed := ReadPort();
+    passed := Pass();
     Back(passed, push_now);
-    Bank(steal);
+    Enter();
+    if CHECK_BEFORE_BANK then
+      Check();
+      Bank(steal);
+    else
+      Bank(steal);
+      Check();
+    end;
     Age();
     Settle();
     Walks();
