@@ -38,7 +38,7 @@ EXPECT_PUSH_READ_WAITS    := arrays match the reference once writes are performe
         model-pipe-wide model-pipe-orders model-variants
 
 model: model-msg model-pipe model-pipe-latency4 model-pipe-latency4-live \
-       model-pipe-wide model-pipe-orders model-variants
+       model-pipe-wide model-pipe-orders model-variants model-planted
 
 # -----------------------------------------------------------------------------
 # Verifier build
@@ -138,6 +138,49 @@ model-variant-$(1)-$(2): $(MODEL_BUILD)/ordering_$(1)_$(2)
 	  echo "ordering_$(1) without $(2): unexpected result"; tail -40 $$<.log; exit 1; }
 	@echo "ordering_$(1) without $(2): $$$$(grep -m1 -o "$(EXPECT_$(2))" $$<.log)"
 endef
+
+# -----------------------------------------------------------------------------
+# Planted faults for the properties that no rule switch breaks
+# -----------------------------------------------------------------------------
+
+PLANTED := youngest_first left_in_front push_never_leaves
+
+PLANT_youngest_first    := -e 's/^\(    if \)b = IN_FLIGHT & \(s < count then\)/\1\2/' \
+                           -e 's/^\(    older_done :=\) OlderDone(b);/\1 true;/' $(PIPE_SAFETY)
+PLANT_left_in_front     := -e 's/^\(    cmd\[s\].phase :=\) PUSH;/\1 FRONT;/' \
+                           -e '/^  undefine cmd\[s\].kind;/d' $(PIPE_SAFETY)
+PLANT_push_never_leaves := -e '/^        PushWrite(s, passed);/d'
+
+EXPECT_youngest_first    := planned in sequence order
+EXPECT_left_in_front     := writes queued only by planned commands
+EXPECT_push_never_leaves := every command completes
+
+# A line of the model that each fault removes
+GONE_youngest_first      := older_done := OlderDone(b);
+GONE_left_in_front       := cmd[s].phase := PUSH;
+GONE_push_never_leaves   := PushWrite(s, passed);
+
+.PHONY: model-planted
+
+define model_planted
+$(MODEL_BUILD)/ordering_pipe_plant_$(1).m: $(MODEL_SRC)/ordering_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(PLANT_$(1)) $$< > $$@
+	@! grep -qF "$(GONE_$(1))" $$@ || \
+	  { echo "ordering_pipe_plant_$(1): fault not planted"; rm -f $$@; exit 1; }
+
+model-planted: model-planted-$(1)
+
+.PHONY: model-planted-$(1)
+model-planted-$(1): $(MODEL_BUILD)/ordering_pipe_plant_$(1)
+	@if timeout $(MODEL_TIMEOUT) $$< > $$<.log 2>&1; then \
+	  echo "ordering_pipe with $(1): no error found"; exit 1; fi
+	@grep -q "$(EXPECT_$(1))" $$<.log || { \
+	  echo "ordering_pipe with $(1): unexpected result"; tail -40 $$<.log; exit 1; }
+	@echo "ordering_pipe with $(1): $(EXPECT_$(1))"
+endef
+
+$(foreach p,$(PLANTED),$(eval $(call model_planted,$(p))))
 
 $(foreach s,$(MSG_SWITCHES),$(eval $(call model_variant,msg,$(s))))
 $(foreach s,$(PIPE_SWITCHES),$(eval $(call model_variant,pipe,$(s))))
