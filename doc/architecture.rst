@@ -1096,9 +1096,10 @@ Ordering model
 
 The ordering rules were model-checked before the planner, queues and
 sequencer were written, with two small Murphi models described in the
-Henna-FIB ordering protocol models. Both run clean, and each rule dropped
-from them gives a counterexample. The findings taken into this design are
-listed below.
+Henna-FIB ordering protocol models, and the pipeline model was later brought
+to the planner as built. Both run clean, and each rule dropped from them
+gives a counterexample. The findings taken into this design are listed
+below.
 
 =============================================== ==============================
 Finding                                         Where it stands
@@ -1116,9 +1117,9 @@ its writes, header pushes included              command has queued all of its
 The back must not decide from the front's words holds, because the back waits
 until every older command has queued its last   for the last write of every
 write, header pushes included                   older command
-A planner read waits only on writes of older    holds, because only the back
-commands and on a read-modify-write in flight   queues writes, in command
-                                                order
+A planner read waits only on queued writes of   holds, because only the back
+older commands, an operation staying queued     queues writes, in command
+until the write half of its read-modify-write   order
 A walk of a younger command must restart when   read records compared with
 an older command writes a word it has read      every queued operation
 A queued write must also be compared with the   holds, the compare covers the
@@ -1134,9 +1135,27 @@ Planner reads need a rank in the scheduler      placed after the write half of
                                                 a read-modify-write and before
                                                 queued operations, which the
                                                 pipeline model runs
+A push engine read must wait on queued writes   holds, push engine reads go
+like every planner read, because the header     through the read port and its
+writes it derives from the words read would     hazard check
+otherwise undo an older write
 =============================================== ==============================
 
 The message model lets an add fail with NO_SPACE while a chunk drains,
 because draining chunks count as allocated there. The design instead holds
 such an add until the chunk is clean, which the model does not cover.
+
+The pipeline model registers the hazard check as the planner does, and its
+push engine reads through the read port before it writes. It tags each read
+with its command, as the design tags walk reads with the command slot. A
+stale walk keeps its read until the word returns, and the back takes the
+command only then, so in the model no response can reach the next command of
+a slot. The generation bit therefore has no case to guard there, and no
+variant without it can fail. The rules also hold with the hazard check made
+after the bank access of its cycle, which lets a read clear beside a write
+performed in that cycle, and with the front offering its waiting reads
+oldest first instead of those of its last read's array first. Chunk metadata is not modelled. It is read by
+the back only, for the oldest command, once every older command has queued
+all of its writes, and the metadata port answers a read with every earlier
+write.
 

@@ -17,12 +17,12 @@ planner, the write queues, the bank schedulers, the chunk allocator and the
 lookup pipeline. Every step is one message or one array access, and steps of
 different units interleave freely. The pipeline model (``model/ordering_pipe.m``)
 covers the planner itself cycle by cycle, with its walk front and plan back,
-walk slots and their response tags, read records, restarts, the wait on
-queued writes, the header push and the read-modify-write at the bank.
+the read port and its registered hazard check, read records, restarts, the
+header push with its read, and the read-modify-write at the bank.
 
 Both models carry a switch for each ordering rule. With a switch set to false
 the rule is dropped, and the model must then fail. ``make model`` checks the
-full models and every such variant.
+full models, every such variant and the planted faults of section 4.
 
 2 Message Model
 ===============
@@ -117,14 +117,17 @@ Rules 1, 2 and 6 of the ordering rules are always on.
 The pipeline model has two words of two one-bit lanes in one bank, so that
 every access competes for the same port. Word 0 stands for a level word that
 walks read, and word 1 for a word below it, such as an entry or the header of
-the child chunk. Every cycle, one access is granted in this order of
-priority: a lookup, the write half of a read-modify-write, the oldest planner
-read that has passed its hazard check, the oldest eligible queued write, and
-a scrub read. This is the order of the architecture's bank scheduler. A
-planner read's word is used two cycles after the grant in the full run. In
-the design it is used four cycles after the grant, three for the array read
-and one in the read port's response head register, from which the front
-decides the walk's next read. The latency run uses those four cycles.
+the child chunk, so the two words also stand for two arrays. Every cycle, one
+access is granted in this order of priority: a lookup, the write half of a
+read-modify-write, the oldest planner read that has passed its hazard check,
+the oldest eligible queued write, and a scrub read of word 1. This is the
+order of the architecture's bank scheduler. Word 0 takes only partial
+writes, which wait for any read-modify-write, so a scrub of word 0 could
+only delay them and is left out. A planner read's word is used two cycles
+after the grant in the full run. In the design it is used four cycles after
+the grant, three for the array read and one in the read port's response
+head register, from which the front decides the walk's next read. The
+latency runs use those four cycles.
 
 Three command kinds carry the access patterns of the real commands. They are
 listed below.
@@ -132,9 +135,10 @@ listed below.
 ============  ================================================================
 Kind          Access pattern
 ============  ================================================================
-set           reads word 0 and, if lane 0 differs, writes it and then pushes
-              the new value into lane 0 of word 1 (a route change with its
-              header push)
+set           reads word 0 and, if lane 0 differs, writes it, after which the
+              push engine reads word 1 and writes it in full, lane 0 with the
+              new value and lane 1 as read (a route change with its header
+              push)
 walk          reads word 0, follows the pointer in its lane 0 to a lane of
               word 1, reads word 1 and sets that lane (a single-entry command
               below a pivot)
@@ -143,39 +147,50 @@ copy          reads both words and writes word 1 in full with lane 0 of word 0
               not walk ahead)
 ============  ================================================================
 
-The front walks sets and walks as soon as they arrive. One read per cycle
-goes through the hazard check, oldest command first, and a read that fails
-the check holds the reads behind it. A read clears the check when no older
-command has a queued write to its word, a write queued in the same cycle
-included, and no read-modify-write is in flight on it. The result is
-registered, so the read is offered to the bank from the next cycle. It passes
-in that cycle, and its word then enters the command's read record. The
-model offers a read of a command that the back walks alone in the cycle of
-its check, which is safe because with every older write queued no push can
-fall in the added cycle. The design registers every check alike, so the
-model runs that path a cycle faster than the design does.
-A queued write is performed no earlier than the cycle after it is queued,
-because a write queue registers its head's eligibility.
+The push engine's write stands for the header writes that the engine
+derives from the words it reads, so a push read that misses an older write
+to word 1 loses that write.
 
-A walk needs one of the front's walk slots for its reads. Slots are handed
-out oldest command first at the end of a cycle, and a walk gives its slot up
-once its last word has come back. A walk that is marked stale gives its slot
-up at once, but a read it has in flight still returns on the slot's tag.
-With the response guard the slot is handed on only after that response has
-come back, and the response is dropped.
+Every planner read goes through the read port. The port takes one read when
+no read waits there for its check, the push engine's first, then the back's,
+then the front's. The front offers the read that follows the word presented
+in that cycle, unless another walk waits with a read of the last read's word,
+and otherwise the oldest waiting read of that word ahead of the oldest
+waiting read, as the design's front does. A younger walk's read can
+therefore reach the check before an older one's. The check is made in the
+cycle the read enters the port, one cycle earlier than in the design, where
+the request is registered first. Nothing enters a record in that cycle, so
+the added cycle only delays the read. A read clears the check when no write
+to its word is queued, counting the write queued in the same cycle and a
+write that the bank performs in that cycle. The result is registered, so the
+read is offered to the bank from the next cycle. It passes in that cycle,
+and the word of a front read then enters the command's read record. The port
+holds one read waiting for its check, where the design's port has three
+slots, and reads that have passed are granted oldest command first. A queued
+write is performed no earlier than the cycle after it is queued, because a
+write queue registers its head's eligibility.
 
-The back takes the oldest command that is not yet planned. A command walked
-ahead is decided from the front's words once every older command has queued
-all of its writes. A copy, and a command marked stale, is walked again by the
-back itself, starting once every older command has queued all of its writes,
-and its reads make no record. A decision commits the command and queues its
-main write. The push write of a set leaves after any number of cycles, chosen
-by the cycle input, because the push engine reads before it writes. Every
-queued write is compared with the records of younger commands, and with the
-read that passes the hazard check in the same cycle. A hit marks the command
-stale, which drops its words, its record and any read it has in the port. A
-decision compares the planned writes with those that the same planner rule
-gives on a reference image updated in sequence order.
+A walk reads with its own command's tag, as the design tags walk reads with
+the command slot and a generation bit. Walks start oldest command first at
+the end of a cycle while fewer than the walk limit run. A walk ends once its
+last word has come back, or once it is marked stale with no read left in the
+port. A stale walk's read goes on through the port, and its word is dropped
+when it comes back, so the stale walk counts against the limit until then.
+
+The back takes the oldest command that is not yet planned, once no read of
+its walk is in the port or in flight. A command walked ahead is decided from
+the front's words once every older command has queued all of its writes. A
+copy, a command marked stale, and a command whose walk the front has not
+started are walked again by the back itself, starting once every older
+command has queued all of its writes, and these reads make no record. A
+decision commits the command and queues its main write. A set then waits for
+its push engine read, and its push write leaves after any number of cycles
+from then, chosen by the cycle input, because the engine also reads chunk
+records. Every queued write is compared with the records of younger commands,
+and with the read that passes in the same cycle. A hit marks the command
+stale, which drops its words and its record. A decision compares the planned
+writes with those that the same planner rule gives on a reference image
+updated in sequence order.
 
 The sizes of the pipeline model are given in the following table.
 
@@ -185,14 +200,14 @@ Item                           Size
 Banks                          1
 Words                          2 words of 2 lanes of 1 bit, lane 1 of word 0
                                never written
-Commands in flight             3, the back and up to two walks ahead (8 in
-                               the design)
-Walk slots                     2 (6 in the design)
+Commands in flight             3, the back and up to two walks ahead, and 4
+                               in the wide run (8 in the design)
+Walks                          2, and 3 in the wide run (6 in the design)
 Read record                    2 words
-Hazard check                   registered, read offered from the next
-                               cycle
-Read latency                   2 cycles, and 4 in the latency run
-Push write delay               any number of cycles
+Read port                      1 read waiting for its check (3 in the design)
+Hazard check                   registered, read offered from the next cycle
+Read latency                   2 cycles, and 4 in the latency runs
+Push write delay               any number of cycles after its read
 Read-modify-writes in flight   1 per bank
 Inputs per cycle               bank taken by a lookup or a scrub read, push
                                write ready, arriving command
@@ -222,85 +237,101 @@ The switches of the pipeline model are listed below.
 ======================  ======================================================
 Switch                  Rule
 ======================  ======================================================
-``READ_WAITS``          a planner read waits on older queued writes and on
-                        any read-modify-write in flight to the word
+``READ_WAITS``          a planner read of the front or the back waits while
+                        a write to its word is queued, an operation staying
+                        queued until the write half of its read-modify-write
 ``RESTART_ON_WRITE``    a queued write to a word in a younger command's
                         record marks that command stale
 ``SAME_CYCLE_COMPARE``  a queued write is also compared with the read that
-                        passes the hazard check in the same cycle
+                        passes in the same cycle
 ``PUSH_IN_CHECK``       the hazard check also covers the write queued in the
                         cycle of the check
 ``BACK_WAITS_OLDER``    the back decides from the front's words only after
                         every older command has queued its last write, push
                         included
-``ALONE_WAITS_OLDER``   the back starts its own walk of a copy or a stale
-                        command only after every older command has queued
-                        its last write, push included
+``ALONE_WAITS_OLDER``   the back starts its own walk of a copy, a stale
+                        command or a command the front has not walked, only
+                        after every older command has queued its last write,
+                        push included
 ``SAME_WORD_HOLD``      a write to the word of a read-modify-write in flight,
                         scrub included, is held until its write half is done
-``RESPONSE_GUARD``      a walk slot given up by a stale walk is handed on only
-                        after that walk's response has come back, and the
-                        response is dropped
+``PUSH_READ_WAITS``     a push engine read waits on queued writes like every
+                        other planner read
 ======================  ======================================================
-
-The variant without ``RESPONSE_GUARD`` runs with a read latency of 3, because
-with 2 the response of a stale walk is back before the next command's read
-can be granted.
 
 4 Results
 =========
 
 The rows below were measured by one run of ``make model`` with two verifier
-threads, after the read port's response head register moved the latency run
-from 3 to 4 cycles. The time is the verifier run, which includes the
-liveness pass where the model has one, and does not include the C compile.
-The machine was shared, with a load average of about 20 on eight cores, and
-every run stayed within its five-minute limit. The states, rules and steps
-of the variant rows are from the run before the latency change. In this run
-every variant failed again with the same error.
+threads. The time is the verifier run, which includes the liveness pass where
+the model has one, and does not include the C compile. The machine was
+shared, with a load average between about 20 and 50 on eight cores, and
+every run stayed within its five-minute limit.
 
 The runs are given in the following table. A variant is named by the switch
 that it sets to false, and its steps are the rules fired in its
 counterexample.
 
-========================================  ==========  ============  =====  ========
-Run                                       States      Rules fired   Time   Steps
-========================================  ==========  ============  =====  ========
-message model                             2,511,964   10,644,518    151 s  no error
-pipeline model                            315,893     2,250,900     79 s   no error
-pipeline, read latency 4, safety only     1,164,925   7,304,068     67 s   no error
-message, ``NEXTHOP_WAIT``                 6,837       17,699        0 s    15
-message, ``DRAIN_WAIT``                   1,218       2,858         0 s    10
-message, ``FRESH_FIRST``                  127         249           0 s    3
-message, ``LIVE_IN_ORDER``                1,791       4,348         0 s    11
-pipeline, ``READ_WAITS``                  21,315      110,332       6 s    11
-pipeline, ``RESTART_ON_WRITE``            7,622       40,668        2 s    7
-pipeline, ``SAME_CYCLE_COMPARE``          11,935      64,392        3 s    10
-pipeline, ``PUSH_IN_CHECK``               11,614      69,104        7 s    8
-pipeline, ``BACK_WAITS_OLDER``            166,775     1,133,916     45 s   24
-pipeline, ``ALONE_WAITS_OLDER``           38,665      242,132       19 s   13
-pipeline, ``SAME_WORD_HOLD``              88,941      532,181       17 s   15
-pipeline, ``RESPONSE_GUARD``              360,763     2,326,312     85 s   26
-========================================  ==========  ============  =====  ========
+===============================================  ==========  ============  =====  ========
+Run                                              States      Rules fired   Time   Steps
+===============================================  ==========  ============  =====  ========
+message model                                    2,511,964   10,644,518    169 s  no error
+pipeline model                                   548,352     2,834,280     182 s  no error
+pipeline, read latency 4, safety only            1,348,150   6,299,430     127 s  no error
+pipeline, read latency 4, no scrub reads         702,146     2,148,852     118 s  no error
+pipeline, four commands and three walks, safety  1,922,320   6,584,096     163 s  no error
+only, no copies or scrub reads
+pipeline, check after the bank access, safety    517,696     2,652,456     54 s   no error
+only
+pipeline, waiting reads oldest first, safety     540,356     2,805,612     50 s   no error
+only
+message, ``NEXTHOP_WAIT``                        3,126       8,384         0 s    13
+message, ``DRAIN_WAIT``                          7,198       20,324        0 s    14
+message, ``FRESH_FIRST``                         176         336           0 s    3
+message, ``LIVE_IN_ORDER``                       1,168       2,816         0 s    5
+pipeline, ``READ_WAITS``                         53,489      228,510       4 s    9
+pipeline, ``RESTART_ON_WRITE``                   15,270      52,680        2 s    11
+pipeline, ``SAME_CYCLE_COMPARE``                 56,942      245,895       5 s    9
+pipeline, ``PUSH_IN_CHECK``                      69,016      286,671       6 s    13
+pipeline, ``BACK_WAITS_OLDER``                   288,434     1,418,158     32 s   20
+pipeline, ``ALONE_WAITS_OLDER``                  174,323     788,457       18 s   20
+pipeline, ``SAME_WORD_HOLD``                     24,049      83,683        1 s    12
+pipeline, ``PUSH_READ_WAITS``                    294,448     1,450,906     29 s   24
+===============================================  ==========  ============  =====  ========
 
-Both full models also prove their liveness property. The run at a read
-latency of 4 checks the invariants and assertions only, because the liveness
-pass at a latency of 3, run once by hand, was stopped with 615,000 of its
-637,000 liveness constraints still open, well past the time limit. Each
-property of the pipeline model that no rule switch breaks was seen to fail on
-a copy of the model with one fault planted (the back taking the youngest
-command, a planned command left in the front, and a push write that never
-leaves), before the walk slots were added. Those planted faults were not run
-again. The state counts of the variants change from run to run, because two
-threads share the search.
+Both full models also prove their liveness property, and so does the run at
+a read latency of 4 without scrub reads. The run at a read latency of 4 with
+the scrubber, the wide run and the two order runs check the invariants and
+assertions only. The state counts of the variants change from
+run to run, because two threads share the search.
+
+Each property of the pipeline model that no rule switch breaks is shown to
+fail on a copy of the model with one fault planted, by ``make model-planted``,
+which ``make model`` includes. The faults and their runs, made by that target
+after the run above, are given below.
+
+========================  =========================  =======  =======  =====  =====
+Fault                     Property that fails        States   Rules    Time   Steps
+========================  =========================  =======  =======  =====  =====
+``youngest_first``: the   planned in sequence order  7,548    22,978   1 s    8
+back takes the youngest
+command and waits for no
+older one
+``left_in_front``: a      writes queued only by      2,012    5,077    0 s    5
+decided command with a    planned commands
+push stays in the front
+``push_never_leaves``:    every command completes    145,906  777,390  91 s   18
+the push write is never
+queued
+========================  =========================  =======  =======  =====  =====
 
 Each variant stops at its first error. The search is breadth first, so the
 counterexample is short, although the two threads can report different ones
-of about the same length. Sections 5.4 to 5.9 describe the pattern of each
-pipeline counterexample as it was found before the walk slots were added.
-The traces of the run above were not compared with them one by one, except
-for section 5.11, whose pattern was found in two runs with different older
-commands.
+of about the same length. Sections 5.4 to 5.12 describe patterns found with
+earlier forms of the pipeline model, and the traces of the run above were
+not compared with them one by one. Sections 5.13 and 5.14 describe the
+traces of ``PUSH_READ_WAITS`` and ``BACK_WAITS_OLDER`` in single-thread runs
+of the current model.
 
 5 Counterexamples
 =================
@@ -409,7 +440,9 @@ while the prefix is not yet visible. This is rule 4 of the ordering rules.
 5.11 Response of a Discarded Walk Taken by the Next Command
 -----------------------------------------------------------
 
-Found without ``RESPONSE_GUARD``, at a read latency of 3. A set changes lane
+Found without ``RESPONSE_GUARD`` in an earlier form of the pipeline model, in
+which a read carried the tag of a walk slot that a stale walk gave up at once,
+at a read latency of 3. A set changes lane
 0 of word 0 to 1, and a walk behind it reads word 0, finds the pointer 1 and
 reads word 1. While that read is in flight, the set's push write into word 1
 is queued and hits the walk's record, so the walk is discarded and its slot
@@ -419,7 +452,9 @@ word 0, so that set finds lane 0 already at 0 and plans nothing, and lane 0
 stays at 1. In the run of section 4 the older command was a walk that wrote
 word 1, with the same outcome. This is the case that the top-level test
 ``restart_slot_reuse`` drives, with a level-16 word taken from the previous
-walk.
+walk. The model now tags each read with its command, as the design tags walk
+reads with the command slot, and a stale walk keeps its read until the word
+returns, so the case cannot arise there and the switch was removed.
 
 5.12 Write Queued in the Cycle of the Check
 -------------------------------------------
@@ -433,6 +468,24 @@ compared with the records in its own cycle, before the younger read's word
 entered its record, so only a check that covers the write queued in its own
 cycle catches this.
 
+5.13 Push Read Ahead of an Older Write
+--------------------------------------
+
+Found without ``PUSH_READ_WAITS``. A walk queues its write of lane 1 of word
+1, and a set behind it is decided and its push engine reads word 1 while that
+write is still queued. The push write carries the old lane 1 and is
+performed after the walk's write, so the walk's change is lost.
+
+5.14 Older Push Over a Younger Write
+------------------------------------
+
+Found without ``BACK_WAITS_OLDER`` in the current model, beside the pattern of
+section 5.8. A set's push engine reads word 1, and a walk behind it is decided
+before the push write is queued. The walk's write to lane 1 of word 1 is
+performed first, because nothing older is queued on the word, and the push
+write then restores the lane that the push read found. Either error can be
+the first one that a run reports.
+
 6 Decisions
 ===========
 
@@ -442,11 +495,12 @@ the RTL and belongs in the specification.
 1. A LIVE write to the next-hop, group or bucket arrays waits for 32 cycles
    after the last LIVE write of an earlier command to any level entry or header
    array (section 5.1).
-2. The back walks a copy or a stale command only after every older command
-   has queued its last write, push included (section 5.5).
+2. The back walks a copy, a stale command or a command that the front has not
+   walked only after every older command has queued its last write, push
+   included (section 5.5).
 3. The back decides a command walked ahead only after every older command has
    queued its last write, push included, and reads the stale mark as it
-   stands after the compares of those writes (section 5.8).
+   stands after the compares of those writes (sections 5.8 and 5.14).
 4. Every queued write is compared with the read that passes the hazard check
    in the same cycle, because the read's word enters its record only from
    the next cycle (section 5.7). The check is registered, and a read passes
@@ -456,8 +510,10 @@ the RTL and belongs in the specification.
 5. Commands are planned, committed and queued in sequence order by the back,
    which alone queues writes, so a restart discards only words, a record and
    a read in the port.
-6. A planner read waits only on writes queued by older commands and on a
-   read-modify-write in flight to the word. The writes of a younger command
+6. A planner read waits only on writes queued by older commands, an
+   operation staying queued until the write half of its read-modify-write. A
+   scrub read-modify-write writes back the word it read, so a read beside it
+   finds the same data and does not wait. The writes of a younger command
    cannot be performed before the older command commits, so waiting on them
    would deadlock. The models implement this rule, and no variant drops it.
 7. An operation is LIVE when its word is reachable in the planner view, which
@@ -472,20 +528,20 @@ the RTL and belongs in the specification.
     5.7 depends on this order.
 11. The same-word hold covers full-word command writes and cleaning writes as
     well as partial ones (section 5.9).
-12. A walk gives up its slot when its last word has come back, and a stale
-    walk gives it up at once. A slot whose stale walk still has a read in
-    flight is handed on only after that response has come back (section
-    5.11). The design also tags each response with a generation bit, which
-    the model leaves out. With the guard a slot never moves on while a
-    response is out, and without it the model lets the next command take the
-    response, as a design without the generation bit would.
-13. A read latency of 3 cycles is the least at which a response outlives a
-    discarded walk while the next command's read is granted. The design's
-    round trip is at least five cycles. The full model runs at 2, where its
-    liveness pass fits in the time limit, and a second run at 3 checks the
-    safety properties only.
-14. Walk slots are handed out oldest command first at the end of a cycle, and
-    reads go to the hazard check oldest command first.
+12. A read carries its command's tag. A stale walk keeps its read until the
+    word returns and then drops it, and the back takes the command only once
+    no read of its walk is in the port or in flight. No response can then
+    reach another command, so the generation bit of the design's tags has no
+    case to guard in the model (section 5.11).
+13. The full model runs at a read latency of 2, and two runs at 4, one for
+    safety with the scrubber and one for liveness without it. A scrub
+    read-modify-write finishes in the next cycle that no lookup takes, so it
+    cannot stop progress.
+14. Walks start oldest command first at the end of a cycle. The read port
+    takes the push engine's read first, then the back's, then the front's, and
+    the front offers reads in the order of the design (section 3.1).
+15. A push engine read waits on queued writes like every planner read
+    (section 5.13).
 
 7 Limits
 ========
@@ -505,24 +561,32 @@ The models leave out the points below. The top-level tests must cover them.
   modelled. ECMP groups and buckets are not modelled beyond the next-hop rule.
 * Cleaning is one step in the message model, and it is not in the pipeline
   model.
-* The pipeline model has three commands in flight and two walk slots, where
-  the design keeps eight commands with six walks. Larger windows ran past
-  the five-minute limit on the loaded build machine. Without walk slots,
-  four commands had passed 2.2 million states after 380 s of their safety
-  search, and six commands in a search bounded to 14 cycles had 3.1 million
-  states after 600 s, neither finished. The rules checked here relate an
-  older writer, a younger reader and the command in the back, and a further
-  walk adds one more record to compare, but that no rule depends on the
-  number of walks is argued, not checked. Full windows of eight are driven
-  by the top-level tests ``random_overlap``, ``random_overlap6`` and
-  ``slot_wrap_hammer``.
-* The front's choice of a waiting read of its last read's array ahead of
-  others is not modelled. With one bank the model sends reads to the hazard
-  check oldest command first, so a younger walk's read never overtakes an
-  older one's.
+* The pipeline model has three commands in flight and two walks, where the
+  design keeps eight commands with six walks. The wide run has four
+  commands and three walks and checks safety only, without copy commands and
+  scrub reads. With copy commands, run by hand, it had passed about 2.8
+  million states unfinished when the five-minute limit stopped it. Rumur has
+  no hash compaction that would trade completeness for size. The rules
+  checked here relate an older writer, a younger reader and the command in
+  the back, and a further walk adds one more record to compare, but that no
+  rule depends on the number of walks is argued, not checked. Full windows of
+  eight are driven by the top-level tests ``random_overlap``,
+  ``random_overlap6`` and ``slot_wrap_hammer``.
+* The read port holds one read waiting for its check, where the design's
+  port has three slots, and reads that have passed are granted oldest command
+  first rather than in the order they passed. The check is made in the cycle
+  the read enters the port, a cycle earlier than in the design.
+* A walk hit by a push is marked stale before the front offers a read in
+  that cycle, so the model never issues the one read that the design still
+  offers in the cycle of the hit. The design drops that read's word, and the
+  back walks the command again in both.
 * The pipeline model has one bank, two words and abstract commands in place
-  of the planner's walk. The push engine's reads, the generation bit of the
-  response tags (decision 12), chunk metadata, allocation and abort are not
-  modelled, and the last three are left to the message model.
+  of the planner's walk. The push engine is one read of word 1 and one full
+  write, in place of its record reads, word reads and header writes. Chunk
+  metadata, allocation and abort are not modelled, and the last two are left
+  to the message model. Chunk metadata is read by the back only, for the
+  oldest command, once every older command has queued all of its writes,
+  and the metadata port answers a read with every earlier write, so it needs
+  no record, which is argued, not checked.
 * Errors, initialization, the completion FIFO space check and barriers are
   not modelled.
