@@ -565,7 +565,10 @@ The models leave out the points below. The top-level tests must cover them.
   design keeps eight commands with six walks. The wide run has four
   commands and three walks and checks safety only, without copy commands and
   scrub reads. With copy commands, run by hand, it had passed about 2.8
-  million states unfinished when the five-minute limit stopped it. Rumur has
+  million states unfinished when the five-minute limit stopped it. Five
+  commands with four walks, without copies and scrub reads, had passed about
+  2.6 million states in a search bounded to 16 cycles, and 2.8 million in one
+  bounded to 20 cycles, both unfinished at the same limit. Rumur has
   no hash compaction that would trade completeness for size. The rules
   checked here relate an older writer, a younger reader and the command in
   the back, and a further walk adds one more record to compare, but that no

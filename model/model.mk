@@ -35,7 +35,7 @@ EXPECT_SAME_WORD_HOLD     := arrays match the reference once writes are performe
 EXPECT_PUSH_READ_WAITS    := arrays match the reference once writes are performed
 
 .PHONY: model model-msg model-pipe model-pipe-latency4 model-pipe-latency4-live \
-        model-pipe-wide model-pipe-orders model-variants
+        model-pipe-wide model-pipe-orders model-variants model-planted
 
 model: model-msg model-pipe model-pipe-latency4 model-pipe-latency4-live \
        model-pipe-wide model-pipe-orders model-variants model-planted
@@ -89,8 +89,9 @@ model-pipe: $(MODEL_BUILD)/ordering_pipe
 
 # Read latency of 4, the design's array read and response head register.
 # The safety run has the scrubber. The liveness pass of that size runs past
-# the time limit, so liveness is checked on a copy without scrub reads,
-# whose read-modify-write always finishes in the next cycle without a lookup.
+# the time limit, so liveness is checked on a copy without scrub reads. A
+# scrub read-modify-write finishes as soon as no lookup takes the bank, so it
+# cannot stop progress.
 $(eval $(call pipe_copy,latency4,$(PIPE_LATENCY4) $(PIPE_SAFETY),LATENCY:4))
 $(eval $(call pipe_copy,latency4_live,$(PIPE_LATENCY4) $(PIPE_NO_SCRUB),LATENCY:4 SCRUBS:false))
 
@@ -100,7 +101,7 @@ $(eval $(call pipe_copy,latency4_live,$(PIPE_LATENCY4) $(PIPE_NO_SCRUB),LATENCY:
 $(eval $(call pipe_copy,wide,$(PIPE_WIDE) $(PIPE_NO_SCRUB) $(PIPE_NO_COPY) $(PIPE_SAFETY),IN_FLIGHT:4 WALKS:3 SCRUBS:false COPIES:false))
 
 # The rules must also hold with the hazard check made after the bank access
-# of its cycle, and with the front offering its reads oldest first
+# of its cycle, and with the front offering its waiting reads oldest first
 $(eval $(call pipe_copy,check_after_bank,$(PIPE_SAFETY) -e 's/^\(  CHECK_BEFORE_BANK *\): true;/\1: false;/',CHECK_BEFORE_BANK:false))
 $(eval $(call pipe_copy,oldest_first,$(PIPE_SAFETY) -e 's/^\(  SAME_ARRAY_FIRST *\): true;/\1: false;/',SAME_ARRAY_FIRST:false))
 
@@ -125,7 +126,7 @@ model-pipe-orders: model-pipe-check-after-bank model-pipe-oldest-first
 define model_variant
 $(MODEL_BUILD)/ordering_$(1)_$(2).m: $(MODEL_SRC)/ordering_$(1).m
 	@mkdir -p $(MODEL_BUILD)
-	sed -e 's/^\(  $(2) *\): true;/\1: false;/' $(VARIANT_SED_$(2)) $$< > $$@
+	sed -e 's/^\(  $(2) *\): true;/\1: false;/' $$< > $$@
 	grep -q '^  $(2) *: false;' $$@
 
 model-variants: model-variant-$(1)-$(2)
@@ -159,8 +160,6 @@ EXPECT_push_never_leaves := every command completes
 GONE_youngest_first      := older_done := OlderDone(b);
 GONE_left_in_front       := cmd[s].phase := PUSH;
 GONE_push_never_leaves   := PushWrite(s, passed);
-
-.PHONY: model-planted
 
 define model_planted
 $(MODEL_BUILD)/ordering_pipe_plant_$(1).m: $(MODEL_SRC)/ordering_pipe.m
