@@ -45,6 +45,9 @@ Overlap tests           ``hf_tests_overlap.svh`` Dependent commands in flight to
                                                  pool and free-chunk cases
 Error log tests         ``hf_tests_errors.svh``  Upsets behind a queued repair, double-bit
                                                  records of command reads and read-modify-writes
+Hammer and train tests  ``hf_tests_hammer.svh``  Idle slots of a hammered bank against reads of
+                                                 other banks, trains of queued writes to one
+                                                 array
 ======================= ======================== ===============================================
 
 Running
@@ -329,7 +332,7 @@ Test                       Checks                                       Cover po
                            a second reset during initialization         in initialization
 ``reset_first_access``     Requests on every port waiting at the        First lookup at R+2, first
                            release, and raised for edge R+3             handshakes at R+3
-``meas_*``                 Budgets of section 6                         MEASURE lines
+``meas_*``                 Budgets under Measured targets               MEASURE lines
 ========================== ============================================ ===============================
 
 Overlapped commands
@@ -453,6 +456,64 @@ Test                             Commands                                     Ch
                                  the scrubber's record, its route in another
                                  word
 ================================ ============================================ ===============================
+
+Hammered banks and write trains
+===============================
+
+The idle-slot tests hammer one level-16 bank, and in the /24 form one
+level-24 bank as well, with a lookup in every cycle but one idle slot in 128.
+A target command writes the hammered banks, and the seven commands behind it
+read other banks of the same arrays. Each command behind the target is sent as
+a burst of its own, and the packet source places an idle slot a fixed offset
+after its last beat and 125 cycles after the slot before. The offset
+steps from 3 to 50 cycles over 48 rounds, so that in some round the walk read
+of every command behind is offered in the cycle before an idle slot, whatever
+the walk's read latency. The target's time runs from its last beat to the
+interrupt.
+
+An access that waits for a hammered bank is granted at the bank's next idle
+slot (Henna-FIB microarchitecture, Bank scheduler), so each access in a
+hammered bank may add one idle period of 128 cycles to the time of a command.
+A /16 modify makes three accesses in its bank (the walk read, and the read
+and write of its read-modify-write). Its limit is therefore the 400 cycles of
+a single-word change (Henna-FIB interface specification, Timing budgets) plus
+3 × 128 cycles, 784 cycles. The /24 insert is held to the specification's
+hammered limit of 1,200 cycles.
+
+The write trains send many commands that write one chunk's array in one
+burst, so that the queued writes of that array are granted back to back.
+Four focus chunks are used: IPv4 level 24 (under 10.1/16) and level 32
+(under 10.2.0/24), and IPv6 level 40 (under 2001:db8::/32) and level 48
+(under 2001:db8:7700::/40). Each holds an anchor route in its last entry, so
+the chunk and its ID stay in place. A train draws its commands from lanes of
+one word, the next words of the chunk, a modify followed at once by a
+readback of the same entry, ranges of two to eight entries, the pivot route,
+and range changes of /1 to /15 in the focus table (70% of them /12 to /15,
+4% /1 to /5), over the focus or elsewhere. Lookups of tables 0 (IPv4) and 1
+(IPv6) run in every cycle but the idle slot, 90% of them under the pivots.
+
+The tests are kept in ``hf_tests_hammer.svh`` and listed below.
+
+===================================== ============================================ ===============================
+Test                                  Commands                                     Checks
+===================================== ============================================ ===============================
+``hammer_modify16_reads_before_slot`` A /16 modify in the hammered level-16 bank,  Every target within 784 cycles
+                                      then seven /16 modifies in other banks, one  (``modify16_reads_before_slot``
+                                      round per offset                             gives the worst), paths read
+                                                                                   back
+``hammer_insert24_reads_before_slot`` A /24 insert that takes a new level-24       Every insert within 1,200
+                                      chunk, its level-16 and level-24 words in    cycles
+                                      the hammered banks, then seven /24 modifies  (``insert24_reads_before_slot``
+                                      in other banks of both arrays, one round per gives the worst), paths read
+                                      offset                                       back
+``write_train``                       Eight rounds of one 24-command train per     Every status and readback
+                                      focus chunk, with range changes from the     against the model, lookups,
+                                      fifth round                                  entries of each focus read
+                                                                                   back after each round
+``random_write_train``                150 trains of 8 to 32 commands on a random   The same, the focus read back
+                                      focus with range changes, a quarter of them  every 16 trains and at the end
+                                      followed by an 8-command train on another
+===================================== ============================================ ===============================
 
 Coverage
 ========

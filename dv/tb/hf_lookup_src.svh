@@ -45,6 +45,10 @@ class hf_lookup_src;
   // accepted. The reset tests clear it to present lookups through the release.
   bit hold_after_reset = 1;
 
+  // Extra idle slot at this sampling edge, and the edge of the last idle slot
+  longint unsigned idle_at;
+  longint unsigned last_idle;
+
   bit [11:0] next_tag;
   int unsigned busy_run;
   int unsigned phase;
@@ -96,7 +100,7 @@ class hf_lookup_src;
   endfunction
 
   function bit idle_now();
-    if (busy_run >= 127) return 1;
+    if (busy_run >= 127 || vif.cycle + 1 == idle_at) return 1;
     case (idle_mode)
       IDLE_MINIMUM: return 0;
       IDLE_RANDOM:  return $urandom_range(99) < idle_pct;
@@ -112,7 +116,8 @@ class hf_lookup_src;
       @(posedge vif.clk);
       if (!enabled || idle_now() || (hold_after_reset && (vif.rst_n !== 1'b1 || vif.up_edges < 1))) begin
         vif.lookup_valid <= 0;
-        busy_run = 0;
+        busy_run  = 0;
+        last_idle = vif.cycle + 1;
       end else begin
         bit [  1:0] table_id;
         bit [127:0] key;

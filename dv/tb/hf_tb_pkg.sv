@@ -18,5 +18,6 @@ package hf_tb_pkg;
   `include "hf_tests_overlap.svh"
   `include "hf_tests_progress.svh"
   `include "hf_tests_errors.svh"
+  `include "hf_tests_hammer.svh"
 
 endpackage

@@ -13,6 +13,7 @@ typedef enum int {
 typedef class hf_tests_overlap;
 typedef class hf_tests_progress;
 typedef class hf_tests_errors;
+typedef class hf_tests_hammer;
 
 class hf_tests;
 
@@ -93,6 +94,7 @@ class hf_tests;
         hf_tests_overlap more;
         hf_tests_progress progress;
         hf_tests_errors errors;
+        hf_tests_hammer hammer;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
@@ -103,6 +105,10 @@ class hf_tests;
         if (!found) begin
           errors = new(env);
           errors.run_errors(name, found);
+        end
+        if (!found) begin
+          hammer = new(env);
+          hammer.run_hammer(name, found);
         end
         if (!found) $fatal(1, "unknown test %s", name);
       end
