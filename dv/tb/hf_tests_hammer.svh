@@ -267,10 +267,10 @@ class hf_tests_hammer extends hf_tests_overlap;
   function hf_cmd range_op(focus_t f);
     int unsigned pick = $urandom_range(99);
     int unsigned length;
+    bit [63:0] prefix = $urandom_range(1) ? f.pivot : {$urandom, $urandom};
     if (pick < 70) length = $urandom_range(15, 12);
     else if (pick < 96) length = $urandom_range(11, 6);
     else length = $urandom_range(5, 1);
-    bit [63:0] prefix = $urandom_range(1) ? f.pivot : {$urandom, $urandom};
     return random_op(f.table_id, prefix & prefix_mask(length), length);
   endfunction
 
