@@ -172,31 +172,30 @@ class hf_env;
     return c;
   endfunction
 
-  function hf_cmd add(int unsigned table_id, bit [63:0] prefix, int unsigned length,
-                      int unsigned nh);
-    hf_cmd c = make(hf_regs::OP_ADD, table_id);
+  function hf_cmd route(int unsigned opcode, int unsigned table_id, bit [63:0] prefix,
+                        int unsigned length, int unsigned nh);
+    hf_cmd c = make(opcode, table_id);
     c.prefix = prefix;
     c.length = length;
     c.nh = nh;
-    return issue(c);
+    return c;
+  endfunction
+
+  function hf_cmd add(int unsigned table_id, bit [63:0] prefix, int unsigned length,
+                      int unsigned nh);
+    return issue(route(hf_regs::OP_ADD, table_id, prefix, length, nh));
   endfunction
 
   function hf_cmd modify(int unsigned table_id, bit [63:0] prefix, int unsigned length,
                          int unsigned nh);
-    hf_cmd c = make(hf_regs::OP_MODIFY, table_id);
-    c.prefix = prefix;
-    c.length = length;
-    c.nh = nh;
-    return issue(c);
+    return issue(route(hf_regs::OP_MODIFY, table_id, prefix, length, nh));
   endfunction
 
   // The replacement is the longest remaining covering prefix in the model
   function hf_cmd delete_route(int unsigned table_id, bit [63:0] prefix, int unsigned length);
-    hf_cmd c = make(hf_regs::OP_DELETE, table_id);
+    hf_cmd c = route(hf_regs::OP_DELETE, table_id, prefix, length, 0);
     int unsigned cover_length;
     bit [14:0] cover_nh;
-    c.prefix = prefix;
-    c.length = length;
     c.repl_valid = model.covering(table_id, length, prefix, cover_length, cover_nh);
     c.repl_length = cover_length;
     c.nh = cover_nh;
@@ -304,22 +303,22 @@ class hf_env;
     give_up = stalled >= limit;
   endtask
 
-  task wait_done(hf_cmd c);
-    longint unsigned stalled = 0;
+  // Waits until the command completes, or until the testbench is idle when c
+  // is null, for as long as completions keep arriving
+  task wait_for(hf_cmd c, output longint unsigned stalled);
     longint unsigned limit = stall_limit();
     int unsigned seen = bfm.completions;
     int unsigned resets = vif.reset_count;
-    while (!c.done) begin
-      @(posedge vif.clk);
-      if (bfm.completions != seen || vif.reset_count != resets) begin
-        seen    = bfm.completions;
-        resets  = vif.reset_count;
-        stalled = 0;
-      end else if (++stalled >= limit) begin
-        limit = stall_limit();
-        if (stalled >= limit) break;
-      end
+    bit give_up = 0;
+    stalled = 0;
+    while ((c != null ? !c.done : !bfm.idle()) && !give_up) begin
+      progress_step(stalled, limit, seen, resets, give_up);
     end
+  endtask
+
+  task wait_done(hf_cmd c);
+    longint unsigned stalled;
+    wait_for(c, stalled);
     check(c.done, $sformatf(
           "command %s not completed, no completion in the last %0d cycles", c.describe(), stalled));
   endtask
@@ -336,21 +335,8 @@ class hf_env;
   endtask
 
   task wait_idle();
-    longint unsigned stalled = 0;
-    longint unsigned limit = stall_limit();
-    int unsigned seen = bfm.completions;
-    int unsigned resets = vif.reset_count;
-    while (!bfm.idle()) begin
-      @(posedge vif.clk);
-      if (bfm.completions != seen || vif.reset_count != resets) begin
-        seen    = bfm.completions;
-        resets  = vif.reset_count;
-        stalled = 0;
-      end else if (++stalled >= limit) begin
-        limit = stall_limit();
-        if (stalled >= limit) break;
-      end
-    end
+    longint unsigned stalled;
+    wait_for(null, stalled);
     check(bfm.idle(), $sformatf(
           "%0d beats and %0d commands still pending, no completion in the last %0d cycles",
           bfm.beat_q.size(),

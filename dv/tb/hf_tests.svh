@@ -164,6 +164,27 @@ class hf_tests;
     env.wait_idle();
   endtask
 
+  // Routes from the generator, added and tracked without waiting
+  task add_generated(hf_route_gen gen, int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] prefix;
+      int unsigned length;
+      gen.next(prefix, length);
+      void'(env.add(gen.table_id, prefix, length, env.any_nh()));
+      track(gen.table_id, prefix, length);
+    end
+  endtask
+
+  // IPv4 keys carry zero below bit 96, written between the source's edges
+  task zero_low_key_bits();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        vif.lookup_key[95:0] = '0;
+      end
+    join_none
+  endtask
+
   function hf_route_t pick_route();
     return routes[$urandom_range(routes.size()-1)];
   endfunction
@@ -847,13 +868,7 @@ class hf_tests;
     gen = new(0, 0, env.reduced);
     for (int round = 0; round < 5; round++) begin
       hf_cmd b;
-      for (int i = 0; i < 60; i++) begin
-        bit [63:0] p;
-        int unsigned l;
-        gen.next(p, l);
-        void'(env.add(0, p, l, env.any_nh()));
-        track(0, p, l);
-      end
+      add_generated(gen, 60);
       for (int i = 0; i < 40; i++) begin
         hf_route_t r = pick_route();
         void'(env.delete_route(r.table_id, r.prefix, r.length));
@@ -1358,6 +1373,29 @@ class hf_tests;
     bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
   endtask
 
+  // Lookups of one table in every cycle but the idle slot, scrubber stopped
+  task hot_word_bring_up();
+    lookups_on();
+    src.uniform_pct = 0;
+    src.idle_mode = IDLE_MINIMUM;
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+  endtask
+
+  // Level-16 word of a parent under 10.68/14, which every lookup then reads
+  task find_hot_parent(bit [63:0] parent, output int unsigned bank, output int unsigned row,
+                       output bit found);
+    hf_cmd c;
+    src.hot.delete();
+    hot(0, v4(10, 68, 0, 0), 14);
+    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
+    expect_readback(c, "pivot entry");
+    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
+    env.check(found, $sformatf("level-16 word of %s not found through the backdoor",
+                               prefix_text(parent, 16, 0)));
+  endtask
+
   // One single-bit upset in a word that lookups read all the time, predicted logged once
   task hot_upset(int unsigned bank, int unsigned row, int unsigned bit_index);
     hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, bit_index);
@@ -1367,19 +1405,8 @@ class hf_tests;
 
   // Error records and counters against the model; the records are drained from both
   task expect_errlog(string what);
-    bit [31:0] records[$];
-    bit [31:0] expected[$] = model.errlog;
     bit [31:0] value;
-    drain_errlog(records);
-    env.check(records.size() == expected.size(), $sformatf(
-              "%0d error records %s, the model gives %0d: %p", records.size(), what,
-              expected.size(), records));
-    foreach (expected[i]) begin
-      int found[$] = records.find_first_index(r) with (r == expected[i]);
-      env.check(found.size() != 0, $sformatf("no error record %h %s, records %p", expected[i],
-                                             what, records));
-      if (found.size() != 0) records.delete(found[0]);
-    end
+    expect_records(model.errlog, what);
     model.errlog_clear();
     bfm.rd(hf_regs::ERR_SINGLE, value);
     env.check(value == model.err_single, $sformatf("ERR_SINGLE reads %0d %s, the model gives %0d",
@@ -1867,13 +1894,7 @@ class hf_tests;
       gen = new(0, 0, env.reduced);
       routes.delete();
       src.hot.delete();
-      for (int i = 0; i < 200; i++) begin
-        bit [63:0] p;
-        int unsigned l;
-        gen.next(p, l);
-        void'(env.add(0, p, l, env.any_nh()));
-        track(0, p, l);
-      end
+      add_generated(gen, 200);
       // Reset lands with commands in the window, FIFO and planner
       env.cycles(200 + $urandom_range(600));
       env.note(
@@ -2080,10 +2101,31 @@ class hf_tests;
     measure("default_route_change", worst, "cycles", 20000);
   endtask
 
-  task meas_modify_rate(int unsigned count);
-    hf_route_t leaves[$];
+  // Modifies of random leaves in long bursts, timed from the first beat queued
+  // to the last completion read
+  task modify_rate_run(hf_route_t leaves[$], int unsigned count, string name);
     longint unsigned start;
     longint unsigned cycles_total;
+    bfm.min_burst_beats = 64;
+    bfm.max_burst_beats = 128;
+    bfm.max_gap = 0;
+    start = vif.cycle;
+    for (int i = 0; i < count; i++) begin
+      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
+      void'(env.modify(r.table_id, r.prefix, r.length, 1 + $urandom_range(250)));
+      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
+    end
+    env.wait_idle();
+    cycles_total = bfm.last_cpl_time - start;
+    $display("%s: %0d commands in %0d cycles", name, count, cycles_total);
+    $display("MEASURE %s %0d.%02d cycles_per_command", name, cycles_total / count,
+             (cycles_total * 100 / count) % 100);
+    env.check(cycles_total <= 16 * count, $sformatf(
+              "%0d modifies took %0d cycles, the limit is 16 each", count, cycles_total));
+  endtask
+
+  task meas_modify_rate(int unsigned count);
+    hf_route_t leaves[$];
     lookups_on();
     src.key_mode  = KEYS_UNIFORM;
     src.idle_mode = IDLE_MINIMUM;
@@ -2100,23 +2142,7 @@ class hf_tests;
       hot(0, r.prefix, 24);
     end
     env.wait_idle();
-    bfm.min_burst_beats = 64;
-    bfm.max_burst_beats = 128;
-    bfm.max_gap = 0;
-    start = vif.cycle;
-    for (int i = 0; i < count; i++) begin
-      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
-      void'(env.modify(0, r.prefix, 24, 1 + $urandom_range(250)));
-      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
-    end
-    env.wait_idle();
-    cycles_total = bfm.last_cpl_time - start;
-    $display("modify rate: %0d commands in %0d cycles", count, cycles_total);
-    $display("MEASURE %s %0d.%02d cycles_per_command",
-             count == 100000 ? "modify_rate" : "modify_rate_short", cycles_total / count,
-             (cycles_total * 100 / count) % 100);
-    env.check(cycles_total <= 16 * count, $sformatf(
-              "%0d modifies took %0d cycles, the limit is 16 each", count, cycles_total));
+    modify_rate_run(leaves, count, count == 100000 ? "modify_rate" : "modify_rate_short");
   endtask
 
   // ===========================================================================
@@ -2287,13 +2313,14 @@ class hf_tests;
   // Dependent commands inside one read latency
   // ===========================================================================
 
-  task read_inside_window();
-    hf_route_t r[3];
-    int unsigned first_nh[3] = '{1, 2, 4};
+  // /16, /24 and /32 routes of the read-window tests, added under their own
+  // /16 parents, and lookups under each
+  task window_routes(output hf_route_t r[3], input int unsigned first_nh[3],
+                     input int unsigned next_hops);
     lookups_on();
     src.uniform_pct = 5;
     env.bring_up();
-    env.setup_next_hops(32, 0);
+    env.setup_next_hops(next_hops, 0);
     r[0] = '{0, v4(10, 50, 0, 0), 16};
     r[1] = '{0, v4(10, 51, 3, 0), 24};
     r[2] = '{0, v4(10, 52, 3, 9), 32};
@@ -2304,6 +2331,21 @@ class hf_tests;
       hot(0, r[i].prefix, r[i].length);
     end
     env.wait_idle();
+  endtask
+
+  // The read-window routes hold their first next hops again, paths read back
+  task check_window_routes(hf_route_t r[3], int unsigned first_nh[3]);
+    foreach (r[i]) begin
+      env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
+                "model lost the original next hop");
+      check_path(0, r[i].prefix, 2);
+    end
+  endtask
+
+  task read_inside_window();
+    hf_route_t r[3];
+    int unsigned first_nh[3] = '{1, 2, 4};
+    window_routes(r, first_nh, 32);
 
     // Modify away and back in one burst, first with the lookup port idle
     bfm.min_burst_beats = 8;
@@ -2318,11 +2360,7 @@ class hf_tests;
         else env.cycles($urandom_range(20));
       end
       env.wait_idle();
-      foreach (r[i]) begin
-        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
-                  "model lost the original next hop");
-        check_path(0, r[i].prefix, 2);
-      end
+      check_window_routes(r, first_nh);
     end
     src.enabled = 1;
 
@@ -2602,23 +2640,13 @@ class hf_tests;
     bit [21:0] lanes[4];
     hf_cmd c;
     int unsigned chunk;
-    lookups_on();
-    src.uniform_pct = 0;
-    src.idle_mode = IDLE_MINIMUM;
-    env.bring_up();
-    bfm.wr(hf_regs::SCRUB_RATE, 0);
-    env.setup_next_hops(16, 0);
+    hot_word_bring_up();
     env.run(env.add(0, parent, 16, 1));
     for (int i = 0; i < 4; i++) env.run(env.add(0, v4(10, 70, 20 + i, 0), 24, 2 + i));
     env.wait_idle();
 
     // Level-16 word: every key under 10.68/14
-    src.hot.delete();
-    hot(0, v4(10, 68, 0, 0), 14);
-    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
-    expect_readback(c, "pivot entry");
-    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
-    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    find_hot_parent(parent, bank, row, found);
     if (found) hammer_one_word(hf_pkg::ARR_ENT_L16, bank, row, parent, 0, 140000);
 
     // Level-24 word: every key under 10.70.20/22
@@ -2696,23 +2724,13 @@ class hf_tests;
     bit [31:0] other_id;
     hf_mem_backdoor_pkg::word_t persistent_good;
     bit [31:0] no_records[$];
-    lookups_on();
-    src.uniform_pct = 0;
-    src.idle_mode = IDLE_MINIMUM;
-    env.bring_up();
-    bfm.wr(hf_regs::SCRUB_RATE, 0);
-    env.setup_next_hops(16, 0);
+    hot_word_bring_up();
     env.run(env.add(0, parent, 16, 1));
     env.run(env.add(0, v4(10, 70, 20, 0), 24, 2));
     env.wait_idle();
 
     // Level-16 word read by every lookup under 10.68/14
-    src.hot.delete();
-    hot(0, v4(10, 68, 0, 0), 14);
-    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
-    expect_readback(c, "pivot entry");
-    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
-    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    find_hot_parent(parent, bank, row, found);
     if (!found) return;
     clear_errors();
     env.cycles(200);
@@ -2796,23 +2814,12 @@ class hf_tests;
   // in two of its lanes
   task hot_word_setup(output int unsigned bank, output int unsigned row, output bit found);
     bit [63:0] parent = v4(10, 70, 0, 0);
-    hf_cmd c;
-    lookups_on();
-    src.uniform_pct = 0;
-    src.idle_mode = IDLE_MINIMUM;
-    env.bring_up();
-    bfm.wr(hf_regs::SCRUB_RATE, 0);
-    env.setup_next_hops(16, 0);
+    hot_word_bring_up();
     env.run(env.add(0, parent, 16, 1));
     env.run(env.add(0, v4(10, 70, 20, 0), 24, 2));
     env.run(env.add(0, v4(10, 69, 0, 0), 16, 3));
     env.wait_idle();
-    src.hot.delete();
-    hot(0, v4(10, 68, 0, 0), 14);
-    c = env.readback(hf_regs::ARR_ENT[0], parent[63:48], 0);
-    expect_readback(c, "pivot entry");
-    find_level16_word(0, parent[63:48], c.cpl_hi[21:0], bank, row, found);
-    env.check(found, "level-16 word of 10.70/16 not found through the backdoor");
+    find_hot_parent(parent, bank, row, found);
     clear_errors();
     env.cycles(200);
   endtask
@@ -3145,21 +3152,13 @@ class hf_tests;
     hf_route_t leaves[$];
     hf_route_gen gen4;
     hf_route_gen gen6;
-    longint unsigned start;
-    longint unsigned cycles_total;
     lookups_on(4'b0001);
     src.key_mode  = KEYS_UNIFORM;
     src.idle_mode = IDLE_MINIMUM;
     env.bring_up(4'b0100);
     env.setup_next_hops(256, 0);
 
-    // IPv4 keys carry zero below bit 96, written between the source's edges
-    fork
-      forever begin
-        @(negedge vif.clk);
-        vif.lookup_key[95:0] = '0;
-      end
-    join_none
+    zero_low_key_bits();
 
     gen4 = new(0, 0, env.reduced);
     load(gen4, 300);
@@ -3177,23 +3176,7 @@ class hf_tests;
     env.wait_idle();
     env.check_pools();
 
-    bfm.min_burst_beats = 64;
-    bfm.max_burst_beats = 128;
-    bfm.max_gap = 0;
-    start = vif.cycle;
-    for (int i = 0; i < count; i++) begin
-      hf_route_t r = leaves[$urandom_range(leaves.size()-1)];
-      void'(env.modify(2, r.prefix, 48, 1 + $urandom_range(250)));
-      while (bfm.beat_q.size() > 4096) @(posedge vif.clk);
-    end
-    env.wait_idle();
-    cycles_total = bfm.last_cpl_time - start;
-    $display("IPv6 modify rate: %0d commands in %0d cycles", count, cycles_total);
-    $display("MEASURE %s %0d.%02d cycles_per_command",
-             count == 100000 ? "modify_rate_v6" : "modify_rate_v6_short", cycles_total / count,
-             (cycles_total * 100 / count) % 100);
-    env.check(cycles_total <= 16 * count, $sformatf(
-              "%0d IPv6 modifies took %0d cycles, the limit is 16 each", count, cycles_total));
+    modify_rate_run(leaves, count, count == 100000 ? "modify_rate_v6" : "modify_rate_v6_short");
   endtask
 
 endclass

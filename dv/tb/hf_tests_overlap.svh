@@ -108,16 +108,6 @@ class hf_tests_overlap extends hf_tests;
     join_none
   endtask
 
-  // IPv4 keys carry zero below bit 96, written between the source's edges
-  task zero_low_key_bits();
-    fork
-      forever begin
-        @(negedge vif.clk);
-        vif.lookup_key[95:0] = '0;
-      end
-    join_none
-  endtask
-
   // Command built and predicted, not yet sent; a delete takes the model's replacement
   function hf_cmd prepare(int unsigned opcode, int unsigned table_id, bit [63:0] prefix,
                           int unsigned length, int unsigned nh);
@@ -338,6 +328,26 @@ class hf_tests_overlap extends hf_tests;
     if (taken > worst) worst = taken;
   endtask
 
+  // /32 hosts under distinct /24 paths of 10/8, per16 of them under each of the
+  // first sixteens /16s, with next hops from first_nh on
+  task hosts_under8(int unsigned sixteens, int unsigned per16, int unsigned first_nh,
+                    int unsigned nh_count, bit own_leaves);
+    for (int k = 0; k < sixteens; k++) begin
+      bit [7:0] seconds[$];
+      while (seconds.size() < per16) begin
+        bit [7:0] third = 8'($urandom);
+        if (!(third inside {seconds})) seconds.push_back(third);
+      end
+      foreach (seconds[j]) begin
+        void'(env.add(0, v4(10, k, seconds[j], 1 + $urandom_range(253)), 32,
+                      first_nh + (k + j) % nh_count));
+      end
+      // A few own /24 leaves that the change must leave alone
+      if (own_leaves && k % 16 == 5) void'(env.add(0, v4(10, k, 8'(seconds[0] + 1), 0), 24, 4));
+      if (bfm.beat_q.size() > 2000) env.cycles(400);
+    end
+  endtask
+
   task meas_change8();
     longint unsigned worst = 0;
     int unsigned sixteens = env.reduced ? 120 : 256;
@@ -353,19 +363,7 @@ class hf_tests_overlap extends hf_tests;
     env.run(env.add(0, v4(10, 0, 0, 0), 8, 2));
 
     // /32 hosts under distinct /24 paths, with no route between them and the /8
-    for (int k = 0; k < sixteens; k++) begin
-      bit [7:0] seconds[$];
-      while (seconds.size() < per16) begin
-        bit [7:0] third = 8'($urandom);
-        if (!(third inside {seconds})) seconds.push_back(third);
-      end
-      foreach (seconds[j]) begin
-        void'(env.add(0, v4(10, k, seconds[j], 1 + $urandom_range(253)), 32, 3 + (k + j) % 60));
-      end
-      // A few own /24 leaves that the change must leave alone
-      if (k % 16 == 5) void'(env.add(0, v4(10, k, 8'(seconds[0] + 1), 0), 24, 4));
-      if (bfm.beat_q.size() > 2000) env.cycles(400);
-    end
+    hosts_under8(sixteens, per16, 3, 60, 1);
     env.wait_idle();
     check_pools_spec();
     env.note($sformatf("%0d level-24 and %0d level-32 chunks under 10/8", model.live[1],
@@ -433,17 +431,7 @@ class hf_tests_overlap extends hf_tests;
     env.run(env.add(0, v4(10, 0, 0, 0), 8, 3));
 
     // Hosts under distinct /24 paths of 10/8, as in meas_change8
-    for (int k = 0; k < sixteens; k++) begin
-      bit [7:0] seconds[$];
-      while (seconds.size() < per16) begin
-        bit [7:0] third = 8'($urandom);
-        if (!(third inside {seconds})) seconds.push_back(third);
-      end
-      foreach (seconds[j]) begin
-        void'(env.add(0, v4(10, k, seconds[j], 1 + $urandom_range(253)), 32, 4 + (k + j) % 56));
-      end
-      if (bfm.beat_q.size() > 2000) env.cycles(400);
-    end
+    hosts_under8(sixteens, per16, 4, 56, 0);
     under8 = model.live[1];
     chunks8 = model.live[2] > under8 ? model.live[2] : under8;
 
@@ -960,20 +948,7 @@ class hf_tests_overlap extends hf_tests;
     hf_route_t r[3];
     int unsigned first_nh[3] = '{1, 2, 4};
     bit [63:0] hosts[$];
-    lookups_on();
-    src.uniform_pct = 5;
-    env.bring_up();
-    env.setup_next_hops(32, 0);
-    r[0] = '{0, v4(10, 50, 0, 0), 16};
-    r[1] = '{0, v4(10, 51, 3, 0), 24};
-    r[2] = '{0, v4(10, 52, 3, 9), 32};
-    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
-    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
-    foreach (r[i]) begin
-      env.run(env.add(0, r[i].prefix, r[i].length, first_nh[i]));
-      hot(0, r[i].prefix, r[i].length);
-    end
-    env.wait_idle();
+    window_routes(r, first_nh, 32);
 
     // Away and back at three levels, every pair streamed behind the last
     for (int pass = 0; pass < 2; pass++) begin
@@ -986,11 +961,7 @@ class hf_tests_overlap extends hf_tests;
       end
       env.wait_idle();
       default_bursts();
-      foreach (r[i]) begin
-        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
-                  "model lost the original next hop");
-        check_path(0, r[i].prefix, 2);
-      end
+      check_window_routes(r, first_nh);
     end
     src.enabled = 1;
 
@@ -1487,20 +1458,7 @@ class hf_tests_overlap extends hf_tests;
     int unsigned first_nh[3] = '{1, 2, 4};
     bit [31:0] restarts_start;
     bit [31:0] restarts_end;
-    lookups_on();
-    src.uniform_pct = 5;
-    env.bring_up();
-    env.setup_next_hops(32, 0);
-    r[0] = '{0, v4(10, 50, 0, 0), 16};
-    r[1] = '{0, v4(10, 51, 3, 0), 24};
-    r[2] = '{0, v4(10, 52, 3, 9), 32};
-    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
-    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
-    foreach (r[i]) begin
-      env.run(env.add(0, r[i].prefix, r[i].length, first_nh[i]));
-      hot(0, r[i].prefix, r[i].length);
-    end
-    env.wait_idle();
+    window_routes(r, first_nh, 32);
     restarts(restarts_start);
     for (int pass = 0; pass < 2; pass++) begin
       src.enabled = pass == 1;
@@ -1515,11 +1473,7 @@ class hf_tests_overlap extends hf_tests;
       end
       env.wait_idle();
       default_bursts();
-      foreach (r[i]) begin
-        env.check(model.route_nh(0, r[i].length, r[i].prefix) == first_nh[i],
-                  "model lost the original next hop");
-        check_path(0, r[i].prefix, 2);
-      end
+      check_window_routes(r, first_nh);
     end
     src.enabled = 1;
     restarts(restarts_end);
@@ -1531,20 +1485,7 @@ class hf_tests_overlap extends hf_tests;
   // Modify away and back with 0 to 40 unused window beats between the two commands
   task same_cycle_restart();
     hf_route_t r[3];
-    lookups_on();
-    src.uniform_pct = 5;
-    env.bring_up();
-    env.setup_next_hops(16, 0);
-    r[0] = '{0, v4(10, 50, 0, 0), 16};
-    r[1] = '{0, v4(10, 51, 3, 0), 24};
-    r[2] = '{0, v4(10, 52, 3, 9), 32};
-    env.run(env.add(0, v4(10, 51, 0, 0), 16, 3));
-    env.run(env.add(0, v4(10, 52, 0, 0), 16, 3));
-    foreach (r[i]) begin
-      env.run(env.add(0, r[i].prefix, r[i].length, 5));
-      hot(0, r[i].prefix, r[i].length);
-    end
-    env.wait_idle();
+    window_routes(r, '{5, 5, 5}, 16);
 
     // A beat with its strobes low is accepted and dropped, so it spaces the commands
     for (int pass = 0; pass < 2; pass++) begin
