@@ -488,8 +488,9 @@ Four focus chunks are used: IPv4 level 24 (under 10.1/16) and level 32
 the chunk and its ID stay in place. A train draws its commands from lanes of
 one word, the next words of the chunk, a modify followed at once by a
 readback of the same entry, ranges of two to eight entries, the pivot route,
-and range changes of /1 to /15 in the focus table (70% of them /12 to /15,
-4% /1 to /5), over the focus or elsewhere. Lookups of tables 0 (IPv4) and 1
+commands that fail with EXISTS or NOT_FOUND, and range changes of /1 to /15
+in the focus table (70% of them /12 to /15, 4% /1 to /5), over the focus or
+elsewhere. Lookups of tables 0 (IPv4) and 1
 (IPv6) run in every cycle but the idle slot, 90% of them under the pivots.
 
 The tests are kept in ``hf_tests_hammer.svh`` and listed below.

@@ -274,14 +274,22 @@ class hf_tests_hammer extends hf_tests_overlap;
     return random_op(f.table_id, prefix & prefix_mask(length), length);
   endfunction
 
+  // Add of a held route (EXISTS) or modify of an absent one (NOT_FOUND)
+  function hf_cmd failing_op(focus_t f, int unsigned entry);
+    bit [63:0] prefix = entry_prefix(f, entry);
+    int unsigned length = f.pivot_length + 8;
+    if (model.present(f.table_id, length, prefix)) return env.add(f.table_id, prefix, length, 1);
+    return env.modify(f.table_id, prefix, length, 1);
+  endfunction
+
   // Readback of an entry just written, predicted at its place in the train
   function hf_cmd train_readback(focus_t f, int unsigned entry);
     return readback_entry(f.table_id, f.level, f.chunk, entry_prefix(f, entry));
   endfunction
 
   // A train of commands that write one chunk's array back to back: lanes of
-  // one word, neighbouring words, a write then a read of the same word, and
-  // optionally range changes at /1 to /15 in between
+  // one word, neighbouring words, a write then a read of the same word, failing
+  // commands, and optionally range changes at /1 to /15 in between
   function void send_train(focus_t f, int unsigned length, bit ranges);
     int unsigned entry = $urandom_range(250);
     for (int i = 0; i < length; i++) begin
@@ -297,6 +305,8 @@ class hf_tests_hammer extends hf_tests_overlap;
         void'(random_op(f.table_id, f.pivot, f.pivot_length));
       end else if (pick < 88 && ranges) begin
         void'(range_op(f));
+      end else if (pick < 93) begin
+        void'(failing_op(f, entry + $urandom_range(3)));
       end else begin
         entry = (entry + 4) % 252;
         void'(train_op(f, entry));
