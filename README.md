@@ -90,8 +90,12 @@ nice -n 10 make sweep
 
 runs each random and hammer test of `dv/tests/sweep.list` on ten further
 seeds in Verilator and three in the simulator, three runs at a time
-(`SWEEP_JOBS`), and lists every run with its time. The tools behind each
-step and their versions are listed in `tools/README.rst`.
+(`SWEEP_JOBS`), and lists every run with its time. One test runs on further
+seeds with `--only NAME --seeds N`, for example
+`python3 dv/run_tests.py --only random_write_train --seeds 3 --sim verilator`.
+The runner takes the simulator's commands from the environment, which make
+sets from `tools/tools.mk`. The tools behind each step and their versions are
+listed in `tools/README.rst`.
 
 ## Measured results
 
