@@ -19,7 +19,7 @@ class hf_tests_hammer extends hf_tests_overlap;
   localparam int unsigned FIRST_OFFSET = 3;
   localparam int unsigned LAST_OFFSET = 50;
 
-  // Window bursts of one command, so that acceptance follows a push closely
+  // Cycles from a push to the acceptance of its last beat, as last measured
   longint unsigned push_latency = 6;
 
   // Focus chunks of the write trains
@@ -77,12 +77,10 @@ class hf_tests_hammer extends hf_tests_overlap;
     push_latency = longint'(c.accept_time) - pushed;
   endtask
 
-  // The target command waits in the hammered bank. Each command behind it is
-  // timed so that an idle slot falls offset cycles after its last beat, while
-  // the slot before lies a full idle period earlier. Once the offset matches the
-  // walk's read latency, the command's first read in a free bank of the same
-  // array is offered in the cycle before that idle slot. The target's time runs
-  // from its last beat to the interrupt, as for the budget measurements.
+  // Each command behind the target is sent so that an idle slot falls offset
+  // cycles after its last beat and 125 cycles after the slot before. Once the
+  // offset matches the walk's read latency, its read of a free bank is offered
+  // in the cycle before the idle slot that the target's write waits for.
   task slot_race_round(hf_cmd target, hf_cmd behind[$], int unsigned offset,
                        output longint unsigned taken);
     longint unsigned done_at = 0;
