@@ -117,7 +117,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 662,908 cells (140,451 registers); worst setup slack -374.4 ps, failing in 17 of 23 path groups, the scrubber worst (missed, table below); best figure of this round -79.4 ps before the error log change | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,911 cells (140,445 registers); worst setup slack -160.3 ps, failing in 11 of 23 path groups (missed, table below); -109.9 ps in 3 groups on the RTL before the planner's late reports were dropped | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all pass on the current RTL (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
@@ -153,7 +153,7 @@ The table was measured by `make synth-units` on the RTL before the last
 changes to the bank scheduler, scrubber, planner read path, push engine and
 FIFOs (644,254 cells and 138,751 registers in all), and was not run again
 (known issues, `synth.units_table`). The whole full-size netlist of the
-current RTL has 662,908 cells and 140,451 registers (`make synth`).
+current RTL has 657,911 cells and 140,445 registers (`make synth`).
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
@@ -185,7 +185,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
 | `hf_chunk_alloc`, level 24 | 12,827 | 186.8 / 51.5 | 601.4 / 18.0 |
 | `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
-| `hf_scrubber` | 31,327 | 206.3 / 31.4 | 629.0 / 27.8 |
+| `hf_scrubber` | 29,594 | 223.5 / 41.6 | 622.2 / 24.4 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
 | `hf_csr` (two single-port RAM macros) | 6,165 | 220.0 / 45.4 | 629.0 / 20.7 |
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
@@ -217,39 +217,41 @@ inside the block, and relies on the scoreboard.
 The full-size netlist is timed by `make synth`, which prints the worst setup
 slack and the failing endpoints of each path group, one group per update
 unit and one for the lookup pipeline, named by the unit of the capturing
-register. The groups of the current RTL are given below. The scrubber's
-repair queue misses by far (from a pending scrub request through the check
-that a grant's repair entry still names its word, into `repair_q`), and
-synthesis then relaxes the whole clock, so every other group is worse than
-on the branches that changed them alone. The best figure of this round was
--79.4 ps over 379 endpoints, on the push engine and FIFO changes before the
-error log change. The failing paths are listed in the known issues
+register. The groups of the current RTL are given below. Synthesis met its
+own estimate of the clock with 22 ps to spare, so the clock was not relaxed.
+The scrubber's failing endpoints are holding registers reached from the
+level-16 array's sweep counter through the array's sweep error report. The
+same target on the RTL before the planner's late reports were dropped, which
+differs only in that drop, gave -109.9 ps over 32 endpoints in the
+allocators, push engine and write queues alone, with the scrubber at 62.4 ps,
+so a group's figure can move by about 100 ps between runs of nearly the same
+RTL. The failing paths are listed in the known issues
 (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `scrubber` | -374.4 | 1,768 |
-| `planner_plan` | -206.6 | 154 |
-| `planner_port` | -184.8 | 23 |
-| `allocators` | -167.2 | 2,184 |
-| `push_engine` | -154.2 | 38 |
-| `arrays` | -144.5 | 543 |
-| `planner_front` | -140.2 | 346 |
-| `sequencer` | -113.1 | 10 |
-| `write_queues` | -95.3 | 18 |
-| `planner_split` | -93.8 | 9 |
-| `sched_entry` | -51.3 | 23 |
-| `planner_meta` | -49.2 | 34 |
-| `cpl_fifo` | -44.6 | 1 |
-| `registers` | -16.2 | 5 |
-| `sched_group` | -12.2 | 16 |
-| `sched_nexthop` | -3.7 | 6 |
-| `cmd_window` | -3.3 | 2 |
-| `sched_bucket` | 25.2 | 0 |
-| `sched_header` | 36.7 | 0 |
-| `lookup` | 81.2 | 0 |
-| `errlog` | 185.7 | 0 |
-| `outputs` | 786.1 | 0 |
+| `planner_port` | -160.3 | 6 |
+| `push_engine` | -131.6 | 30 |
+| `cmd_window` | -98.0 | 182 |
+| `write_queues` | -62.5 | 10 |
+| `allocators` | -57.2 | 12 |
+| `lookup` | -39.1 | 7 |
+| `scrubber` | -31.4 | 22 |
+| `planner_meta` | -21.3 | 1 |
+| `planner_plan` | -17.7 | 3 |
+| `sched_entry` | -14.1 | 19 |
+| `registers` | -8.7 | 2 |
+| `sched_bucket` | 5.2 | 0 |
+| `sched_group` | 25.7 | 0 |
+| `sequencer` | 26.9 | 0 |
+| `arrays` | 29.4 | 0 |
+| `planner_front` | 39.4 | 0 |
+| `cpl_fifo` | 39.9 | 0 |
+| `planner_split` | 56.5 | 0 |
+| `sched_nexthop` | 58.9 | 0 |
+| `sched_header` | 107.0 | 0 |
+| `errlog` | 141.1 | 0 |
+| `outputs` | 608.3 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 
