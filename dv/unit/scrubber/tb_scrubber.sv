@@ -315,13 +315,13 @@ module tb_scrubber;
     for (int s = 0; s < NUM_SCHED; s++) check("burst no repair", granted[s].size(), 0);
   endtask
 
-  // Every holder busy, then a second distinct double on every slot
   // The planner's reader reports a metadata word, because its reports of
   // lookup-visible words repeat those of the update ports and are dropped
   function automatic hf_array_e overflow_array(int unsigned slot);
     return (slot == ERR_PLANNER) ? ARR_META_L24 : ARR_NH;
   endfunction
 
+  // Every holder busy, then a second distinct double on every slot
   task automatic test_overflow();
     reset_counts();
     @(negedge clk);
