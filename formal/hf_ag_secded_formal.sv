@@ -40,6 +40,22 @@ module hf_ag_secded_formal #(
 
   assign flips = 8'($countones(flip_i));
 
+  // Decode of the flipped bits alone
+  logic [        DATA_W-1:0] flip_data;
+  logic [hf_pkg::SYND_W-1:0] flip_syndrome;
+  logic                      flip_single;
+  logic                      flip_double;
+
+  hf_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_flip_dec (
+      .code_i    (flip_i),
+      .data_o    (flip_data),
+      .syndrome_o(flip_syndrome),
+      .single_o  (flip_single),
+      .double_o  (flip_double)
+  );
+
   // Clean and single-bit words give the data, two flipped bits are flagged
   logic clean_ok;
   logic single_ok;
@@ -50,12 +66,26 @@ module hf_ag_secded_formal #(
   assign double_ok = (flips != 8'd2) || (double && !single);
 
 `ifdef FORMAL
+  // A code word's own syndrome is zero and the syndrome is linear in the
+  // word, so a word with flipped bits has the syndrome of its flips alone.
+  // The syndrome runs prove this one row at a time, and the decode runs
+  // assume it. With the data free and no such split, the solver spent
+  // minutes showing the data cancel out of the syndrome at 88 bits.
+`ifdef HF_SECDED_SYNDROME
+  for (genvar r = 0; r < hf_pkg::SYND_W; r++) begin : g_row
+    always_comb begin
+      p_secded_syndrome : assert (syndrome[r] == flip_syndrome[r]);
+    end
+  end
+`else
   always_comb begin
     assume (flips <= 8'd2);
+    assume (syndrome == flip_syndrome);
     p_secded_clean : assert (clean_ok);
     p_secded_single : assert (single_ok);
     p_secded_double : assert (double_ok);
   end
+`endif
 `endif
 
 `ifndef FORMAL
@@ -64,6 +94,7 @@ module hf_ag_secded_formal #(
   `HF_ASSERT(s_secded_clean, clean_ok)
   `HF_ASSERT(s_secded_single, single_ok)
   `HF_ASSERT(s_secded_double, double_ok)
+  `HF_ASSERT(s_secded_syndrome, syndrome == flip_syndrome)
 `endif
 
 endmodule

@@ -144,6 +144,11 @@ AG_FAULTS = [
     ("double_never", "rtl/hf_secded_dec.sv",
      "assign double_o  = (syndrome != '0) & ~single_o;", "assign double_o  = 1'b0;",
      "hf_ag_secded", "header", None, "p_secded_double"),
+    ("syndrome_nonlinear", "rtl/hf_secded_dec.sv",
+     "syndrome[row] = check_in[row] ^ (^(data_in & ROWS[row][DATA_W-1:0]));",
+     "syndrome[row] = check_in[row] ^ (^(data_in & ROWS[row][DATA_W-1:0])) ^\n"
+     "                      ((row == 0) && data_in[0] && data_in[1]);",
+     "hf_ag_secded", "entry_syndrome", None, "p_secded_syndrome"),
     ("lookup_bank_ignored", "rtl/hf_bank_sched.sv",
      "assign use0 = cand_live[0] && !(lk_req_i && (lk_bank_i == cand_q[0].bank));",
      "assign use0 = cand_live[0];",
