@@ -26,7 +26,10 @@ FORMAL_DEEP_RUNS := hf_top.deep           hf_top.bmc            hf_sequencer.pro
 # snapshot lemma of the write discipline
 FORMAL_AG_RUNS := hf_ag_secded.entry    hf_ag_walk.prove      hf_ag_secded.nh \
                   hf_ag_snapshot.prove  hf_ag_secded.header   hf_ag_secded.group \
-                  hf_ag_secded.bucket   hf_ag_bank.prove
+                  hf_ag_secded.bucket   hf_ag_bank.prove \
+                  hf_ag_secded.entry_syndrome hf_ag_secded.header_syndrome \
+                  hf_ag_secded.nh_syndrome    hf_ag_secded.group_syndrome \
+                  hf_ag_secded.bucket_syndrome
 FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
@@ -54,9 +57,9 @@ FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
 # The longest runs of make formal start first, so that the slots finish
 # together
-FORMAL_LONGEST := hf_ag_secded.entry      hf_chunk_alloc.scrub    hf_sequencer.progress \
-                  hf_sequencer.ages_group hf_sequencer.ages_nh    hf_sequencer.ages_level \
-                  hf_inv_pool.prove       hf_ag_sched.prove       hf_ag_walk.prove
+FORMAL_LONGEST := hf_chunk_alloc.scrub    hf_sequencer.progress   hf_sequencer.ages_group \
+                  hf_sequencer.ages_nh    hf_sequencer.ages_level hf_inv_pool.prove \
+                  hf_ag_sched.prove       hf_ag_walk.prove        hf_ag_secded.entry
 FORMAL_RUNS    := $(foreach run,$(FORMAL_LONGEST),$(filter $(run),$(FORMAL_RUNS))) \
                   $(filter-out $(FORMAL_LONGEST),$(FORMAL_RUNS))
 
