@@ -103,9 +103,9 @@ clock, and the modify rates also the specification's minimum idle pattern.
 The tests of `make test` named in the table (but `sweep_hammered_scrub`),
 the unit tests of the allocator, planner, command window and registers, and
 the runs of `make formal` on the sequencer, allocator count and pool were
-repeated on the current RTL, which registers the back's record reads, prepares the push
-engine's chunk queue entries, and forms the allocator counts and the
-sequencer's rule 7 compare ahead of their late inputs. The long-list
+repeated on the current RTL. It registers the back's record reads, prepares
+the push engine's chunk queue entries, and forms the allocator counts and
+the sequencer's rule 7 compare ahead of their late inputs. The long-list
 figures, the seed sweep, the mutants, coverage, the ordering models and the
 other formal runs are of the RTL before these changes and were not run
 again.
@@ -126,10 +126,10 @@ again.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.22, 9.28, 11.68 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.36, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the RTL before the current timing changes | `make sweep` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 660,799 cells (140,601 registers); worst setup slack -113.7 ps, failing in 4 of 23 path groups (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all pass on the current RTL (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all passed on the RTL before the current timing changes (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
 | Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 
