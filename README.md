@@ -105,7 +105,7 @@ the unit tests of the allocator, planner, command window and registers, and
 the runs of `make formal` on the sequencer, allocator count and pool, and
 the planner's three bounded runs of `make formal-deep` (contract to depth 14,
 write discipline to depth 21 and its steady-state run), were repeated on the
-current RTL, and all pass. It registers the back's record reads, prepares
+current RTL, and all pass. The current RTL registers the back's record reads, prepares
 the push engine's chunk queue entries, and forms the allocator counts and
 the sequencer's rule 7 compare ahead of their late inputs. The long-list
 figures, the seed sweep, the mutants, coverage, the ordering models and the
