@@ -618,10 +618,12 @@ enters the queue, so a frame load only copies the queue head. When a read is
 granted, the next set is formed from the held mask. The grant then only
 selects between prepared values, and no compare over the 64-bit mask lies
 between the queue, the grant and the next frame, or between the frame and the
-record port. The lowest word of a mask is found in groups of eight words, each
-word masked by the groups below it and by the lower words of its own group,
-because synthesis built both a subtract of one and a prefix OR over the whole
-mask as a chain through the 64 words.
+record port. The frame, the record stage and the chunk queue also keep a
+flag per group of eight words that hold a set word. The lowest word of a mask
+is found from these registered flags, first the group and then the word
+within it, because synthesis built every search worked out from the mask
+alone (a subtract of one, a prefix OR, a grouped search) as one chain through
+the 64 words.
 
 A chunk reached through an uncorrectable metadata record is taken alone at
 its level. Once every earlier read of the level has returned, all 64 words are
