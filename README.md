@@ -104,6 +104,18 @@ those of the specification (interface specification, section on timing
 budgets). The lookup-rate figures use uniformly random lookups at one per
 clock, and the modify rates also the specification's minimum idle pattern.
 
+The tests of `make test` named in the table (but `sweep_hammered_scrub`),
+the unit tests of the allocator, planner, command window and registers, and
+the runs of `make formal` on the sequencer, allocator count and pool, and
+the planner's three bounded runs of `make formal-deep` (contract to depth 14,
+write discipline to depth 21 and its steady-state run), were repeated on the
+current RTL, and all pass. The current RTL registers the back's record reads, prepares
+the push engine's chunk queue entries, and forms the allocator counts and
+the sequencer's rule 7 compare ahead of their late inputs. The long-list
+figures, the seed sweep, the mutants, coverage, the ordering models and the
+other formal runs are of the RTL before these changes and were not run
+again.
+
 | Figure | Target | Measured | By |
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
@@ -123,7 +135,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,911 cells (140,445 registers); worst setup slack -160.3 ps, failing in 11 of 23 path groups (missed, table below); -109.9 ps in 3 groups on the RTL before the planner's late reports were dropped | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all pass on the current RTL (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all passed on the RTL before the current timing changes (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
 | Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 
@@ -182,7 +194,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_array`, level-56 entries (8 macros) | 4,711 | 8.0 / 53.6 | 301.4 / 19.6 |
 | `hf_bank_sched`, level-16 entries | 2,613 | 116.6 / 29.7 | 329.8 / 2.8 |
 | `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
-| `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
+| `hf_sequencer` | 4,787 | 102.0 / 46.1 | 329.0 / 4.3 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
 | `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
 | `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
@@ -193,7 +205,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_level_stage`, level 48 | 2,120 | 200.6 / 16.8 | 472.7 / 2.2 |
 | `hf_level_stage`, level 56 | 2,116 | 212.4 / 28.3 | 474.3 / 2.1 |
 | `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
-| `hf_chunk_alloc`, level 24 | 12,827 | 186.8 / 51.5 | 601.4 / 18.0 |
+| `hf_chunk_alloc`, level 24 | 12,686 | 240.4 / 54.9 | 645.2 / 20.2 |
 | `hf_reclaim_wait`, level 24 | 889 | 417.3 / 42.0 | 728.4 / 25.5 |
 | `hf_scrubber` | 29,594 | 223.5 / 41.6 | 622.2 / 24.4 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
@@ -204,14 +216,14 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
 | `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
 | `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
-| `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
+| `hf_planner_back` | 1,118 | 99.2 / 29.9 | 323.8 / 4.2 |
 | `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
 | `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
-| `hf_push_level`, level 24 | 6,698 | 179.3 / 10.0 | 537.0 / 10.0 |
-| `hf_push`, the whole push engine | 44,409 | 219.8 / 10.0 | 394.7 / 10.0 |
+| `hf_push_level`, level 24 | 6,694 | 300.7 / 10.0 | 537.0 / 10.0 |
+| `hf_push`, the whole push engine | 43,548 | 228.4 / 10.0 | 381.6 / 10.0 |
 
 The completion FIFO sits on two single-port RAM macros split by address
 parity, with its read data registered before the decoder, because the
