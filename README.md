@@ -192,14 +192,14 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
 | `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
 | `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
-| `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
-| `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
+| `hf_planner_walk` | 3,962 | 91.4 / 29.1 | 321.3 / 17.2 |
+| `hf_planner_port` | 5,191 | 438.5 / 28.4 | 489.1 / 3.6 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
-| `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
+| `hf_planner_plan` | 8,021 | 39.5 / 34.1 | 296.6 / 27.7 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
-| `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
+| `hf_planner_meta` | 7,041 | 151.6 / 10.0 | 335.5 / 10.0 |
 | `hf_push_level`, level 24 | 6,698 | 179.3 / 10.0 | 537.0 / 10.0 |
 | `hf_push`, the whole push engine | 44,409 | 219.8 / 10.0 | 394.7 / 10.0 |
 
