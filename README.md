@@ -117,7 +117,7 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 662,908 cells (140,451 registers); worst setup slack -374.4 ps, failing in 17 of 23 path groups, the scrubber worst (missed, table below); best figure of this round -79.4 ps before the error log change | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 656,363 cells (140,556 registers); worst setup slack -141.0 ps, failing in 7 of 23 path groups, the push engine worst (missed, table below) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all pass on the current RTL (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
@@ -153,7 +153,7 @@ The table was measured by `make synth-units` on the RTL before the last
 changes to the bank scheduler, scrubber, planner read path, push engine and
 FIFOs (644,254 cells and 138,751 registers in all), and was not run again
 (known issues, `synth.units_table`). The whole full-size netlist of the
-current RTL has 662,908 cells and 140,451 registers (`make synth`).
+current RTL has 656,363 cells and 140,556 registers (`make synth`).
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
@@ -191,7 +191,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
 | `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
 | `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
-| `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
+| `hf_planner_front` | 41,617 | 32.9 / 21.3 | 285.4 / 24.5 |
 | `hf_planner_walk` | 3,962 | 91.4 / 29.1 | 321.3 / 17.2 |
 | `hf_planner_port` | 5,191 | 438.5 / 28.4 | 489.1 / 3.6 |
 | `hf_planner_back` | 1,069 | 111.3 / 38.2 | 328.6 / 2.3 |
@@ -217,39 +217,35 @@ inside the block, and relies on the scoreboard.
 The full-size netlist is timed by `make synth`, which prints the worst setup
 slack and the failing endpoints of each path group, one group per update
 unit and one for the lookup pipeline, named by the unit of the capturing
-register. The groups of the current RTL are given below. The scrubber's
-repair queue misses by far (from a pending scrub request through the check
-that a grant's repair entry still names its word, into `repair_q`), and
-synthesis then relaxes the whole clock, so every other group is worse than
-on the branches that changed them alone. The best figure of this round was
--79.4 ps over 379 endpoints, on the push engine and FIFO changes before the
-error log change. The failing paths are listed in the known issues
-(`timing.full_setup`).
+register. The groups of the current RTL are given below. Synthesis met its
+own estimate of the clock with 19 ps to spare, so it did not relax the clock
+and each group's figure is that of its own paths. The failing paths are listed
+in the known issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `scrubber` | -374.4 | 1,768 |
-| `planner_plan` | -206.6 | 154 |
-| `planner_port` | -184.8 | 23 |
-| `allocators` | -167.2 | 2,184 |
-| `push_engine` | -154.2 | 38 |
-| `arrays` | -144.5 | 543 |
-| `planner_front` | -140.2 | 346 |
-| `sequencer` | -113.1 | 10 |
-| `write_queues` | -95.3 | 18 |
-| `planner_split` | -93.8 | 9 |
-| `sched_entry` | -51.3 | 23 |
-| `planner_meta` | -49.2 | 34 |
-| `cpl_fifo` | -44.6 | 1 |
-| `registers` | -16.2 | 5 |
-| `sched_group` | -12.2 | 16 |
-| `sched_nexthop` | -3.7 | 6 |
-| `cmd_window` | -3.3 | 2 |
-| `sched_bucket` | 25.2 | 0 |
-| `sched_header` | 36.7 | 0 |
-| `lookup` | 81.2 | 0 |
-| `errlog` | 185.7 | 0 |
-| `outputs` | 786.1 | 0 |
+| `push_engine` | -141.0 | 21 |
+| `planner_plan` | -96.0 | 57 |
+| `allocators` | -78.2 | 68 |
+| `planner_port` | -55.5 | 24 |
+| `planner_split` | -41.6 | 6 |
+| `sched_group` | -27.4 | 3 |
+| `cmd_window` | -5.1 | 24 |
+| `arrays` | 10.4 | 0 |
+| `scrubber` | 11.7 | 0 |
+| `write_queues` | 13.8 | 0 |
+| `registers` | 19.7 | 0 |
+| `sched_entry` | 22.4 | 0 |
+| `lookup` | 31.4 | 0 |
+| `sched_nexthop` | 43.0 | 0 |
+| `planner_front` | 48.9 | 0 |
+| `sched_header` | 50.7 | 0 |
+| `sequencer` | 68.6 | 0 |
+| `planner_meta` | 98.9 | 0 |
+| `errlog` | 186.4 | 0 |
+| `cpl_fifo` | 208.8 | 0 |
+| `sched_bucket` | 251.9 | 0 |
+| `outputs` | 685.9 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 
