@@ -176,6 +176,7 @@ changes to the bank scheduler, scrubber, planner read path, push engine and
 FIFOs (644,254 cells and 138,751 registers in all), and was not run again
 (known issues, `synth.units_table`). The whole full-size netlist of the
 current RTL has 657,911 cells and 140,445 registers (`make synth`).
+current RTL has 656,363 cells and 140,556 registers (`make synth`).
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
@@ -213,15 +214,15 @@ Slacks are those of the final report at 1,667 ps, measured by
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
 | `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
 | `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
-| `hf_planner_front` | 41,975 | 38.8 / 40.4 | 292.2 / 22.4 |
-| `hf_planner_walk` | 3,908 | 82.0 / 41.8 | 312.0 / 6.5 |
-| `hf_planner_port` | 4,890 | 434.3 / 49.7 | 487.0 / 7.3 |
+| `hf_planner_front` | 41,617 | 32.9 / 21.3 | 285.4 / 24.5 |
+| `hf_planner_walk` | 3,962 | 91.4 / 29.1 | 321.3 / 17.2 |
+| `hf_planner_port` | 5,191 | 438.5 / 28.4 | 489.1 / 3.6 |
 | `hf_planner_back` | 1,118 | 99.2 / 29.9 | 323.8 / 4.2 |
-| `hf_planner_plan` | 7,978 | 34.3 / 35.1 | 291.6 / 28.3 |
+| `hf_planner_plan` | 8,021 | 39.5 / 34.1 | 296.6 / 27.7 |
 | `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
 | `hf_planner_emit` | 948 | 119.7 / 19.3 | 332.5 / 4.9 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
-| `hf_planner_meta` | 6,819 | 122.4 / 10.0 | 350.8 / 10.0 |
+| `hf_planner_meta` | 7,041 | 151.6 / 10.0 | 335.5 / 10.0 |
 | `hf_push_level`, level 24 | 6,694 | 300.7 / 10.0 | 537.0 / 10.0 |
 | `hf_push`, the whole push engine | 43,548 | 228.4 / 10.0 | 381.6 / 10.0 |
 
@@ -248,7 +249,6 @@ differs only in that drop, gave -109.9 ps over 32 endpoints in the
 allocators, push engine and write queues alone, with the scrubber at 62.4 ps,
 so a group's figure can move by about 100 ps between runs of nearly the same
 RTL. The failing paths are listed in the known issues
-(`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
@@ -274,6 +274,9 @@ RTL. The failing paths are listed in the known issues
 | `sched_header` | 107.0 | 0 |
 | `errlog` | 141.1 | 0 |
 | `outputs` | 608.3 | 0 |
+own estimate of the clock with 19 ps to spare, so it did not relax the clock
+and each group's figure is that of its own paths. The failing paths are listed
+in the known issues (`timing.full_setup`).
 | `reset_sync` | 1,467.2 | 0 |
 
 
