@@ -31,10 +31,18 @@ FORMAL_AG_DEEP_RUNS := hf_ag_walk.cover hf_ag_snapshot.cover hf_ag_bank.cover
 FORMAL_RUNS      += $(FORMAL_AG_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 
-# Planner contracts: the intake on the front by k-induction, the command
-# contract and the write discipline on the whole planner by bounded runs
-FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove
-FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady
+# Planner contracts: each part against its neighbours' contracts without a
+# depth bound, the plan's p_start and the whole planner by bounded runs. The
+# split and push engine covers fail, because a return and a header op cannot
+# be reached at the formal size.
+FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove hf_ag_planner_push.prove \
+                            hf_ag_planner_split.prove hf_ag_planner_meta.prove
+FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady \
+                            hf_ag_planner_plan.pushes hf_ag_planner_plan.calls \
+                            hf_ag_planner_plan.lifecycle hf_ag_planner_plan.start \
+                            hf_ag_planner_plan.cover \
+                            hf_ag_planner_split.cover hf_ag_planner_meta.cover \
+                            hf_ag_planner_push.cover
 
 FORMAL_RUNS      += $(FORMAL_PLANNER_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)

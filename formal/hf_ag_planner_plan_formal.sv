@@ -613,12 +613,15 @@ module hf_ag_planner_plan_formal
     end
   end
 
-  // The three groups can be proved in runs of their own
+  // The three groups can be proved in runs of their own. PDR leaves p_start
+  // undecided, so the proof runs leave it out and a bounded run checks it.
   always_comb begin
     if (rst_ni) begin
 `ifndef HF_PLAN_NO_LIFECYCLE
       p_take : assert (take_ok);
+`ifndef HF_PLAN_NO_START
       p_start : assert (start_ok);
+`endif
       p_end : assert (end_ok);
       p_status : assert (status_ok);
       p_back_count : assert (back_ok);
