@@ -181,16 +181,16 @@ module hf_bank_sched
   // Candidates were chosen last cycle. The second one shares a bank with the
   // first only behind a speculative read, so one compare against the lookup
   // bank each is enough. The head's array comes from a register of the port.
-  cand_t              cand_q         [2];
-  logic  [       1:0] cand_live;
-  logic  [       1:0] cand_free;
-  logic               rd_mine;
-  logic               head_first;
-  logic               use0;
-  logic               use1;
-  cand_t              grant;
-  logic               lk_last_q;
-  logic  [BANK_W-1:0] lk_last_bank_q;
+  cand_t                   cand_q         [2];
+  logic  [1:0]             cand_live;
+  logic  [1:0]             cand_free;
+  logic                    rd_mine;
+  logic                    head_first;
+  logic                    use0;
+  logic                    use1;
+  cand_t                   grant;
+  logic  [1:0]             lk_last_q;
+  logic  [1:0][BANK_W-1:0] lk_last_bank_q;
 
   assign rd_mine = rd_valid_i && (rd_req_i.array == ARRAY);
 
@@ -207,21 +207,24 @@ module hf_bank_sched
   end
 
   // A queue head in second place is granted ahead of the first candidate
-  // when the last lookup took the head's bank and not the other. Under
+  // when the last two lookups took the head's bank and not the other. Under
   // hammering the first candidate's bank is free in every cycle, so without
-  // this the head could lose each idle slot of its bank to it.
+  // this the head could lose each idle slot of its bank to it. One lookup
+  // alone is not enough, because under random lookups the rule would then
+  // hold back a planner read in one cycle of eight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_last_q      <= 1'b0;
+      lk_last_q      <= '0;
       lk_last_bank_q <= '0;
     end else begin
-      lk_last_q      <= lk_req_i;
-      lk_last_bank_q <= lk_bank_i;
+      lk_last_q      <= {lk_last_q[0], lk_req_i};
+      lk_last_bank_q <= {lk_last_bank_q[0], lk_bank_i};
     end
   end
 
-  assign head_first = cand_q[1].hot[REQ_OP] && lk_last_q &&
-      (lk_last_bank_q == cand_q[1].bank) && (lk_last_bank_q != cand_q[0].bank);
+  assign head_first = cand_q[1].hot[REQ_OP] && (&lk_last_q) &&
+      (lk_last_bank_q[0] == cand_q[1].bank) && (lk_last_bank_q[1] == cand_q[1].bank) &&
+      (cand_q[0].bank != cand_q[1].bank);
 
   assign use0 = cand_live[0] && cand_free[0] && !(head_first && cand_live[1] && cand_free[1]);
   assign use1 = !use0 && cand_live[1] && cand_free[1];
