@@ -949,13 +949,16 @@ turn                                 per array
 Under hammering a bank is free of lookups in one cycle in 128, and every
 access to it waits for that idle slot. The first candidate is granted
 whenever its bank is free, with one exception. When the second candidate is
-the queue head and the lookup of the previous cycle took the head's bank but
-not the first candidate's, the head is granted if its bank is now free, and
-the first candidate keeps its place for the next cycle. Without this rule a
-request whose bank is free in every cycle (a planner read in another bank)
-would take each idle slot of the head's bank in turn. The rule compares the
-candidates with a registered lookup bank, so it adds one gate to the grant
-path. In the array unit bench a head in the hammered bank, beside a stream
+the queue head in a bank other than the first candidate's, and the lookups
+of the two previous cycles both took the head's bank, the head is granted if
+its bank is now free, and the first candidate keeps its place for the next
+cycle. Without this rule a request whose bank is free in every cycle (a
+planner read in another bank) would take each idle slot of the head's bank
+in turn. Two lookups are required rather than one, because under uniformly
+random lookups a rule on the last lookup alone holds back a planner read in
+one cycle of eight, which made IPv6 /48 modifies in key order 3% slower. The
+rule compares the candidates with registered lookup banks, so it adds one
+gate to the grant path. In the array unit bench a head in the hammered bank, beside a stream
 of reads of its array in the other banks, must be performed within 136
 cycles, and is performed at the first idle slot.
 
