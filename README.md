@@ -109,11 +109,11 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,055 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 640 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,251 cycles | long list in the simulator (`meas_change8.full`) |
-| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,068 and 626 cycles | `make test` (`meas_change_short`) |
+| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,312 and 628 cycles | `make test` (`meas_change_short`) |
 | The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,051 and 5,247 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget; 262,069 and 262,114 cycles for a modify and a delete on the RTL before the merge (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
 | Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.36 and 8.37 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.21, 9.28, 11.78 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.21, 9.25, 11.44 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
@@ -126,8 +126,11 @@ clock, and the modify rates also the specification's minimum idle pattern.
 The /24 insert, /0, /8 and /1 change and short modify-rate rows above, and
 the scheduler and write-queue proofs, were run again after the bank
 schedulers began to take the op behind a queue head and to give a hammered
-head its idle slot. The 100,000-command modify runs, the seed sweep,
-coverage, the mutants and `make formal-deep` were not run again on that RTL.
+head its idle slot. The three full-size change rows were measured while that
+rule still took the last lookup alone rather than the last two, which
+changed the reduced /1 change from 29,068 to 29,312 cycles. The
+100,000-command modify runs, the seed sweep, coverage, the mutants and
+`make formal-deep` were not run again on that RTL.
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders, are given below. A row includes its
