@@ -112,8 +112,8 @@ clock, and the modify rates also the specification's minimum idle pattern.
 | /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,312 and 628 cycles | `make test` (`meas_change_short`) |
 | The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,051 and 5,247 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget; 262,069 and 262,114 cycles for a modify and a delete on the RTL before the merge (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
-| Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.36 and 8.37 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.21, 9.25, 11.44 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.37 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.25, 11.44 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
@@ -179,7 +179,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
 | `hf_array`, level-56 entries (8 macros) | 4,711 | 8.0 / 53.6 | 301.4 / 19.6 |
-| `hf_bank_sched`, level-16 entries | 2,613 | 116.6 / 29.7 | 329.8 / 2.8 |
+| `hf_bank_sched`, level-16 entries | 2,635 | 116.0 / 25.9 | 335.0 / 4.6 |
 | `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
