@@ -150,11 +150,14 @@ module hf_write_queue
   assign next_ptr  = rd_ptr_q + 1'b1;
   assign after_ptr = rd_ptr_q + PTR_W'(2);
 
-  // Kept slots run on from the read pointer, so a push lands at the head or
-  // next slot exactly when that slot is the first one not kept. The push op
-  // is taken there whether or not it is pushed, because a slot past the
-  // count is never read, and the late push valid then stays out of the load.
-  assign head_pop  = kept[next_ptr] ? entry_q[next_ptr] : push_op_i;
+  // The op behind the head already sits in its register whenever its slot
+  // is kept, so a pop loads the head from there and only the next op reads
+  // the entries. Kept slots run on from the read pointer, so a push lands at
+  // the head or next slot exactly when that slot is the first one not kept.
+  // The push op is taken there whether or not it is pushed, because a slot
+  // past the count is never read, and the late push valid then stays out of
+  // the load.
+  assign head_pop  = kept[next_ptr] ? next_q : push_op_i;
   assign head_hold = kept[rd_ptr_q] ? head_q : push_op_i;
   assign next_pop  = kept[after_ptr] ? entry_q[after_ptr] : push_op_i;
   assign next_hold = kept[next_ptr] ? next_q : push_op_i;
