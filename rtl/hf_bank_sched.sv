@@ -498,6 +498,15 @@ module hf_bank_sched
   logic [NUM_HYP-1:0]                   hyp_op_next;
   logic [NUM_HYP-1:0][1:0]              hyp_rmw_read;
 
+  logic                                 head_at_rmw;
+  logic                                 next_at_rmw;
+  logic                                 clean_at_slot;
+
+  // Word compares against the read-modify-write slot as it stands
+  assign head_at_rmw = (op_i.bank == rmw_q.bank) && (op_i.row == rmw_q.row);
+  assign next_at_rmw = (op_next_i.bank == rmw_q.bank) && (op_next_i.row == rmw_q.row);
+  assign clean_at_slot = (clean_i.bank == rmw_q.bank) && (clean_i.row == rmw_q.row);
+
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
   assign next_spec = next_mine && rd_valid_i && !rd_mine;
 
@@ -508,11 +517,10 @@ module hf_bank_sched
     logic [   BANK_W-1:0]             taken_bank;
     logic [    ROW_W-1:0]             taken_row;
     logic                             rmw_busy;
-    logic [   BANK_W-1:0]             rmw_bank;
-    logic [    ROW_W-1:0]             rmw_row;
+    logic                             rmw_taken;
     logic                             op_whole;
-    logic [   BANK_W-1:0]             op_bank;
-    logic [    ROW_W-1:0]             op_row;
+    logic                             op_at_rmw;
+    logic                             clean_at_rmw;
     logic [REQ_CODES-1:0]             avail;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
     logic [   BANK_W-1:0]             first_bank;
@@ -535,15 +543,11 @@ module hf_bank_sched
         taken_row   = cand_q[(h>0)?h-1:0].row;
       end
 
-      // Read-modify-write slot after this cycle
-      rmw_busy = rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]);
-      rmw_bank = rmw_q.bank;
-      rmw_row  = rmw_q.row;
-      if (taken_valid && !taken_we && !taken_hot[REQ_READ]) begin
-        rmw_busy = 1'b1;
-        rmw_bank = taken_bank;
-        rmw_row  = taken_row;
-      end
+      // Read-modify-write slot after this cycle. The word compares are made
+      // against both possible slots and selected afterwards, so that the
+      // taken candidate does not reach the compares.
+      rmw_taken = taken_valid && !taken_we && !taken_hot[REQ_READ];
+      rmw_busy  = rmw_taken || (rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]));
 
       // A granted request still shows on its inputs this cycle. A head
       // performed in this cycle leaves its queue, and the entry behind it
@@ -562,16 +566,18 @@ module hf_bank_sched
         end
       end
 
-      op_whole = op_full;
-      op_bank  = op_i.bank;
-      op_row   = op_i.row;
+      op_whole  = op_full;
+      op_at_rmw = rmw_taken ? ((op_i.bank == taken_bank) && (op_i.row == taken_row)) : head_at_rmw;
       if (hyp_op_next[h]) begin
         avail[REQ_OP] = op_next_mine;
-        bank[REQ_OP]  = op_next_i.bank;
-        op_whole      = op_next_full;
-        op_bank       = op_next_i.bank;
-        op_row        = op_next_i.row;
+        bank[REQ_OP] = op_next_i.bank;
+        op_whole = op_next_full;
+        op_at_rmw     = rmw_taken ? ((op_next_i.bank == taken_bank) && (op_next_i.row == taken_row)) :
+            next_at_rmw;
       end
+      clean_at_rmw = rmw_taken ?
+          ((req_bank[REQ_CLEAN] == taken_bank) && (req_row[REQ_CLEAN] == taken_row)) :
+          clean_at_slot;
       if (next_spec) begin
         avail[REQ_READ]  = 1'b1;
         bank[REQ_READ]   = rd_next_req_i.bank;
@@ -580,10 +586,10 @@ module hf_bank_sched
 
       // Hold writes to the word under read-modify-write, and further RMW reads
       if (rmw_busy) begin
-        if (!op_whole || ((op_bank == rmw_bank) && (op_row == rmw_row))) begin
+        if (!op_whole || op_at_rmw) begin
           avail[REQ_OP] = 1'b0;
         end
-        if ((req_bank[REQ_CLEAN] == rmw_bank) && (req_row[REQ_CLEAN] == rmw_row)) begin
+        if (clean_at_rmw) begin
           avail[REQ_CLEAN] = 1'b0;
         end
         avail[REQ_SCRUB] = 1'b0;
