@@ -178,7 +178,7 @@ Slacks are those of the final report at 1,667 ps, measured by
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) | 4,711 | 8.0 / 53.6 | 301.4 / 19.6 |
+| `hf_array`, level-56 entries (8 macros) | 4,687 | 88.7 / 53.2 | 346.6 / 20.7 |
 | `hf_bank_sched`, level-16 entries | 2,635 | 116.0 / 25.9 | 335.0 / 4.6 |
 | `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
 | `hf_sequencer` | 4,853 | 85.7 / 34.8 | 319.8 / 8.6 |
