@@ -181,16 +181,16 @@ module hf_bank_sched
   // Candidates were chosen last cycle. The second one shares a bank with the
   // first only behind a speculative read, so one compare against the lookup
   // bank each is enough. The head's array comes from a register of the port.
-  cand_t              cand_q         [2];
-  logic  [       1:0] cand_live;
-  logic  [       1:0] cand_free;
-  logic               rd_mine;
-  logic               head_first;
-  logic               use0;
-  logic               use1;
-  cand_t              grant;
-  logic               lk_last_q;
-  logic  [BANK_W-1:0] lk_last_bank_q;
+  cand_t                   cand_q         [2];
+  logic  [1:0]             cand_live;
+  logic  [1:0]             cand_free;
+  logic                    rd_mine;
+  logic                    head_first;
+  logic                    use0;
+  logic                    use1;
+  cand_t                   grant;
+  logic  [1:0]             lk_last_q;
+  logic  [1:0][BANK_W-1:0] lk_last_bank_q;
 
   assign rd_mine = rd_valid_i && (rd_req_i.array == ARRAY);
 
@@ -207,21 +207,24 @@ module hf_bank_sched
   end
 
   // A queue head in second place is granted ahead of the first candidate
-  // when the last lookup took the head's bank and not the other. Under
+  // when the last two lookups took the head's bank and not the other. Under
   // hammering the first candidate's bank is free in every cycle, so without
-  // this the head could lose each idle slot of its bank to it.
+  // this the head could lose each idle slot of its bank to it. One lookup
+  // alone is not enough, because under random lookups the rule would then
+  // hold back a planner read in one cycle of eight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_last_q      <= 1'b0;
+      lk_last_q      <= '0;
       lk_last_bank_q <= '0;
     end else begin
-      lk_last_q      <= lk_req_i;
-      lk_last_bank_q <= lk_bank_i;
+      lk_last_q      <= {lk_last_q[0], lk_req_i};
+      lk_last_bank_q <= {lk_last_bank_q[0], lk_bank_i};
     end
   end
 
-  assign head_first = cand_q[1].hot[REQ_OP] && lk_last_q &&
-      (lk_last_bank_q == cand_q[1].bank) && (lk_last_bank_q != cand_q[0].bank);
+  assign head_first = cand_q[1].hot[REQ_OP] && (&lk_last_q) &&
+      (lk_last_bank_q[0] == cand_q[1].bank) && (lk_last_bank_q[1] == cand_q[1].bank) &&
+      (cand_q[0].bank != cand_q[1].bank);
 
   assign use0 = cand_live[0] && cand_free[0] && !(head_first && cand_live[1] && cand_free[1]);
   assign use1 = !use0 && cand_live[1] && cand_free[1];
@@ -495,6 +498,15 @@ module hf_bank_sched
   logic [NUM_HYP-1:0]                   hyp_op_next;
   logic [NUM_HYP-1:0][1:0]              hyp_rmw_read;
 
+  logic                                 head_at_rmw;
+  logic                                 next_at_rmw;
+  logic                                 clean_at_slot;
+
+  // Word compares against the read-modify-write slot as it stands
+  assign head_at_rmw = (op_i.bank == rmw_q.bank) && (op_i.row == rmw_q.row);
+  assign next_at_rmw = (op_next_i.bank == rmw_q.bank) && (op_next_i.row == rmw_q.row);
+  assign clean_at_slot = (clean_i.bank == rmw_q.bank) && (clean_i.row == rmw_q.row);
+
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
   assign next_spec = next_mine && rd_valid_i && !rd_mine;
 
@@ -505,11 +517,10 @@ module hf_bank_sched
     logic [   BANK_W-1:0]             taken_bank;
     logic [    ROW_W-1:0]             taken_row;
     logic                             rmw_busy;
-    logic [   BANK_W-1:0]             rmw_bank;
-    logic [    ROW_W-1:0]             rmw_row;
+    logic                             rmw_taken;
     logic                             op_whole;
-    logic [   BANK_W-1:0]             op_bank;
-    logic [    ROW_W-1:0]             op_row;
+    logic                             op_at_rmw;
+    logic                             clean_at_rmw;
     logic [REQ_CODES-1:0]             avail;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
     logic [   BANK_W-1:0]             first_bank;
@@ -532,15 +543,11 @@ module hf_bank_sched
         taken_row   = cand_q[(h>0)?h-1:0].row;
       end
 
-      // Read-modify-write slot after this cycle
-      rmw_busy = rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]);
-      rmw_bank = rmw_q.bank;
-      rmw_row  = rmw_q.row;
-      if (taken_valid && !taken_we && !taken_hot[REQ_READ]) begin
-        rmw_busy = 1'b1;
-        rmw_bank = taken_bank;
-        rmw_row  = taken_row;
-      end
+      // Read-modify-write slot after this cycle. The word compares are made
+      // against both possible slots and selected afterwards, so that the
+      // taken candidate does not reach the compares.
+      rmw_taken = taken_valid && !taken_we && !taken_hot[REQ_READ];
+      rmw_busy  = rmw_taken || (rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]));
 
       // A granted request still shows on its inputs this cycle. A head
       // performed in this cycle leaves its queue, and the entry behind it
@@ -559,16 +566,18 @@ module hf_bank_sched
         end
       end
 
-      op_whole = op_full;
-      op_bank  = op_i.bank;
-      op_row   = op_i.row;
+      op_whole  = op_full;
+      op_at_rmw = rmw_taken ? ((op_i.bank == taken_bank) && (op_i.row == taken_row)) : head_at_rmw;
       if (hyp_op_next[h]) begin
         avail[REQ_OP] = op_next_mine;
-        bank[REQ_OP]  = op_next_i.bank;
-        op_whole      = op_next_full;
-        op_bank       = op_next_i.bank;
-        op_row        = op_next_i.row;
+        bank[REQ_OP] = op_next_i.bank;
+        op_whole = op_next_full;
+        op_at_rmw     = rmw_taken ? ((op_next_i.bank == taken_bank) && (op_next_i.row == taken_row)) :
+            next_at_rmw;
       end
+      clean_at_rmw = rmw_taken ?
+          ((req_bank[REQ_CLEAN] == taken_bank) && (req_row[REQ_CLEAN] == taken_row)) :
+          clean_at_slot;
       if (next_spec) begin
         avail[REQ_READ]  = 1'b1;
         bank[REQ_READ]   = rd_next_req_i.bank;
@@ -577,10 +586,10 @@ module hf_bank_sched
 
       // Hold writes to the word under read-modify-write, and further RMW reads
       if (rmw_busy) begin
-        if (!op_whole || ((op_bank == rmw_bank) && (op_row == rmw_row))) begin
+        if (!op_whole || op_at_rmw) begin
           avail[REQ_OP] = 1'b0;
         end
-        if ((req_bank[REQ_CLEAN] == rmw_bank) && (req_row[REQ_CLEAN] == rmw_row)) begin
+        if (clean_at_rmw) begin
           avail[REQ_CLEAN] = 1'b0;
         end
         avail[REQ_SCRUB] = 1'b0;
