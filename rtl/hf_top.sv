@@ -706,136 +706,74 @@ module hf_top
     );
   end
 
-  // Next-hop table; the resolver corrects in the cycle after the access
-  hf_array #(
-      .ARRAY     (ARR_NH),
-      .DATA_W    (NH_DATA_W),
-      .CODE_W    (NH_W),
-      .ROWS      (NH_ROWS),
-      .LANES     (1),
-      .LK_OUT_REG(1'b0)
-  ) u_nh_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .lk_acc_i       (lk_acc[SCHED_NH]),
-      .lk_rdata_o     (nh_lk_rdata),
-      .op_valid_i     (wq_head_valid[WQ_SHARED]),
-      .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (head_eligible[WQ_SHARED]),
-      .op_done_o      (sched_done[SCHED_NH]),
-      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
-      .op_next_i      (wq_next[WQ_SHARED]),
-      .rd_valid_i     (rd_valid),
-      .rd_req_i       (rd_req),
-      .rd_next_valid_i(rd_next_valid),
-      .rd_next_req_i  (rd_next_req),
-      .rd_gnt_o       (rd_gnt[SCHED_NH]),
-      .rd_rsp_valid_o (rd_rsp_valid[SCHED_NH]),
-      .rd_rsp_o       (rd_rsp[SCHED_NH]),
-      .sw_start_i     (sweep_start),
-      .sw_tbl_i       (sweep_tbl),
-      .sw_busy_o      (sweep_busy[SCHED_NH]),
-      .sw_valid_o     (sweep_valid[SCHED_NH]),
-      .sw_rsp_o       (sweep_rsp[SCHED_NH]),
-      .sw_index_o     (sweep_index[SCHED_NH]),
-      .sw_pop_i       (sweep_pop),
-      .clean_i        (clean_acc[SCHED_NH]),
-      .clean_gnt_o    (clean_gnt[SCHED_NH]),
-      .scrub_i        (scrub_acc[SCHED_NH]),
-      .scrub_gnt_o    (scrub_gnt[SCHED_NH]),
-      .scrub_rmw_o    (scrub_rmw[SCHED_NH]),
-      .scrub_free_i   (scrub_free[SCHED_NH]),
-      .init_done_o    (sched_init_done[SCHED_NH]),
-      .err_o          (err_rpt[ERR_SCHED+SCHED_NH])
-  );
+  // Next-hop, ECMP group and bucket tables, on the shared queue. The resolver
+  // corrects the next-hop and group words in the cycle after the access, so
+  // only the bucket table registers its lookup output.
+  localparam int unsigned NUM_SHARED = 3;
+  localparam int unsigned SHARED_CODE_W = (NH_W > GROUPE_W) ?
+      ((NH_W > BUCKETE_W) ? NH_W : BUCKETE_W) : ((GROUPE_W > BUCKETE_W) ? GROUPE_W : BUCKETE_W);
 
-  // ECMP group table
-  hf_array #(
-      .ARRAY     (ARR_GROUP),
-      .DATA_W    (GROUPE_DATA_W),
-      .CODE_W    (GROUPE_W),
-      .ROWS      (GROUP_ROWS),
-      .LANES     (1),
-      .LK_OUT_REG(1'b0)
-  ) u_group_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .lk_acc_i       (lk_acc[SCHED_GROUP]),
-      .lk_rdata_o     (group_lk_rdata),
-      .op_valid_i     (wq_head_valid[WQ_SHARED]),
-      .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (head_eligible[WQ_SHARED]),
-      .op_done_o      (sched_done[SCHED_GROUP]),
-      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
-      .op_next_i      (wq_next[WQ_SHARED]),
-      .rd_valid_i     (rd_valid),
-      .rd_req_i       (rd_req),
-      .rd_next_valid_i(rd_next_valid),
-      .rd_next_req_i  (rd_next_req),
-      .rd_gnt_o       (rd_gnt[SCHED_GROUP]),
-      .rd_rsp_valid_o (rd_rsp_valid[SCHED_GROUP]),
-      .rd_rsp_o       (rd_rsp[SCHED_GROUP]),
-      .sw_start_i     (sweep_start),
-      .sw_tbl_i       (sweep_tbl),
-      .sw_busy_o      (sweep_busy[SCHED_GROUP]),
-      .sw_valid_o     (sweep_valid[SCHED_GROUP]),
-      .sw_rsp_o       (sweep_rsp[SCHED_GROUP]),
-      .sw_index_o     (sweep_index[SCHED_GROUP]),
-      .sw_pop_i       (sweep_pop),
-      .clean_i        (clean_acc[SCHED_GROUP]),
-      .clean_gnt_o    (clean_gnt[SCHED_GROUP]),
-      .scrub_i        (scrub_acc[SCHED_GROUP]),
-      .scrub_gnt_o    (scrub_gnt[SCHED_GROUP]),
-      .scrub_rmw_o    (scrub_rmw[SCHED_GROUP]),
-      .scrub_free_i   (scrub_free[SCHED_GROUP]),
-      .init_done_o    (sched_init_done[SCHED_GROUP]),
-      .err_o          (err_rpt[ERR_SCHED+SCHED_GROUP])
-  );
+  logic [SHARED_CODE_W-1:0] shared_lk_rdata[NUM_SHARED];
 
-  // ECMP bucket pool
-  hf_array #(
-      .ARRAY     (ARR_BUCKET),
-      .DATA_W    (BUCKETE_DATA_W),
-      .CODE_W    (BUCKETE_W),
-      .ROWS      (BUCKET_ROWS),
-      .LANES     (1),
-      .LK_OUT_REG(1'b1)
-  ) u_bucket_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .lk_acc_i       (lk_acc[SCHED_BUCKET]),
-      .lk_rdata_o     (bucket_lk_rdata),
-      .op_valid_i     (wq_head_valid[WQ_SHARED]),
-      .op_i           (wq_head[WQ_SHARED]),
-      .op_eligible_i  (head_eligible[WQ_SHARED]),
-      .op_done_o      (sched_done[SCHED_BUCKET]),
-      .op_next_valid_i(wq_next_valid[WQ_SHARED]),
-      .op_next_i      (wq_next[WQ_SHARED]),
-      .rd_valid_i     (rd_valid),
-      .rd_req_i       (rd_req),
-      .rd_next_valid_i(rd_next_valid),
-      .rd_next_req_i  (rd_next_req),
-      .rd_gnt_o       (rd_gnt[SCHED_BUCKET]),
-      .rd_rsp_valid_o (rd_rsp_valid[SCHED_BUCKET]),
-      .rd_rsp_o       (rd_rsp[SCHED_BUCKET]),
-      .sw_start_i     (sweep_start),
-      .sw_tbl_i       (sweep_tbl),
-      .sw_busy_o      (sweep_busy[SCHED_BUCKET]),
-      .sw_valid_o     (sweep_valid[SCHED_BUCKET]),
-      .sw_rsp_o       (sweep_rsp[SCHED_BUCKET]),
-      .sw_index_o     (sweep_index[SCHED_BUCKET]),
-      .sw_pop_i       (sweep_pop),
-      .clean_i        (clean_acc[SCHED_BUCKET]),
-      .clean_gnt_o    (clean_gnt[SCHED_BUCKET]),
-      .scrub_i        (scrub_acc[SCHED_BUCKET]),
-      .scrub_gnt_o    (scrub_gnt[SCHED_BUCKET]),
-      .scrub_rmw_o    (scrub_rmw[SCHED_BUCKET]),
-      .scrub_free_i   (scrub_free[SCHED_BUCKET]),
-      .init_done_o    (sched_init_done[SCHED_BUCKET]),
-      .err_o          (err_rpt[ERR_SCHED+SCHED_BUCKET])
-  );
+  for (genvar i = 0; i < NUM_SHARED; i++) begin : g_shared
+    localparam int unsigned S = SCHED_NH + i;
+    localparam hf_array_e ARRAY = (i == 0) ? ARR_NH : (i == 1) ? ARR_GROUP : ARR_BUCKET;
+    localparam int unsigned DATA_W = (i == 0) ? NH_DATA_W : (i == 1) ? GROUPE_DATA_W : BUCKETE_DATA_W;
+    localparam int unsigned CODE_W = (i == 0) ? NH_W : (i == 1) ? GROUPE_W : BUCKETE_W;
+    localparam int unsigned ROWS = (i == 0) ? NH_ROWS : (i == 1) ? GROUP_ROWS : BUCKET_ROWS;
 
-  assign init_done = (&sched_init_done) & (&alloc_init_done);
+    logic [CODE_W-1:0] lk_rdata;
+
+    hf_array #(
+        .ARRAY     (ARRAY),
+        .DATA_W    (DATA_W),
+        .CODE_W    (CODE_W),
+        .ROWS      (ROWS),
+        .LANES     (1),
+        .LK_OUT_REG(i == 2)
+    ) u_array (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .lk_acc_i       (lk_acc[S]),
+        .lk_rdata_o     (lk_rdata),
+        .op_valid_i     (wq_head_valid[WQ_SHARED]),
+        .op_i           (wq_head[WQ_SHARED]),
+        .op_eligible_i  (head_eligible[WQ_SHARED]),
+        .op_done_o      (sched_done[S]),
+        .op_next_valid_i(wq_next_valid[WQ_SHARED]),
+        .op_next_i      (wq_next[WQ_SHARED]),
+        .rd_valid_i     (rd_valid),
+        .rd_req_i       (rd_req),
+        .rd_next_valid_i(rd_next_valid),
+        .rd_next_req_i  (rd_next_req),
+        .rd_gnt_o       (rd_gnt[S]),
+        .rd_rsp_valid_o (rd_rsp_valid[S]),
+        .rd_rsp_o       (rd_rsp[S]),
+        .sw_start_i     (sweep_start),
+        .sw_tbl_i       (sweep_tbl),
+        .sw_busy_o      (sweep_busy[S]),
+        .sw_valid_o     (sweep_valid[S]),
+        .sw_rsp_o       (sweep_rsp[S]),
+        .sw_index_o     (sweep_index[S]),
+        .sw_pop_i       (sweep_pop),
+        .clean_i        (clean_acc[S]),
+        .clean_gnt_o    (clean_gnt[S]),
+        .scrub_i        (scrub_acc[S]),
+        .scrub_gnt_o    (scrub_gnt[S]),
+        .scrub_rmw_o    (scrub_rmw[S]),
+        .scrub_free_i   (scrub_free[S]),
+        .init_done_o    (sched_init_done[S]),
+        .err_o          (err_rpt[ERR_SCHED+S])
+    );
+
+    assign shared_lk_rdata[i] = SHARED_CODE_W'(lk_rdata);
+  end
+
+  assign nh_lk_rdata     = shared_lk_rdata[0][NH_W-1:0];
+  assign group_lk_rdata  = shared_lk_rdata[1][GROUPE_W-1:0];
+  assign bucket_lk_rdata = shared_lk_rdata[2][BUCKETE_W-1:0];
+
+  assign init_done       = (&sched_init_done) & (&alloc_init_done);
 
   // ===========================================================================
   // ECC reports and scrubber

@@ -45,10 +45,10 @@ set unit_groups {
   allocators      {^g_alloc\[}
   sched_entry     {^g_ent\[[0-9]+\]\.u_array\.u_sched\.}
   sched_header    {^g_hdr\[[0-9]+\]\.u_array\.u_sched\.}
-  sched_nexthop   {^u_nh_array\.u_sched\.}
-  sched_group     {^u_group_array\.u_sched\.}
-  sched_bucket    {^u_bucket_array\.u_sched\.}
-  arrays          {^(g_ent|g_hdr)\[[0-9]+\]\.u_array\.|^u_(nh|group|bucket)_array\.}
+  sched_nexthop   {^g_shared\[0\]\.u_array\.u_sched\.}
+  sched_group     {^g_shared\[1\]\.u_array\.u_sched\.}
+  sched_bucket    {^g_shared\[2\]\.u_array\.u_sched\.}
+  arrays          {^(g_ent|g_hdr)\[[0-9]+\]\.u_array\.|^g_shared\[[0-9]+\]\.u_array\.}
   sequencer       {^u_sequencer\.|^u_root_hdr\.}
   cpl_fifo        {^u_csr\.u_cpl_fifo\.}
   errlog          {^u_csr\.u_errlog\.}
