@@ -1150,12 +1150,13 @@ push engine reads through the read port before it writes. It tags each read
 with its command, as the design tags walk reads with the command slot. A
 stale walk keeps its read until the word returns, and the back takes the
 command only then, so in the model no response can reach the next command of
-a slot. The generation bit therefore has no case to guard there, and no
-variant without it can fail. The rules also hold with the hazard check made
-after the bank access of its cycle, which lets a read clear beside a write
-performed in that cycle, and with the front offering its waiting reads
-oldest first instead of those of its last read's array first. Chunk metadata is not modelled. It is read by
-the back only, for the oldest command, once every older command has queued
-all of its writes, and the metadata port answers a read with every earlier
-write.
+a slot. The generation bit therefore has no case to guard there, and a
+variant without it could not fail, which is argued and was not run. The rules
+also hold with the hazard check made after the bank access of its cycle,
+which lets a read clear beside a write performed in that cycle, and with the
+front offering its waiting reads oldest first instead of those of its last
+read's array first (``make model``). Chunk metadata is not modelled. It is
+read by the back only, for the oldest command, once every older command has
+queued all of its writes, and the metadata port answers a read with every
+earlier write.
 
