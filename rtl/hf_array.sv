@@ -237,24 +237,26 @@ module hf_array
       logic [PTR_W-1:0]  ptr;
     } kept_t;
 
-    logic                              active_q;
-    logic  [  TABLE_W-1:0]             tbl_q;
-    logic  [NUM_BANKS-1:0]             done_q;
-    logic  [NUM_BANKS-1:0]             stage1_q;
-    logic  [NUM_BANKS-1:0]             stage2_q;
-    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr_q;
-    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr1_q;
-    logic  [NUM_BANKS-1:0][ PTR_W-1:0] ptr2_q;
-    logic  [NUM_BANKS-1:0][FILL_W-1:0] cnt_q;
-    logic  [NUM_BANKS-1:0]             keep;
-    logic  [NUM_BANKS-1:0]             bank_pop;
-    kept_t                             kept         [NUM_BANKS];
-    kept_t                             head         [NUM_BANKS];
-    logic                              any;
-    logic  [   BANK_W-1:0]             sel;
-    logic                              head_err;
-    logic                              finished;
-    logic  [NUM_BANKS-1:0]             unused_banks;
+    logic                                    active_q;
+    logic        [  TABLE_W-1:0]             tbl_q;
+    logic        [NUM_BANKS-1:0]             done_q;
+    logic        [NUM_BANKS-1:0]             stage1_q;
+    logic        [NUM_BANKS-1:0]             stage2_q;
+    logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr_q;
+    logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr1_q;
+    logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr2_q;
+    logic        [NUM_BANKS-1:0][FILL_W-1:0] cnt_q;
+    logic        [NUM_BANKS-1:0]             keep;
+    logic        [NUM_BANKS-1:0]             bank_pop;
+    kept_t                                   kept         [NUM_BANKS];
+    kept_t                                   head         [NUM_BANKS];
+    logic                                    any;
+    logic        [   BANK_W-1:0]             sel;
+    logic                                    head_err;
+    logic                                    report_load;
+    hf_err_rpt_t                             report_q;
+    logic                                    finished;
+    logic        [NUM_BANKS-1:0]             unused_banks;
 
     // A table of fewer words than banks has one row in some banks only
     function automatic logic [WORD_ADDR_W-1:0] sweep_word(
@@ -335,7 +337,7 @@ module hf_array
 
     // Row walk
     assign finished = active_q && (&done_q) && (stage1_q == '0) && (stage2_q == '0) &&
-        (cnt_q == '0);
+        (cnt_q == '0) && !report_q.valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -385,13 +387,18 @@ module hf_array
       end
     end
 
-    // An error report waits for a cycle in which the scheduler reports none
+    // Register the error report of a popped word, off the pop path, and hold
+    // it until a cycle in which the scheduler reports none. No command write
+    // of a level-16 word is performed while the sweep runs, and the sweep
+    // stays busy until the register is empty, so the report still reaches the
+    // scrubber before the first write of its word that follows the read.
     assign head_err = head[sel].single || head[sel].uncorrectable;
     assign sw_busy_o = active_q;
-    assign sw_valid_o = any && !(head_err && sched_err.valid);
+    assign sw_valid_o = any && !(head_err && report_q.valid);
     assign sw_index_o = ROOT_BITS'((sweep_word(
         tbl_q, head[sel].ptr, sel
     ) & TABLE_WORD_MASK) << LANE_W);
+    assign report_load = sw_pop_i && head_err;
 
     always_comb begin
       sw_rsp_o        = '0;
@@ -400,16 +407,24 @@ module hf_array
       sw_rsp_o.double = head[sel].uncorrectable;
       bank_pop        = '0;
       bank_pop[sel]   = sw_pop_i;
-      err_o           = sched_err;
-      if (!sched_err.valid && sw_pop_i && head_err) begin
-        err_o          = '0;
-        err_o.valid    = 1'b1;
-        err_o.source   = SRC_PLANNER;
-        err_o.double   = head[sel].uncorrectable;
-        err_o.array    = ARRAY;
-        err_o.bank     = sel;
-        err_o.row      = sweep_row(tbl_q, head[sel].ptr, sel);
-        err_o.syndrome = head[sel].syndrome;
+      err_o           = sched_err.valid ? sched_err : report_q;
+    end
+
+    // Sweep error report
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_q <= '0;
+      end else if (report_load) begin
+        report_q          <= '0;
+        report_q.valid    <= 1'b1;
+        report_q.source   <= SRC_PLANNER;
+        report_q.double   <= head[sel].uncorrectable;
+        report_q.array    <= ARRAY;
+        report_q.bank     <= sel;
+        report_q.row      <= sweep_row(tbl_q, head[sel].ptr, sel);
+        report_q.syndrome <= head[sel].syndrome;
+      end else if (!sched_err.valid) begin
+        report_q.valid <= 1'b0;
       end
     end
 
@@ -417,6 +432,8 @@ module hf_array
     /* verilator lint_off SYNCASYNCNET */
     `HF_ASSERT(a_sweep_pop_valid, sw_pop_i |-> sw_valid_o)
     `HF_ASSERT(a_sweep_start_idle, sw_start_i |-> !active_q)
+    `HF_ASSERT(a_sweep_report_free, report_load |-> !report_q.valid)
+    `HF_ASSERT(a_sweep_report_busy, report_q.valid |-> active_q)
     `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_table_pow2, (1 << TABLE_WORD_BITS) == TABLE_WORDS)
   end else begin : g_no_sweep
