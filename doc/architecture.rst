@@ -304,9 +304,12 @@ level-16 banks walks its 2,048 rows of the table on its own, in every cycle
 that neither a lookup nor the update access takes that bank, corrects each
 word in its own decoder, and keeps only words with an inheriting pivot or an
 error in a four-word FIFO, from which the planner takes one word per cycle.
-The sweep makes no hazard check per word, so it starts only once every
-queued write has been performed. No level-16 entry write can be queued by the
-/0 change itself.
+The error report of a taken word is registered in the sweep and passed to
+the scrubber in the next cycle in which the scheduler reports none. The
+sweep stays busy until that register is empty, and it offers no further word
+with an error while a report waits. The sweep makes no hazard check per
+word, so it starts only once every queued write has been performed. No
+level-16 entry write can be queued by the /0 change itself.
 
 A command commits once it can no longer fail, after validation, the walk, the
 range reads and allocation. A range of more than one word is checked in one
@@ -1036,17 +1039,20 @@ Each of these events marks every held report of the word stale, because its
 read came first. Reports of the word that arrive in the two cycles after a
 write are marked stale as well. Lookup and update reads report two or three
 cycles after their read, and no read of the bank takes place in the cycle of
-the write, so this window separates reads before the write from reads after
-it exactly. A clean scrub read is seen four cycles after its read, so a
-report that arrived in the cycle before comes from a later read and is left
-unmarked. A stale lookup or command-read report of a repaired word is dropped
-at once. A stale report of a rewritten word is kept, because its upset may
-not have been logged, and it is passed to the filter without a repair. A
-report that is not stale and matches a stale held report of its reader takes
-the holding register. The planner's reader repeats, some cycles later, the
-update port's report of a command or push-engine read of a lookup-visible
-array, without sight of the writes in between, so those reports are dropped
-on arrival.
+the write, so this window separates reads before the write from reads after it
+exactly. A level-16 sweep report arrives many cycles after its read, but no
+command write of a level-16 word is performed while the sweep is busy, and the
+sweep stays busy until its last report has left, so every such write that
+follows the read is seen after the report. A clean scrub read is seen four
+cycles after its read, so a report that arrived in the cycle before comes from
+a later read and is left unmarked. A stale lookup or command-read report of a
+repaired word is dropped at once. A stale report of a rewritten word is kept,
+because its upset may not have been logged, and it is passed to the filter
+without a repair. A report that is not stale and matches a stale held report
+of its reader takes the holding register. The planner's reader repeats, some
+cycles later, the update port's report of a command or push-engine read of a
+lookup-visible array, without sight of the writes in between, so those reports
+are dropped on arrival.
 
 The first event of its word moves a repair entry to its hold and starts the
 hold of the last logged record, for 64 cycles, and later events leave the
