@@ -136,7 +136,7 @@ again.
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,911 cells (140,445 registers); worst setup slack -160.3 ps, failing in 11 of 23 path groups (missed, table below); -109.9 ps in 3 groups on the RTL before the planner's late reports were dropped | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all passed on the RTL before the current timing changes (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
-| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 151 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check) 315,893 states in 79 s; read-latency-4 safety run (the design's grant to use, with the response head register) 1,164,925 states in 67 s; 12 variants fail as expected | `make model` |
+| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 169 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check, push engine read) 548,352 states in 182 s; read latency 4 (the design's grant to use, with the response head register): safety 1,348,150 states in 127 s, liveness without scrub reads 702,146 states in 118 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 163 s; 12 variants and 3 planted faults fail as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 
 The /24 insert, /0, /8 and /1 change and short modify-rate rows above, and
