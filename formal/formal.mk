@@ -55,6 +55,14 @@ FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
 FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
+# Update progress of one bank scheduler and its write queue, without a
+# depth bound. The head run takes about two minutes.
+FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove
+FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.head hf_ag_progress.cover
+
+FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)
+FORMAL_DEEP_RUNS += $(FORMAL_PROGRESS_DEEP_RUNS)
+
 # The longest runs of make formal start first, so that the slots finish
 # together
 FORMAL_LONGEST := hf_chunk_alloc.scrub    hf_sequencer.progress   hf_sequencer.ages_group \

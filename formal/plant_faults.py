@@ -332,6 +332,11 @@ CONTRACT_FAULTS = [
     ("header_read_late", "rtl/hf_chunk_alloc.sv",
      "assign free_rd_hdr = hdr_late_q || !ent_req_q;", "assign free_rd_hdr = !ent_req_q;",
      "hf_chunk_alloc", "bmc", "p_scrub_free"),
+    ("idle_slot_withheld", "rtl/hf_bank_sched.sv",
+     "cand_live[k] = cand_q[k].valid && (!cand_q[k].spec || rd_mine);",
+     "cand_live[k] = cand_q[k].valid && (!cand_q[k].spec || rd_mine) && "
+     "!(cand_q[k].hot[REQ_OP] && !lk_req_i);",
+     "hf_ag_progress", "prove", "p_progress_access"),
 ]
 
 
