@@ -56,9 +56,9 @@ FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
 # Update progress of one bank scheduler and its write queue, without a
-# depth bound
-FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove hf_ag_progress.head
-FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.cover
+# depth bound. The head run took from 16 s to over two minutes.
+FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove
+FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.head hf_ag_progress.cover
 
 FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_PROGRESS_DEEP_RUNS)

@@ -168,6 +168,8 @@ module hf_ag_progress_formal
   logic                        head_read;
 
   logic         [   SEQ_W-1:0] open_seq_q;
+  logic                        open_committed_q;
+  logic                        open_eligible;
   logic                        open_aborted_q;
   logic                        read_held_q;
   logic                        offer_held_q;
@@ -197,27 +199,34 @@ module hf_ag_progress_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_seq_q     <= '0;
-      open_aborted_q <= 1'b0;
-      read_held_q    <= 1'b0;
-      offer_held_q   <= 1'b0;
-      read_q         <= '0;
-      granted_q      <= 1'b0;
-      next_valid_q   <= 1'b0;
-      next_req_q     <= '0;
-      clean_held_q   <= 1'b0;
-      clean_q        <= '0;
-      scrub_held_q   <= 1'b0;
-      scrub_q        <= '0;
-      access_idle_q  <= '0;
-      head_idle_q    <= '0;
-      reads_q        <= '0;
+      open_seq_q       <= '0;
+      open_aborted_q   <= 1'b0;
+      open_committed_q <= 1'b0;
+      read_held_q      <= 1'b0;
+      offer_held_q     <= 1'b0;
+      read_q           <= '0;
+      granted_q        <= 1'b0;
+      next_valid_q     <= 1'b0;
+      next_req_q       <= '0;
+      clean_held_q     <= 1'b0;
+      clean_q          <= '0;
+      scrub_held_q     <= 1'b0;
+      scrub_q          <= '0;
+      access_idle_q    <= '0;
+      head_idle_q      <= '0;
+      reads_q          <= '0;
     end else begin
       if (push_i && (push_op_i.seq != open_seq_q)) begin
-        open_seq_q     <= push_op_i.seq;
-        open_aborted_q <= 1'b0;
-      end else if (abort_i) begin
-        open_aborted_q <= 1'b1;
+        open_seq_q       <= push_op_i.seq;
+        open_aborted_q   <= 1'b0;
+        open_committed_q <= 1'b0;
+      end else begin
+        if (abort_i) begin
+          open_aborted_q <= 1'b1;
+        end
+        if (open_eligible) begin
+          open_committed_q <= 1'b1;
+        end
       end
       read_held_q  <= read_mine && !rd_gnt;
       offer_held_q <= rd_valid_i && !rd_gnt;
@@ -255,17 +264,18 @@ module hf_ag_progress_formal
   // ===========================================================================
 
   // Commands are pushed in order, and only the newest one can be aborted, so
-  // aborted ops sit at the tail. The sequencer's eligibility of a head stays
-  // until the head leaves, and never meets an abort of the head's command in
-  // the cycle it is performed. Another array's head leaves only when that
-  // array performs it.
+  // aborted ops sit at the tail. The sequencer makes a head eligible only
+  // once its command is committed, and a committed command is never aborted.
+  // The eligibility of a head stays until the head leaves. Another array's
+  // head leaves only when that array performs it.
   logic queue_ok;
+
+  assign open_eligible = head_valid && (head.seq == open_seq_q) && (eligible_i || head_eligible);
 
   assign queue_ok = (!push_i || (!full && (32'(push_op_i.row) < ROWS) &&
                                  (((push_op_i.seq == open_seq_q) && !open_aborted_q && !abort_i) ||
                                   (push_op_i.seq == open_seq_q + 1'b1)))) &&
-      (!abort_i || !open_aborted_q) &&
-      (!(abort_i && pop) || (head.seq != abort_seq)) &&
+      (!abort_i || (!open_aborted_q && !open_committed_q && !open_eligible)) &&
       (!head_eligible || eligible_i) &&
       (!other_done_i || (head_valid && head_eligible && (head.array != ARRAY))) &&
       (init_done || !(push_i || abort_i));
