@@ -991,6 +991,10 @@ therefore takes the slot. The level-16 sweep, however, reads a bank only in
 cycles that no update access takes, so the scrub would take every idle slot
 of a hammered bank and the /0 change would never complete. The scheduler of
 the level-16 entry array therefore takes no scrub read while the sweep runs.
+A scrub repair granted before the sweep started can still be waiting for its
+write, and a sweep read of its word before that write would see the upset and
+report it a second time, so the sweep reads no row of that bank until the
+repair's write is performed.
 
 A scrub also waits while an eligible queued operation of its array is the
 head. Otherwise a scrub in another bank could be granted as the second

@@ -280,7 +280,11 @@ module hf_array
       logic     [FPTR_W-1:0] rd_q;
       logic                  push;
 
+      // A scrub repair still in flight when the sweep starts would write its
+      // word back after a sweep read of it, and the sweep would report the
+      // upset again, so the bank waits for the repair's write.
       assign sw_req[b] = active_q && !done_q[b] &&
+          !(scrub_rmw_o.req && (scrub_rmw_o.bank == BANK_W'(b))) &&
           (32'(cnt_q[b]) + 32'(stage1_q[b]) + 32'(stage2_q[b]) < FIFO_DEPTH);
       assign sw_row[b] = sweep_row(tbl_q, ptr_q[b], BANK_W'(b));
       assign unused_banks[b] = (sweep_word(
