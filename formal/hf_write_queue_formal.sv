@@ -292,6 +292,13 @@ module hf_write_queue_formal
         assert (u_queue.occupied_q[u_queue.rd_ptr_q+PTR_W'(i)] == ref_valid[i]);
       end
 
+      // Kind flag of each queued op against the op before it
+      for (int i = 1; i < DEPTH; i++) begin
+        assert (!ref_valid[i] || (u_queue.same_prev_q[u_queue.rd_ptr_q+PTR_W'(i)] ==
+                ((ref_q[i].seq == ref_q[i-1].seq) && (ref_q[i].cls == ref_q[i-1].cls) &&
+                 (ref_q[i].array == ref_q[i-1].array))));
+      end
+
       c_full : cover (full_o);
       c_hazard_head : cover (hz_hit_o && ref_hazard[0] && !ref_hazard[1]);
       c_hazard_tail : cover (hz_hit_o && ref_hazard[DEPTH-1] && !ref_hazard[0]);

@@ -133,6 +133,25 @@ module hf_write_queue
     end
   end
 
+  // Same command, class and array as the op in the slot before, worked out
+  // as the op is written. The slot before is older and stays in place until
+  // popped, so the flag holds for as long as both slots are kept.
+  logic [DEPTH-1:0] same_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_prev_q <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (do_push && tail_slot[i]) begin
+          same_prev_q[i] <= (push_op_i.seq == entry_q[PTR_W'(i+DEPTH-1)].seq) &&
+              (push_op_i.cls == entry_q[PTR_W'(i+DEPTH-1)].cls) &&
+              (push_op_i.array == entry_q[PTR_W'(i+DEPTH-1)].array);
+        end
+      end
+    end
+  end
+
   // The head op and the op behind it are held in registers of their own,
   // loaded ahead of each pop, so that the read muxes of the entries end at a
   // register instead of running into the bank schedulers.
@@ -192,8 +211,11 @@ module hf_write_queue
   // other new head waits one cycle for its own.
   assign head_same = (head_d.seq == head_q.seq) && (head_d.cls == head_q.cls) &&
       (head_d.array == head_q.array);
-  assign next_same_pop = (next_pop.seq == head_pop.seq) && (next_pop.cls == head_pop.cls) &&
-      (next_pop.array == head_pop.array);
+  // On a pop the two ops behind the head become head and next. When both are
+  // queued their flag is read, so no entry read reaches the compare.
+  assign next_same_pop = kept[after_ptr] ? same_prev_q[after_ptr] :
+      (!kept[next_ptr] || ((push_op_i.seq == next_q.seq) && (push_op_i.cls == next_q.cls) &&
+                           (push_op_i.array == next_q.array)));
   assign next_same_hold = (next_hold.seq == head_hold.seq) && (next_hold.cls == head_hold.cls) &&
       (next_hold.array == head_hold.array);
 
@@ -314,6 +336,9 @@ module hf_write_queue
   `HF_ASSERT(a_head_copy, head_valid_o |-> (head_q == entry_q[rd_ptr_q]))
   `HF_ASSERT(a_next_copy, next_valid_o |-> (next_q == entry_q[next_ptr]))
   `HF_ASSERT(a_next_queued, next_valid_o |-> (count_q > FILL_W'(1)))
+  `HF_ASSERT(
+      a_same_prev,
+      occupied_q[next_ptr] && occupied_q[after_ptr] |-> same_prev_q[after_ptr] == ((entry_q[after_ptr].seq == entry_q[next_ptr].seq) && (entry_q[after_ptr].cls == entry_q[next_ptr].cls) && (entry_q[after_ptr].array == entry_q[next_ptr].array)))
   `HF_ASSERT(
       a_next_same,
       next_valid_o |-> (next_q.seq == head_q.seq) && (next_q.cls == head_q.cls) && (next_q.array == head_q.array))
