@@ -731,8 +731,10 @@ registered eligibility, because the sequencer decides from those three
 alone, and any other new head waits a cycle for its own. The queue also
 offers the operation behind its head, from a register of its own, when that
 operation has the head's command, class and array, so it is eligible
-whenever the head is. An
-operation carries its array, bank, row, lanes, data, sequence number and
+whenever the head is. Each slot records, as its operation is written,
+whether that operation shares the command, class and array of the one in
+the slot before, so the offer after a pop reads a flag instead of comparing
+entries behind the read pointer. An operation carries its array, bank, row, lanes, data, sequence number and
 class. FRESH operations write chunks no lookup can reach yet, and LIVE
 operations write reachable state. The ordering rules are the following.
 
