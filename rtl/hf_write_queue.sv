@@ -205,19 +205,30 @@ module hf_write_queue
   logic head_same;
   logic next_same_pop;
   logic next_same_hold;
+  logic next_same_head;
+  logic push_same_head;
+  logic push_same_next;
 
   // The sequencer's eligibility of an op depends only on its command, class
   // and array, so a new head of the same kind keeps it across a pop. Any
-  // other new head waits one cycle for its own.
-  assign head_same = (head_d.seq == head_q.seq) && (head_d.cls == head_q.cls) &&
-      (head_d.array == head_q.array);
+  // other new head waits one cycle for its own. The kinds are compared
+  // between registered ops and the push op, and the slot flags only select
+  // among the results, so the read pointer stays off the compares.
+  assign next_same_head = (next_q.seq == head_q.seq) && (next_q.cls == head_q.cls) &&
+      (next_q.array == head_q.array);
+  assign push_same_head = (push_op_i.seq == head_q.seq) && (push_op_i.cls == head_q.cls) &&
+      (push_op_i.array == head_q.array);
+  assign push_same_next = (push_op_i.seq == next_q.seq) && (push_op_i.cls == next_q.cls) &&
+      (push_op_i.array == next_q.array);
+
+  // New head after a pop against the old one
+  assign head_same = kept[next_ptr] ? next_same_head : push_same_head;
+
   // On a pop the two ops behind the head become head and next. When both are
   // queued their flag is read, so no entry read reaches the compare.
   assign next_same_pop = kept[after_ptr] ? same_prev_q[after_ptr] :
-      (!kept[next_ptr] || ((push_op_i.seq == next_q.seq) && (push_op_i.cls == next_q.cls) &&
-                           (push_op_i.array == next_q.array)));
-  assign next_same_hold = (next_hold.seq == head_hold.seq) && (next_hold.cls == head_hold.cls) &&
-      (next_hold.array == head_hold.array);
+      (!kept[next_ptr] || push_same_next);
+  assign next_same_hold = kept[next_ptr] ? next_same_head : (!kept[rd_ptr_q] || push_same_head);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
