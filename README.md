@@ -120,22 +120,24 @@ again.
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
 | /24 insert with a new level-24 chunk | 400 cycles | 49 cycles | `make test` (`meas_insert24`) |
-| The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
+| The same, one bank of every level hammered | 1,200 cycles | 514 cycles | `make test` (`meas_insert24_hammer`) |
+| The same, one level-16 and one level-24 bank hammered, with level-16 and level-24 reads of seven later commands offered just before each idle slot | 1,200 cycles | 503 cycles in every round | `make test` (`hammer_insert24_reads_before_slot`) |
+| Single-word /16 modify in a hammered level-16 bank, with reads of seven later commands offered just before each idle slot | 784 cycles (400, and one idle period for each of its three accesses in the hammered bank) | 378 cycles in every round | `make test` (`hammer_modify16_reads_before_slot`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,450 cycles | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,055 cycles | long list in the simulator (`meas_default_change.full`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,055 cycles, on the RTL before the sweep's registered error report and repair wait; the run on the current RTL stopped at its 1,800 s wall-clock limit on a loaded machine (known issues, `long.default_change_limit`) | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 640 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,251 cycles | long list in the simulator (`meas_change8.full`) |
 | /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,312 and 628 cycles | `make test` (`meas_change_short`) |
-| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,051 and 5,247 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
+| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,441 and 5,249 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget; 262,069 and 262,114 cycles for a modify and a delete on the RTL before the merge (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
 | Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.37 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.25, 11.44 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.37, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | 120 of 120 in Verilator and 36 of 36 in the simulator passed, on the current RTL | `make sweep` |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 657,911 cells (140,445 registers); worst setup slack -160.3 ps, failing in 11 of 23 path groups (missed, table below); -109.9 ps in 3 groups on the RTL before the planner's late reports were dropped | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 33 drawn: 27 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (688 s in a whole CI run beside the other steps, 184 s alone with three jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream), banked RAM, completion FIFO and free map that those proofs take as given; and the planner's intake. The planner's command contract and write discipline are checked by bounded runs to depth 14 and 21 in `make formal-deep`, whose 17 runs all passed on the RTL before the current timing changes (2,856 s with three jobs), so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.21, 9.28, 11.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.37, 8.39, 9.22 and 9.21, 11.22 cycles, on the RTL before the scheduler, write-queue and planner timing changes (not run again; known issues, `rerun.timing_changes`) | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | not run in full on the current RTL; on the RTL before the scheduler and write-queue changes, 96 of the 120 Verilator runs finished and passed and the simulator runs were not started (known issues, `sweep.unfinished`) | `make sweep` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 677,091 cells (144,325 registers); worst setup slack -113.1 ps over 88 endpoints in 10 of 23 path groups (missed, table below); the best figure of this round was -63.9 ps over 56 endpoints, on the RTL before the last write-queue change | `make synth` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
+| Formal proofs | every property proved | every run of `make formal` passes (527 s in a whole CI run beside the other steps, 415 s alone with four jobs on a loaded machine): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream, and on a hammered head at four idle slots), banked RAM, completion FIFO (order at 8 entries without a bound) and free map that those proofs take as given; the update progress of a scheduler with its write queue (an access by the 7th lookup-free cycle); and the planner's front, push engine, split and records parts at their own ports. The plan part's proofs of p_end, p_status, p_push and p_root_entry (856 to 995 s each) are in `make formal-deep`; p_start is bounded to depth 40, and p_live, p_reclaim_unlinked, the last-level rule of p_pivot and the owner part of p_reclaim are checked by bounded runs to depth 14 to 21 on the whole planner, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`); `make formal-deep` was not run as a whole on the current RTL, and two of its covers fail because the formal size cannot reach them | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 169 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check, push engine read) 548,352 states in 182 s; read latency 4 (the design's grant to use, with the response head register): safety 1,348,150 states in 127 s, liveness without scrub reads 702,146 states in 118 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 163 s; 12 variants and 3 planted faults fail as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 
@@ -174,12 +176,11 @@ one registered write port and one read port each.
 | Root headers `hf_root_hdr` | 1 | 283 | 93 |
 | Lookup front end `hf_lookup_fe` | 1 | 108 | 99 |
 
-The table was measured by `make synth-units` on the RTL before the last
-changes to the bank scheduler, scrubber, planner read path, push engine and
+The table was measured by `make synth-units` on the RTL before the
+changes of the last two rounds to the bank scheduler, write queue, scrubber, planner, push engine, allocators, sequencer and
 FIFOs (644,254 cells and 138,751 registers in all), and was not run again
 (known issues, `synth.units_table`). The whole full-size netlist of the
-current RTL has 657,911 cells and 140,445 registers (`make synth`).
-current RTL has 656,363 cells and 140,556 registers (`make synth`).
+current RTL has 677,091 cells and 144,325 registers (`make synth`).
 
 The reduced configuration synthesizes to over 600,000 cells, past what the
 layout flow places in a reasonable time, so `make pnr` lays it out unit by
@@ -195,9 +196,9 @@ Slacks are those of the final report at 1,667 ps, measured by
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) | 4,687 | 88.7 / 53.2 | 346.6 / 20.7 |
-| `hf_bank_sched`, level-16 entries | 2,635 | 116.0 / 25.9 | 335.0 / 4.6 |
-| `hf_write_queue` | 19,558 | 68.4 / 31.6 | 310.1 / 27.3 |
+| `hf_array`, level-56 entries (8 macros) | 4,767 | 62.4 / 40.8 | 322.8 / 18.6 |
+| `hf_bank_sched`, level-16 entries | 2,667 | 113.1 / 26.1 | 334.4 / 4.8 |
+| `hf_write_queue` | 17,968 | 93.1 / 24.4 | 323.2 / 24.1 |
 | `hf_sequencer` | 4,787 | 102.0 / 46.1 | 329.0 / 4.3 |
 | `hf_ecmp` | 2,084 | 273.7 / 22.4 | 496.3 / 3.3 |
 | `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
@@ -244,42 +245,38 @@ The full-size netlist is timed by `make synth`, which prints the worst setup
 slack and the failing endpoints of each path group, one group per update
 unit and one for the lookup pipeline, named by the unit of the capturing
 register. The groups of the current RTL are given below. Synthesis met its
-own estimate of the clock with 22 ps to spare, so the clock was not relaxed.
-The scrubber's failing endpoints are holding registers reached from the
-level-16 array's sweep counter through the array's sweep error report. The
-same target on the RTL before the planner's late reports were dropped, which
-differs only in that drop, gave -109.9 ps over 32 endpoints in the
-allocators, push engine and write queues alone, with the scrubber at 62.4 ps,
-so a group's figure can move by about 100 ps between runs of nearly the same
-RTL. The failing paths are listed in the known issues
+own estimate in this run, so the clock was not relaxed, but groups whose RTL
+did not change moved by up to about 150 ps between runs of this round (the
+planner plan group met with 53.6 ps on the RTL before the last write-queue
+change, whose run gave the best figure of -63.9 ps). The worst paths start
+at the level-16 sweep's FIFO count and run through the sweep's offer into
+the planner's back, read port and walk registers. The failing paths are
+listed in the known issues (`timing.full_setup`).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `planner_port` | -160.3 | 6 |
-| `push_engine` | -131.6 | 30 |
-| `cmd_window` | -98.0 | 182 |
-| `write_queues` | -62.5 | 10 |
-| `allocators` | -57.2 | 12 |
-| `lookup` | -39.1 | 7 |
-| `scrubber` | -31.4 | 22 |
-| `planner_meta` | -21.3 | 1 |
-| `planner_plan` | -17.7 | 3 |
-| `sched_entry` | -14.1 | 19 |
-| `registers` | -8.7 | 2 |
-| `sched_bucket` | 5.2 | 0 |
-| `sched_group` | 25.7 | 0 |
-| `sequencer` | 26.9 | 0 |
-| `arrays` | 29.4 | 0 |
-| `planner_front` | 39.4 | 0 |
-| `cpl_fifo` | 39.9 | 0 |
-| `planner_split` | 56.5 | 0 |
-| `sched_nexthop` | 58.9 | 0 |
-| `sched_header` | 107.0 | 0 |
-| `errlog` | 141.1 | 0 |
-| `outputs` | 608.3 | 0 |
-own estimate of the clock with 19 ps to spare, so it did not relax the clock
-and each group's figure is that of its own paths. The failing paths are listed
-in the known issues (`timing.full_setup`).
+| `planner_plan` | -113.1 | 47 |
+| `allocators` | -58.5 | 25 |
+| `planner_front` | -53.5 | 6 |
+| `sequencer` | -50.9 | 3 |
+| `planner_port` | -50.7 | 7 |
+| `write_queues` | -15.1 | 1 |
+| `push_engine` | -13.4 | 1 |
+| `registers` | -13.1 | 2 |
+| `scrubber` | -7.2 | 3 |
+| `lookup` | -3.2 | 1 |
+| `arrays` | 14.8 | 0 |
+| `cpl_fifo` | 18.6 | 0 |
+| `cmd_window` | 95.0 | 0 |
+| `sched_header` | 122.2 | 0 |
+| `planner_split` | 132.1 | 0 |
+| `planner_meta` | 134.2 | 0 |
+| `sched_nexthop` | 149.0 | 0 |
+| `sched_group` | 152.5 | 0 |
+| `sched_entry` | 156.0 | 0 |
+| `errlog` | 170.8 | 0 |
+| `sched_bucket` | 190.1 | 0 |
+| `outputs` | 734.0 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 
