@@ -251,8 +251,8 @@ and the /0 sweep, which reads                                              ``a_u
 only in cycles no update access                                            ``a_update_write`` in every
 takes, never ended                                                         test
 A scrub granted as the second     high     no scrub starts while an        scheduler ``starve`` and
-candidate while a lookup took the          eligible head of the array      ``idle`` proofs (``make
-bank of the queue head held the            waits (architecture, Bank       formal``)
+candidate while a lookup took the          eligible head of the array      ``idle`` proofs (make
+bank of the queue head held the            waits (architecture, Bank       formal)
 read-modify-write slot, and a              scheduler)
 scrub stream held a partial-write
 head back without end
@@ -261,4 +261,20 @@ whose earlier upset was still              ends the queued repair and the  ``uni
 queued for repair was corrected            last record's filter (interface
 by that repair with no record and          specification, Repeated
 no count                                   reports)
+A hammered queue head lost every  medium   a queue head whose bank the     the two
+idle slot of its bank to a read            last two lookups took goes      ``hammer_*_reads_before_slot``
+of another bank of its array               first in a lookup-free cycle    tests, ``array`` unit test,
+offered just before it, so one             (architecture, Bank scheduler)  scheduler ``hammer`` proof
+write waited for each later                                                (``p_sched_slot``)
+command's read
+The planner's own report of a     medium   a planner report of a word that ``unit_scrubber`` and
+word that the update port had              lookups read is dropped on      ``unit_scrubber.open``
+already reported could arrive              arrival (interface              (``test_planner_late``)
+after the write window and was             specification, Repeated
+counted twice                              reports)
+A scrub repair in flight when the low      the sweep reads no row of the   none; sweep and scrub tests
+level-16 sweep started could               repair's bank until its write   pass with it (known issues,
+write its word back after a sweep          is performed (architecture,     ``sweep.scrub_in_flight_test``)
+read, and the sweep reported the           Bank scheduler)
+upset again
 ================================= ======== =============================== ===============================
