@@ -137,9 +137,9 @@ again.
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | not run in full on the current RTL; on the RTL before the scheduler and write-queue changes, 96 of the 120 Verilator runs finished and passed and the simulator runs were not started (known issues, `sweep.unfinished`) | `make sweep` |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | 677,091 cells (144,325 registers); worst setup slack -113.1 ps over 88 endpoints in 10 of 23 path groups (missed, table below); the best figure of this round was -63.9 ps over 56 endpoints, on the RTL before the last write-queue change | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent (m33 by a sequential miter, and m33 and m36 also by miters that leave unknown values free), 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | every run of `make formal` passes (527 s in a whole CI run beside the other steps, 415 s alone with four jobs on a loaded machine): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream, and on a hammered head at four idle slots), banked RAM, completion FIFO (order at 8 entries without a bound) and free map that those proofs take as given; the update progress of a scheduler with its write queue (an access by the 7th lookup-free cycle); and the planner's front, push engine, split and records parts at their own ports. The plan part's proofs of p_end, p_status, p_push and p_root_entry (856 to 995 s each) are in `make formal-deep`; p_start is bounded to depth 40, and p_live, p_reclaim_unlinked, the last-level rule of p_pivot and the owner part of p_reclaim are checked by bounded runs to depth 14 to 21 on the whole planner, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`); `make formal-deep` was not run as a whole on the current RTL, and two of its covers fail because the formal size cannot reach them | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | every run of `make formal` passes (527 s and 804 s in two whole CI runs beside the other steps on a loaded machine, 415 s alone with four jobs): the unit proofs; the three block invariants split into unit proofs without a depth bound (the walk, decoder, bank-port and snapshot proofs for the longest match; the pool, drain-wait, sequencer, write-queue, lookup-latency and FIFO-order proofs for chunk reuse, pool count and command order); the contracts of the bank scheduler (including a bound on an eligible head under any lookup pattern and scrub stream, and on a hammered head at four idle slots), banked RAM, completion FIFO (order at 8 entries without a bound) and free map that those proofs take as given; the update progress of a scheduler with its write queue (an access by the 7th lookup-free cycle); and the planner's front, push engine, split and records parts at their own ports. The plan part's proofs of p_end, p_status, p_push and p_root_entry (856 to 995 s each) are in `make formal-deep`; p_start is bounded to depth 40, and p_live, p_reclaim_unlinked, the last-level rule of p_pivot and the owner part of p_reclaim are checked by bounded runs to depth 14 to 21 on the whole planner, so the invariants are not proved in full (missed; `formal/README.rst`, known issues `formal.ag_discipline` and `formal.ag_open`); `make formal-deep` was not run as a whole on the current RTL, and two of its covers fail because the formal size cannot reach them | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 169 s; pipeline model (3 of 8 commands, 2 of 6 walks, registered hazard check, push engine read) 548,352 states in 182 s; read latency 4 (the design's grant to use, with the response head register): safety 1,348,150 states in 127 s, liveness without scrub reads 702,146 states in 118 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 163 s; 12 variants and 3 planted faults fail as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
-| Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,664 of 3,742) and 93.2% of branches (20,398 of 21,885) over 101 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.9% of lines (3,760 of 3,839) and 93.4% of branches (21,645 of 23,179) over 106 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 
 The /24 insert, /0, /8 and /1 change and short modify-rate rows above, and
 the scheduler and write-queue proofs, were run again after the bank
