@@ -24,7 +24,7 @@ define_formal  := -DHF_CFG_FORMAL
 cfg_define = $$(case $$cfg in reduced) echo $(define_reduced);; formal) echo $(define_formal);; esac)
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test test-sim elab elab-full elab-formal \
-        synth synth-units synth-reduced pnr eqcheck gls clean pnr-% eqcheck-% ci-%
+        synth synth-units synth-reduced pnr pnr-block pnr-block-report eqcheck gls clean pnr-% eqcheck-% ci-%
 
 all: ci
 
@@ -164,6 +164,43 @@ pnr-%:
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -30 $(PNR_WORK)/$*/flow.log; exit 1; }
 	python3 pnr/check_pnr.py $(PNR_WORK)/$*/reports/asap7/$*/base
 	$(MAKE) eqcheck-$*
+
+# ==============================================================================
+# Layout of the whole reduced block (outside CI)
+# ==============================================================================
+
+# The synthesized block goes through the flow one stage per make call, so that
+# every finished stage keeps its results, logs and time. The flow would rebuild
+# its copy of the netlist on every call, so the later calls take that copy as
+# old (-o).
+PNR_BLOCK         := $(abspath $(PNR_WORK))/hf_top
+PNR_BLOCK_RESULTS := $(PNR_BLOCK)/results/asap7/hf_top/base
+PNR_BLOCK_STAGES  := synth floorplan place cts grt route finish
+PNR_BLOCK_FLOW     = $(MAKE) -C $(PNR_BLOCK) -f $(FLOW_HOME)/Makefile \
+                     DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BLOCK) \
+                     HF_UNIT=hf_top HF_NETLIST=$(abspath $(SYN_REDUCED))/hf_top.v
+
+pnr-block: $(PNR_BLOCK)/finish.time
+	python3 pnr/check_pnr.py --block $(PNR_BLOCK)
+
+pnr-block-report:
+	python3 pnr/check_pnr.py --block $(PNR_BLOCK)
+
+$(PNR_BLOCK)/synth.time: $(SYN_REDUCED)/hf_top.v
+$(PNR_BLOCK)/floorplan.time: $(PNR_BLOCK)/synth.time
+$(PNR_BLOCK)/place.time: $(PNR_BLOCK)/floorplan.time
+$(PNR_BLOCK)/cts.time: $(PNR_BLOCK)/place.time
+$(PNR_BLOCK)/grt.time: $(PNR_BLOCK)/cts.time
+$(PNR_BLOCK)/route.time: $(PNR_BLOCK)/grt.time
+$(PNR_BLOCK)/finish.time: $(PNR_BLOCK)/route.time
+
+# Wall-clock time and peak memory of each call go beside its log
+$(addprefix $(PNR_BLOCK)/,$(addsuffix .time,$(PNR_BLOCK_STAGES))): $(PNR_BLOCK)/%.time:
+	@mkdir -p $(PNR_BLOCK)
+	$(HF_PNR_ENV) /usr/bin/time -v -o $@.part $(PNR_BLOCK_FLOW) \
+	  $(if $(filter-out synth,$*),-o $(PNR_BLOCK_RESULTS)/1_2_yosys.v -o $(PNR_BLOCK_RESULTS)/1_2_yosys.sdc) \
+	  $* > $(PNR_BLOCK)/flow-$*.log 2>&1 || { tail -30 $(PNR_BLOCK)/flow-$*.log; exit 1; }
+	mv $@.part $@
 
 # ==============================================================================
 # Netlist checks (outside CI)

@@ -10,6 +10,12 @@ include $(HF_ROOT)/pnr/units.mk
 export HF_UNIT         ?= hf_top
 export HF_MODULE       ?= $(call hf_module,$(HF_UNIT))
 
+# The whole block takes the netlist of the block's own synthesis and every core
+ifeq ($(HF_UNIT),hf_top)
+export HF_NETLIST      ?= $(HF_ROOT)/build/syn/reduced/hf_top.v
+export NUM_CORES       ?= $(shell nproc)
+endif
+
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(HF_MODULE)
 export DESIGN_NICKNAME = $(HF_UNIT)
@@ -58,5 +64,7 @@ export NUM_CORES         ?= 3
 # Units have many ports for their area, so pins take every track
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
-# Per-corner slack and unrouted nets for the report check
+# Per-corner slack after the clock tree and at the end, and unrouted nets,
+# for the report check
+export POST_CTS_TCL          = $(HF_ROOT)/pnr/cts_report.tcl
 export POST_FINAL_REPORT_TCL = $(HF_ROOT)/pnr/signoff.tcl

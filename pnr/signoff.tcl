@@ -2,15 +2,12 @@
 # signoff.tcl : per-corner slack and routing summary after the final report
 # ==============================================================================
 
-set summary $::env(REPORTS_DIR)/hf_signoff.rpt
-set out [open $summary w]
+source [file join [file dirname [info script]] timing.tcl]
+
+set out [open $::env(REPORTS_DIR)/hf_signoff.rpt w]
 
 # Slack at each corner, with the extracted parasitics of the final step
-foreach corner $::env(CORNERS) {
-  set setup [worst_slack -max -corner $corner]
-  set hold  [worst_slack -min -corner $corner]
-  puts $out [format "slack %-3s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
-}
+hf_report_timing $out
 
 # Signal nets with two or more pins and no routed wire
 set block [ord::get_db_block]
