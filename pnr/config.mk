@@ -14,6 +14,14 @@ export HF_MODULE       ?= $(call hf_module,$(HF_UNIT))
 ifeq ($(HF_UNIT),hf_top)
 export HF_NETLIST      ?= $(HF_ROOT)/build/syn/reduced/hf_top.v
 export NUM_CORES       ?= $(shell nproc)
+
+# Timing repair is skipped after the clock tree and after global routing. The
+# placed block misses the clock by several nanoseconds on the paths to and from
+# the array macros, which repair cannot close, and the repair after the clock
+# tree took the run past the memory the machine had free. A clock missed by that
+# much also stops the detailed router after the repair of global routing.
+export SKIP_CTS_REPAIR_TIMING  ?= 1
+export SKIP_INCREMENTAL_REPAIR ?= 1
 endif
 
 export PLATFORM        = asap7
