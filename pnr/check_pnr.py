@@ -186,6 +186,21 @@ def unit_of(pin):
     return "hf_top"
 
 
+def report_counts(path, label):
+    """Violating endpoints and design rule counts of a flow report."""
+    if not path.is_file():
+        return
+    text = path.read_text()
+    counts = []
+    for name in ("setup violation count", "hold violation count", "max slew violation count",
+                 "max cap violation count"):
+        match = re.search(rf"^{name} (\d+)$", text, re.M)
+        if match:
+            counts.append(f"{name.replace(' violation count', '')} {match.group(1)}")
+    if counts:
+        print(f"{label}violating endpoints or pins: {', '.join(counts)}")
+
+
 def report_paths(path, label):
     """Failing endpoints of a timing summary, grouped by start and end unit."""
     groups = defaultdict(list)
@@ -193,8 +208,8 @@ def report_paths(path, label):
         groups[(corner, check, unit_of(start), unit_of(end))].append((float(slack), start, end))
     if not groups:
         return
-    print(f"{label}failing endpoints by unit (corner, check, count, worst slack, start unit "
-          "-> end unit, worst path)")
+    print(f"{label}failing endpoints by unit, at most 200 a path group (corner, check, count, "
+          "worst slack, start unit -> end unit, worst path)")
     for key, paths in sorted(groups.items(), key=lambda item: min(item[1])[0]):
         corner, check, start_unit, end_unit = key
         slack, start, end = min(paths)
@@ -242,6 +257,7 @@ def check_block(folder):
     if "cts" in reached:
         path = reports / "hf_cts.rpt"
         good = check_slack(path, "after clock tree: ") and good
+        report_counts(reports / "4_cts_final.rpt", "after clock tree: ")
         if path.is_file():
             report_paths(path, "after clock tree: ")
 
@@ -251,6 +267,7 @@ def check_block(folder):
     if "finish" in reached:
         good = check_final(reports) and good
         good = check_summary(reports, "final: ") and good
+        report_counts(reports / "6_finish.rpt", "final: ")
         if (reports / "hf_signoff.rpt").is_file():
             report_paths(reports / "hf_signoff.rpt", "final: ")
 
