@@ -253,13 +253,17 @@ def check_block(folder):
     if missing:
         good = fail(f"stages not finished: {' '.join(missing)}")
 
-    # Timing after the clock tree
-    if "cts" in reached:
-        path = reports / "hf_cts.rpt"
-        good = check_slack(path, "after clock tree: ") and good
-        report_counts(reports / "4_cts_final.rpt", "after clock tree: ")
+    # Timing after the clock tree and after global routing
+    for stage, name, flow_report, label in (
+            ("cts", "hf_cts.rpt", "4_cts_final.rpt", "after clock tree: "),
+            ("grt", "hf_grt.rpt", "5_global_route.rpt", "after global route: ")):
+        if stage not in reached:
+            continue
+        path = reports / name
+        good = check_slack(path, label) and good
+        report_counts(reports / flow_report, label)
         if path.is_file():
-            report_paths(path, "after clock tree: ")
+            report_paths(path, label)
 
     # Routing and the end
     if "route" in reached:

@@ -72,7 +72,8 @@ export NUM_CORES         ?= 3
 # Units have many ports for their area, so pins take every track
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
-# Per-corner slack after the clock tree and at the end, and unrouted nets,
-# for the report check
+# Per-corner slack after the clock tree, after global routing and at the end,
+# and unrouted nets, for the report check
 export POST_CTS_TCL          = $(HF_ROOT)/pnr/cts_report.tcl
+export POST_GLOBAL_ROUTE_TCL = $(HF_ROOT)/pnr/grt_report.tcl
 export POST_FINAL_REPORT_TCL = $(HF_ROOT)/pnr/signoff.tcl

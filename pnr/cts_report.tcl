@@ -3,7 +3,4 @@
 # ==============================================================================
 
 source [file join [file dirname [info script]] timing.tcl]
-
-set out [open $::env(REPORTS_DIR)/hf_cts.rpt w]
-hf_report_timing $out
-close $out
+hf_write_timing hf_cts.rpt

@@ -24,3 +24,10 @@ proc hf_report_timing {out {count 200}} {
     }
   }
 }
+
+# The report of one stage, in the flow's report folder
+proc hf_write_timing {name} {
+  set out [open $::env(REPORTS_DIR)/$name w]
+  hf_report_timing $out
+  close $out
+}
