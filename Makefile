@@ -139,9 +139,10 @@ $(SYN_REDUCED)/hf_top.v: $(shell sed -e '/^+/d' -e 's|^|rtl/|' $(RTL_LIST)) syn/
 # Layout of the reduced configuration, unit by unit (outside CI)
 # ==============================================================================
 
-# Past some 150,000 cells the flow takes too long, and the reduced block has
-# over 500,000, so each unit is laid out on its own from the same config and
-# constraints. Units with parameters of their own are named in pnr/units.mk.
+# Each unit is laid out on its own from the same config and constraints, a
+# check of minutes. The whole block (pnr-block below) needs 10 GB and more in
+# its later stages. Units with parameters of their own are named in
+# pnr/units.mk.
 PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver hf_ecmp \
              hf_cmd_axi hf_level_stage_l24 hf_level_stage_l32 hf_level_stage_l40 \
              hf_level_stage_l48 hf_level_stage_l56 hf_level_stage_l64 hf_reclaim_wait_l24 \
