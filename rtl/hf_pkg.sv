@@ -28,12 +28,20 @@ package hf_pkg;
   localparam bit IS_FORMAL = (CFG == CFG_FORMAL);
   localparam bit IS_REDUCED = (CFG == CFG_REDUCED);
 
+  // A formal build has two levels unless HF_FORMAL_LEVELS gives more, which
+  // part proofs use to reach a split or a header push over several levels
+`ifdef HF_FORMAL_LEVELS
+  localparam int unsigned FORMAL_LEVELS = `HF_FORMAL_LEVELS;
+`else
+  localparam int unsigned FORMAL_LEVELS = 2;
+`endif
+
   // Key and level shape
-  localparam int unsigned KEY_W = IS_FORMAL ? 4 : 128;
   localparam int unsigned ROOT_BITS = IS_FORMAL ? 2 : 16;
   localparam int unsigned STRIDE = IS_FORMAL ? 2 : 8;
-  localparam int unsigned NUM_LEVELS = IS_FORMAL ? 2 : 7;
+  localparam int unsigned NUM_LEVELS = IS_FORMAL ? FORMAL_LEVELS : 7;
   localparam int unsigned MAX_DEPTH = ROOT_BITS + (NUM_LEVELS - 1) * STRIDE;
+  localparam int unsigned KEY_W = IS_FORMAL ? MAX_DEPTH : 128;
   localparam int unsigned IPV4_DEPTH = IS_FORMAL ? 4 : 32;
   localparam int unsigned IPV6_DEPTH = MAX_DEPTH;
   localparam int unsigned LEVEL_W = 3;
