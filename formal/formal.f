@@ -30,6 +30,10 @@ hf_ag_planner_formal.sv
 hf_ag_planner_formal_tb.sv
 hf_ag_planner_write_formal.sv
 hf_ag_planner_write_formal_tb.sv
+hf_ag_planner_split_formal.sv
+hf_ag_planner_split_formal_tb.sv
+hf_ag_planner_push_formal.sv
+hf_ag_planner_push_formal_tb.sv
 hf_ag_sched_formal.sv
 hf_ag_sched_formal_tb.sv
 hf_ag_mem_formal.sv

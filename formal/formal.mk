@@ -37,8 +37,8 @@ FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 
 # Planner contracts: each part against its neighbours' contracts without a
 # depth bound, the plan's p_start and the whole planner by bounded runs. The
-# split and push engine covers fail, because a return and a header op cannot
-# be reached at the formal size.
+# split and push engine runs are built with three levels, so that a round
+# pops two chunks and a level lies below the seed level.
 FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove hf_ag_planner_push.prove \
                             hf_ag_planner_split.prove hf_ag_planner_meta.prove
 FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady \
@@ -90,6 +90,9 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
 FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
                hf_ag_planner_write_formal_tb
 
+# Testbenches of the harnesses built with three levels
+FORMAL_DEEP_TBS := hf_ag_planner_split_formal_tb hf_ag_planner_push_formal_tb
+
 FORMAL_RESULTS      := $(FORMAL_BUILD)/sim.result $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_DEEP_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_DEEP_RUNS)))
 
@@ -123,10 +126,11 @@ formal-deep-jobs: $(FORMAL_DEEP_RESULTS)
 
 $(FORMAL_BUILD)/sim.result:
 	@failed=0; : > $@.part; \
-	for tb in $(FORMAL_TBS); do \
-	  start=$$(date +%s); \
+	for tb in $(FORMAL_TBS) $(FORMAL_DEEP_TBS); do \
+	  start=$$(date +%s); levels=2; \
+	  case " $(FORMAL_DEEP_TBS) " in *" $$tb "*) levels=3 ;; esac; \
 	  if (cd $(FORMAL_BUILD)/sim && $(HF_SIM) -F $(FORMAL_SRC)/formal.f -D HF_CFG_FORMAL \
-	        --top $$tb --seed 1 > $$tb.log 2>&1); then \
+	        -D HF_FORMAL_LEVELS=$$levels --top $$tb --seed 1 > $$tb.log 2>&1); then \
 	    echo "formal sim $$tb: PASS in $$(( $$(date +%s) - start )) s" >> $@.part; \
 	  else \
 	    echo "formal sim $$tb: FAIL (see $(FORMAL_BUILD)/sim/$$tb.log)" >> $@.part; \

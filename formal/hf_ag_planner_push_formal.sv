@@ -53,7 +53,8 @@ module hf_ag_planner_push_formal
   // ===========================================================================
 
   // The read port answers the engine's reads in order, one answer per read
-  // taken, and the allocators answer a record read two cycles later
+  // taken with that read's tag, and the allocators answer a record read two
+  // cycles later
   logic                              seed_valid;
   logic        [SEED_CNT_W-1:0]      seed_free;
   logic                              rd_valid;
@@ -73,6 +74,8 @@ module hf_ag_planner_push_formal
   hf_err_rpt_t                       err;
   logic                              idle;
   logic        [    OPEN_W-1:0]      open_q;
+  logic        [    OPEN_W-1:0]      oldest_q;
+  logic        [PUSH_TAG_W-1:0]      tag_q         [1<<OPEN_W];
   logic        [NUM_LEVELS-1:0][1:0] meta_stage_q;
 
   assign seed_valid = seed_valid_pick_i && (seed_free != '0);
@@ -146,11 +149,17 @@ module hf_ag_planner_push_formal
   hf_header_t                  header_q;
   logic       [   LEVEL_W-1:0] target_q;
   logic       [          63:0] prefix_q;
-  logic       [PUSH_TAG_W-1:0] head_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid && rd_ready_i) begin
+      tag_q[oldest_q+open_q] <= rd_tag;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q       <= '0;
+      oldest_q     <= '0;
       meta_stage_q <= '0;
       fired_q      <= 1'b0;
       busy_q       <= 1'b0;
@@ -161,6 +170,9 @@ module hf_ag_planner_push_formal
       prefix_q     <= '0;
     end else begin
       open_q <= open_q + OPEN_W'(rd_valid && rd_ready_i) - OPEN_W'(rsp_pop);
+      if (rsp_pop) begin
+        oldest_q <= oldest_q + 1'b1;
+      end
       for (int level = 0; level < NUM_LEVELS; level++) begin
         meta_stage_q[level] <= {meta_stage_q[level][0], meta_rd[level]};
       end
@@ -206,8 +218,8 @@ module hf_ag_planner_push_formal
   end
 
   // The command fields stay in place while the engine is busy (plan,
-  // p_engine_context), a rebuild names a chunk level, and the port holds at
-  // most 15 reads. Response tags are left free.
+  // p_engine_context), a rebuild names a chunk level, the port holds at
+  // most 15 reads, and an answer carries the tag of the oldest open read
   always_comb begin
     assume (rst_ni == !init_q);
     if (rst_ni) begin
@@ -220,6 +232,9 @@ module hf_ag_planner_push_formal
       end
       if (open_q == '1) begin
         assume (!rd_ready_i);
+      end
+      if (rsp_valid) begin
+        assume (rsp_tag_i == tag_q[oldest_q]);
       end
     end
   end
@@ -235,6 +250,16 @@ module hf_ag_planner_push_formal
       c_read : cover (rsp_pop);
     end
   end
+`endif
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+`ifndef FORMAL
+  `HF_ASSERT(s_push_op, op_ok)
+  `HF_ASSERT(s_push_busy, busy_ok)
+  `HF_ASSERT(s_push_wake, wake_ok)
+  `HF_ASSERT(s_push_idle, idle_ok)
 `endif
 
 endmodule

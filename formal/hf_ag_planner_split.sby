@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_split_formal -F rtl/hf.f hf_ag_planner_split_formal.sv
+read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_FORMAL_LEVELS=3 --top hf_ag_planner_split_formal -F rtl/hf.f hf_ag_planner_split_formal.sv
 prep -top hf_ag_planner_split_formal
 
 [files]

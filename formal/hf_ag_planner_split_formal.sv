@@ -35,18 +35,17 @@ module hf_ag_planner_split_formal
     input logic                       pop_end_pick_i,
     input logic                       emit_advance_i,
 
-    // Chunk allocator of the second level
-    input logic               pop_valid_pick_i,
-    input logic [CHUNK_W-1:0] pop_id_i,
-    input logic               pop_err_i,
-    input logic               release_pick_i,
-    input logic [CHUNK_W-1:0] release_id_i,
-    input logic               reclaim_pick_i,
-    input logic [CHUNK_W-1:0] reclaim_id_i
+    // Chunk allocators
+    input logic [NUM_LEVELS-1:0]              pop_valid_pick_i,
+    input logic [   CHUNK_W-1:0]              pop_id_i         [NUM_LEVELS],
+    input logic [NUM_LEVELS-1:0]              pop_err_i,
+    input logic [NUM_LEVELS-1:0]              release_pick_i,
+    input logic [   CHUNK_W-1:0]              release_id_i     [NUM_LEVELS],
+    input logic [NUM_LEVELS-1:0]              reclaim_pick_i,
+    input logic [   CHUNK_W-1:0]              reclaim_id_i     [NUM_LEVELS]
 );
 
-  localparam int unsigned LEVEL = 1;
-  localparam int unsigned POOL = pool_chunks(LEVEL);
+  localparam int unsigned POOL = pool_chunks(1);
   localparam int unsigned POOL_W = $clog2(POOL);
 
   typedef enum logic [1:0] {
@@ -62,6 +61,14 @@ module hf_ag_planner_split_formal
   function automatic logic chunk_array(hf_array_e array);
     return ((6'(array) >= 6'(ARR_ENT_L24)) && (6'(array) <= 6'(ARR_ENT_L64))) ||
         ((6'(array) >= 6'(ARR_HDR_L24)) && (6'(array) <= 6'(ARR_HDR_L64)));
+  endfunction
+
+  function automatic logic same_word(hf_wq_op_t op, hf_rd_req_t addr);
+    return (op.array == addr.array) && (op.bank == addr.bank) && (op.row == addr.row);
+  endfunction
+
+  function automatic logic in_pool(logic [CHUNK_W-1:0] id);
+    return 32'(id) < POOL;
   endfunction
 
   // ===========================================================================
@@ -92,8 +99,10 @@ module hf_ag_planner_split_formal
   logic      [ LEVEL_W-1:0] leaf_level;
   logic                     leaf_inherited;
   logic      [  LANE_W-1:0] leaf_lane;
+  logic                     in_window;
+  logic                     window_reclaim;
 
-  assign pop_start   = pop_start_pick_i && !round_q && !pool_short && !leaf_capture_i &&
+  assign pop_start = pop_start_pick_i && !round_q && !pool_short && !leaf_capture_i &&
       (leaf_level < target_i);
   assign round_end = pop_end_pick_i && round_q && !pop_busy;
   assign pop_return = round_end && pop_failed;
@@ -103,59 +112,60 @@ module hf_ag_planner_split_formal
   // Allocator model
   // ===========================================================================
 
-  // One answer per request, at least a cycle later, with a free chunk, and a
-  // reclaimed chunk comes back free when the allocator releases it
-  chunk_state_e                               chunk_q         [      POOL];
-  logic         [NUM_LEVELS-1:0]              pop_req;
-  logic         [NUM_LEVELS-1:0]              alloc_push;
-  logic         [NUM_LEVELS-1:0]              pop_valid;
-  logic         [   CHUNK_W-1:0]              pop_id          [NUM_LEVELS];
-  logic         [NUM_LEVELS-1:0]              pop_err;
-  logic         [NUM_LEVELS-1:0][       15:0] pool_free;
-  logic         [NUM_LEVELS-1:0][       15:0] pool_reclaiming;
-  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0] new_id;
-  logic         [NUM_LEVELS-1:0]              meta_wr;
-  hf_meta_t                                   meta_wr_data    [NUM_LEVELS];
-  logic                                       pop_pend_q;
-  logic                                       pop_answer;
-  logic                                       pop_ok;
-  logic                                       release_now;
-  logic                                       reclaim_now;
-  logic         [          15:0]              free_chunks;
-  logic         [          15:0]              reclaim_chunks;
-  logic         [      POOL-1:0]              written_q;
-  logic         [   CHUNK_W-1:0]              last_pop_q;
-  logic                                       window_q;
-  logic         [   LEVEL_W-1:0]              window_target_q;
-  logic         [   LEVEL_W-1:0]              leaf_q;
-
-  assign pop_answer = pop_pend_q && pop_valid_pick_i;
-  assign pop_ok = !pop_answer || pop_err_i ||
-      ((32'(pop_id_i) < POOL) && (chunk_q[pop_id_i[POOL_W-1:0]] == CHUNK_FREE));
-  assign release_now = release_pick_i && (32'(release_id_i) < POOL) &&
-      (chunk_q[release_id_i[POOL_W-1:0]] == CHUNK_RECLAIM);
-
-  // A chunk whose record was written may be reclaimed by a later command
-  assign reclaim_now = reclaim_pick_i && (32'(reclaim_id_i) < POOL) && !round_q &&
-      (chunk_q[reclaim_id_i[POOL_W-1:0]] == CHUNK_OWNED) && written_q[reclaim_id_i[POOL_W-1:0]];
-
-  always_comb begin
-    free_chunks    = '0;
-    reclaim_chunks = '0;
-    for (int c = 0; c < POOL; c++) begin
-      free_chunks    = free_chunks + 16'(chunk_q[c] == CHUNK_FREE);
-      reclaim_chunks = reclaim_chunks + 16'(chunk_q[c] == CHUNK_RECLAIM);
-    end
-    free_chunks = free_chunks - 16'(pop_pend_q && (free_chunks != '0));
-  end
+  // One answer per request, at least a cycle later, with a free chunk or an
+  // error, and a reclaimed chunk comes back free when the allocator releases
+  // it. Level 16 has no pool.
+  chunk_state_e [NUM_LEVELS-1:0][   POOL-1:0]              chunk_q;
+  logic         [NUM_LEVELS-1:0][   POOL-1:0]              written_q;
+  logic         [NUM_LEVELS-1:0][   POOL-1:0]              linked_q;
+  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0]              last_pop_q;
+  logic         [NUM_LEVELS-1:0]                           pop_pend_q;
+  logic         [NUM_LEVELS-1:0]                           pop_req;
+  logic         [NUM_LEVELS-1:0]                           alloc_push;
+  logic         [NUM_LEVELS-1:0]                           pop_answer;
+  logic         [NUM_LEVELS-1:0]                           pop_ok;
+  logic         [NUM_LEVELS-1:0]                           pop_err;
+  logic         [NUM_LEVELS-1:0]                           release_now;
+  logic         [NUM_LEVELS-1:0]                           reclaim_now;
+  logic         [NUM_LEVELS-1:0][   15:0]                  free_chunks;
+  logic         [NUM_LEVELS-1:0][   15:0]                  reclaim_chunks;
+  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0]              new_id;
+  logic         [NUM_LEVELS-1:0]                           meta_wr;
+  hf_meta_t                                                meta_wr_data   [NUM_LEVELS];
+  logic                                                    window_q;
+  logic         [   LEVEL_W-1:0]                           window_target_q;
+  logic         [   LEVEL_W-1:0]                           leaf_q;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      pop_valid[level]       = (level == LEVEL) && pop_answer;
-      pop_id[level]          = (level == LEVEL) ? pop_id_i : '0;
-      pop_err[level]         = (level == LEVEL) && pop_err_i;
-      pool_free[level]       = (level == LEVEL) ? free_chunks : '0;
-      pool_reclaiming[level] = (level == LEVEL) ? reclaim_chunks : '0;
+      logic [POOL_W-1:0] pop_slot;
+      logic [POOL_W-1:0] release_slot;
+      logic [POOL_W-1:0] reclaim_slot;
+      pop_slot = pop_id_i[level][POOL_W-1:0];
+      release_slot = release_id_i[level][POOL_W-1:0];
+      reclaim_slot = reclaim_id_i[level][POOL_W-1:0];
+      pop_answer[level] = (level > 0) && pop_pend_q[level] && pop_valid_pick_i[level];
+      pop_err[level] = pop_answer[level] && pop_err_i[level];
+      pop_ok[level] = !pop_answer[level] || pop_err_i[level] ||
+          (in_pool(pop_id_i[level]) && (chunk_q[level][pop_slot] == CHUNK_FREE));
+      release_now[level] = (level > 0) && release_pick_i[level] && in_pool(release_id_i[level]) &&
+          (chunk_q[level][release_slot] == CHUNK_RECLAIM);
+
+      // A chunk whose record was written may be reclaimed by a later command
+      reclaim_now[level] = (level > 0) && reclaim_pick_i[level] && in_pool(reclaim_id_i[level]) &&
+          !round_q && (chunk_q[level][reclaim_slot] == CHUNK_OWNED) &&
+          written_q[level][reclaim_slot];
+
+      free_chunks[level]    = '0;
+      reclaim_chunks[level] = '0;
+      if (level > 0) begin
+        for (int c = 0; c < POOL; c++) begin
+          free_chunks[level]    = free_chunks[level] + 16'(chunk_q[level][c] == CHUNK_FREE);
+          reclaim_chunks[level] = reclaim_chunks[level] + 16'(chunk_q[level][c] == CHUNK_RECLAIM);
+        end
+      end
+      free_chunks[level] = free_chunks[level] -
+          16'(pop_pend_q[level] && (free_chunks[level] != '0));
     end
   end
 
@@ -201,16 +211,52 @@ module hf_ag_planner_split_formal
       .leaf_inherited_o (leaf_inherited),
       .leaf_lane_o      (leaf_lane),
       .alloc_pop_req_o  (pop_req),
-      .alloc_pop_valid_i(pop_valid),
-      .alloc_pop_id_i   (pop_id),
+      .alloc_pop_valid_i(pop_answer),
+      .alloc_pop_id_i   (pop_id_i),
       .alloc_pop_err_i  (pop_err),
       .alloc_push_o     (alloc_push),
-      .pool_free_i      (pool_free),
-      .pool_reclaiming_i(pool_reclaiming),
+      .pool_free_i      (free_chunks),
+      .pool_reclaiming_i(reclaim_chunks),
       .new_id_o         (new_id),
       .meta_wr_o        (meta_wr),
       .meta_wr_data_o   (meta_wr_data)
   );
+
+  // ===========================================================================
+  // Links
+  // ===========================================================================
+
+  // A chunk counts as linked from the first op that names it as a pivot:
+  // the pivot of an upper new chunk in a pushed FRESH word, or the link
+  // offered at the end of the emit. Ops before a pop never count for it.
+  hf_word_t                                  split_word;
+  hf_word_t                                  link_word;
+  logic     [NUM_LEVELS-1:0][    POOL-1:0] link_mark;
+
+  assign split_word = hf_word_t'(split_op.data);
+  assign link_word  = hf_word_t'(link_op.data);
+
+  always_comb begin
+    link_mark = '0;
+    for (int level = 1; level + 1 < NUM_LEVELS; level++) begin
+      if (emit_advance_i && (split_op.array == hf_pkg::entry_array(level))) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (split_word[lane].child && in_pool(split_word[lane].payload)) begin
+            link_mark[level+1][split_word[lane].payload[POOL_W-1:0]] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      if (in_window && emit_done && (32'(leaf_q) + 1 == level)) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (link_op.lanes[lane] && link_word[lane].child && in_pool(link_word[lane].payload)) begin
+            link_mark[level][link_word[lane].payload[POOL_W-1:0]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Chunk owners
@@ -218,26 +264,19 @@ module hf_ag_planner_split_formal
 
   // A popped chunk is owned until returned or reclaimed. Its record is
   // written when the round commits, which is the step before its link.
-  logic [POOL_W-1:0] push_slot;
-  logic [POOL_W-1:0] write_slot;
-
-  assign push_slot  = alloc_push[LEVEL] ? new_id[LEVEL][POOL_W-1:0] : '0;
-  assign write_slot = new_id[LEVEL][POOL_W-1:0];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q         <= 1'b0;
       round_target_q  <= '0;
       emitted_q       <= 1'b0;
-      pop_pend_q      <= 1'b0;
+      pop_pend_q      <= '0;
+      chunk_q         <= {NUM_LEVELS * POOL{CHUNK_FREE}};
       written_q       <= '0;
+      linked_q        <= '0;
       last_pop_q      <= '0;
       window_q        <= 1'b0;
       window_target_q <= '0;
       leaf_q          <= '0;
-      for (int c = 0; c < POOL; c++) begin
-        chunk_q[c] <= CHUNK_FREE;
-      end
     end else begin
       if (pop_start) begin
         round_q        <= 1'b1;
@@ -249,38 +288,40 @@ module hf_ag_planner_split_formal
       if (leaf_capture_i) begin
         leaf_q <= walk_level_i;
       end
-      if (pop_answer) begin
-        pop_pend_q <= 1'b0;
-      end else if (pop_req[LEVEL]) begin
-        pop_pend_q <= 1'b1;
-      end
-      if (release_now) begin
-        chunk_q[release_id_i[POOL_W-1:0]] <= CHUNK_FREE;
-      end
-      if (reclaim_now) begin
-        chunk_q[reclaim_id_i[POOL_W-1:0]] <= CHUNK_RECLAIM;
-      end
-      if (pop_answer && !pop_err_i) begin
-        chunk_q[pop_id_i[POOL_W-1:0]]   <= CHUNK_OWNED;
-        written_q[pop_id_i[POOL_W-1:0]] <= 1'b0;
-      end
-      if (alloc_push[LEVEL]) begin
-        chunk_q[push_slot] <= CHUNK_FREE;
-      end
-      if (meta_wr[LEVEL]) begin
-        written_q[write_slot] <= 1'b1;
+      linked_q <= linked_q | link_mark;
+      for (int level = 1; level < NUM_LEVELS; level++) begin
+        if (pop_answer[level]) begin
+          pop_pend_q[level] <= 1'b0;
+        end else if (pop_req[level]) begin
+          pop_pend_q[level] <= 1'b1;
+        end
+        if (release_now[level]) begin
+          chunk_q[level][release_id_i[level][POOL_W-1:0]] <= CHUNK_FREE;
+        end
+        if (reclaim_now[level]) begin
+          chunk_q[level][reclaim_id_i[level][POOL_W-1:0]] <= CHUNK_RECLAIM;
+        end
+        if (pop_answer[level] && !pop_err_i[level]) begin
+          chunk_q[level][pop_id_i[level][POOL_W-1:0]]   <= CHUNK_OWNED;
+          written_q[level][pop_id_i[level][POOL_W-1:0]] <= 1'b0;
+          linked_q[level][pop_id_i[level][POOL_W-1:0]]  <= 1'b0;
+          last_pop_q[level]                             <= pop_id_i[level];
+        end
+        if (alloc_push[level]) begin
+          chunk_q[level][new_id[level][POOL_W-1:0]] <= CHUNK_FREE;
+        end
+        if (meta_wr[level]) begin
+          written_q[level][new_id[level][POOL_W-1:0]] <= 1'b1;
+        end
       end
 
-      // The chunk of the last answer, and the span from its round's commit
-      // to the next leaf or target, in which the emit names it
-      if (pop_answer && !pop_err_i) begin
-        last_pop_q <= pop_id_i;
-      end
+      // The span from a round's commit to the next leaf or target, in which
+      // the emit names the round's chunks
       if (chunk_write) begin
         window_q        <= 1'b1;
         window_target_q <= target_i;
       end else if (leaf_capture_i || pop_start || (target_i != window_target_q) ||
-                   (reclaim_now && (reclaim_id_i == last_pop_q))) begin
+                   window_reclaim) begin
         window_q <= 1'b0;
       end
     end
@@ -291,59 +332,101 @@ module hf_ag_planner_split_formal
   // ===========================================================================
 
   // One pop at a time and only while the pool has a chunk, only chunks
-  // handed out go back and never one whose record was written, records are
-  // written only of chunks handed out, and the ops carry the command's
-  // number, FRESH to chunk arrays once the first emit has started and the
-  // link LIVE to an entry, and the leaf level is that of the last leaf
+  // handed out go back and never one whose record was written or that an op
+  // linked, records are written only of chunks handed out, and the ops carry
+  // the command's number, FRESH to chunk arrays once the first emit has
+  // started and the link LIVE to an entry, and the leaf level is that of the
+  // last leaf
   logic pop_req_ok;
   logic return_ok;
+  logic unlinked_ok;
   logic write_ok;
-  logic fresh_array;
-  logic link_array;
   logic op_ok;
 
-  assign pop_req_ok = !pop_req[LEVEL] || (!pop_pend_q && (free_chunks != '0));
-  assign return_ok = !alloc_push[LEVEL] || ((32'(new_id[LEVEL]) < POOL) &&
-      (chunk_q[push_slot] == CHUNK_OWNED) && !written_q[push_slot]);
-  assign write_ok = !meta_wr[LEVEL] || ((32'(new_id[LEVEL]) < POOL) &&
-      (chunk_q[write_slot] == CHUNK_OWNED));
-  assign fresh_array = chunk_array(split_op.array);
-  assign link_array = entry_array(link_op.array);
-  assign op_ok = (split_op.seq == seq_i) && (split_op.cls == WQ_FRESH) &&
-      (!emitted_q || fresh_array) && (link_op.seq == seq_i) && (link_op.cls == WQ_LIVE) &&
-      link_array && (leaf_level == leaf_q);
-
-  // Within the span, the FRESH ops write the header or the word of the
-  // chunk handed out to the round, and the link names that chunk in one
-  // lane. A reclaim of the chunk ends the span, which only the model allows,
-  // because a later command can reclaim the chunk only after this link.
-  logic       in_window;
-  logic       fresh_ok;
-  logic       link_ok;
-  logic       last_owned;
-  hf_rd_req_t header_expect;
-  hf_rd_req_t entry_expect;
-  hf_word_t   link_word;
-
-  assign in_window = window_q && (target_i == window_target_q);
-  assign last_owned = (32'(last_pop_q) < POOL) && (chunk_q[last_pop_q[POOL_W-1:0]] == CHUNK_OWNED);
-  assign header_expect = header_addr(LEVEL_W'(LEVEL), last_pop_q);
-  assign entry_expect = entry_addr(LEVEL_W'(LEVEL), tbl_i, last_pop_q, '0);
-  assign link_word = hf_word_t'(link_op.data);
-
-  assign fresh_ok = !(in_window && !emit_done) || (last_owned &&
-      (((split_op.array == header_expect.array) && (split_op.bank == header_expect.bank) &&
-      (split_op.row == header_expect.row)) || ((split_op.array == entry_expect.array) &&
-      (split_op.bank == entry_expect.bank) && (split_op.row == entry_expect.row))));
-
   always_comb begin
-    link_ok = !(in_window && emit_done) ||
-        (last_owned && ((link_op.lanes & (link_op.lanes - 1'b1)) == '0) && (link_op.lanes != '0));
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (in_window && emit_done && link_op.lanes[lane]) begin
-        link_ok &= link_word[lane].child && (link_word[lane].payload == PAYLOAD_W'(last_pop_q));
+    pop_req_ok  = 1'b1;
+    return_ok   = 1'b1;
+    unlinked_ok = 1'b1;
+    write_ok    = 1'b1;
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      logic [POOL_W-1:0] slot;
+      slot = new_id[level][POOL_W-1:0];
+      if (pop_req[level]) begin
+        pop_req_ok &= !pop_pend_q[level] && (free_chunks[level] != '0);
+      end
+      if (alloc_push[level]) begin
+        return_ok &= in_pool(new_id[level]) && (chunk_q[level][slot] == CHUNK_OWNED) &&
+            !written_q[level][slot];
+        unlinked_ok &= in_pool(new_id[level]) && !linked_q[level][slot];
+      end
+      if (meta_wr[level]) begin
+        write_ok &= in_pool(new_id[level]) && (chunk_q[level][slot] == CHUNK_OWNED);
       end
     end
+  end
+
+  assign op_ok = (split_op.seq == seq_i) && (split_op.cls == WQ_FRESH) &&
+      (!emitted_q || chunk_array(split_op.array)) && (link_op.seq == seq_i) &&
+      (link_op.cls == WQ_LIVE) && entry_array(link_op.array) && (leaf_level == leaf_q);
+
+  // Within the span, each FRESH op writes the header or the word of the
+  // chunk handed out to the round at its level, a pivot in that word names
+  // the round's chunk one level down, and the link names the round's first
+  // chunk in one lane. A reclaim of a round's chunk ends the span, which only
+  // the model allows, because a later command can reclaim the chunk only
+  // after this link.
+  logic                                 fresh_ok;
+  logic                                 link_ok;
+  logic [NUM_LEVELS-1:0]                round_level;
+  logic [NUM_LEVELS-1:0]                round_owned;
+  logic [NUM_LEVELS-1:0][CHUNK_W-1:0] below_pop;
+
+  assign in_window = window_q && (target_i == window_target_q);
+
+  always_comb begin
+    below_pop = '0;
+    for (int level = 0; level + 1 < NUM_LEVELS; level++) begin
+      below_pop[level] = last_pop_q[level+1];
+    end
+  end
+
+  always_comb begin
+    window_reclaim = 1'b0;
+    fresh_ok       = 1'b0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic word_ok;
+      round_level[level] = (level > 0) && (32'(leaf_q) < level) &&
+          (32'(window_target_q) >= level);
+      round_owned[level] = round_level[level] && in_pool(last_pop_q[level]) &&
+          (chunk_q[level][last_pop_q[level][POOL_W-1:0]] == CHUNK_OWNED);
+      window_reclaim |= reclaim_now[level] && (reclaim_id_i[level] == last_pop_q[level]);
+      word_ok = same_word(split_op, entry_addr(LEVEL_W'(level), tbl_i, last_pop_q[level], '0));
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (split_word[lane].child) begin
+          word_ok &= (32'(window_target_q) > level) &&
+              (split_word[lane].payload == PAYLOAD_W'(below_pop[level]));
+        end
+      end
+      fresh_ok |= round_owned[level] &&
+          (same_word(split_op, header_addr(LEVEL_W'(level), last_pop_q[level])) || word_ok);
+    end
+    fresh_ok |= !(in_window && !emit_done);
+  end
+
+  always_comb begin
+    link_ok = (link_op.lanes != '0) && ((link_op.lanes & (link_op.lanes - 1'b1)) == '0);
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      if (32'(leaf_q) + 1 == level) begin
+        link_ok &= round_owned[level];
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (link_op.lanes[lane]) begin
+            link_ok &= link_word[lane].child &&
+                (link_word[lane].payload == PAYLOAD_W'(last_pop_q[level]));
+          end
+        end
+      end
+    end
+    link_ok |= !(in_window && emit_done);
   end
 
   // ===========================================================================
@@ -360,7 +443,7 @@ module hf_ag_planner_split_formal
   always_comb begin
     assume (rst_ni == !init_q);
     if (rst_ni) begin
-      assume (pop_ok);
+      assume (pop_ok == '1);
       if (pop_start || round_q || emit_advance_i) begin
         assume (32'(target_i) < NUM_LEVELS);
       end
@@ -381,17 +464,32 @@ module hf_ag_planner_split_formal
     if (rst_ni) begin
       p_pop_req : assert (pop_req_ok);
       p_return : assert (return_ok);
+      p_return_unlinked : assert (unlinked_ok);
       p_split_write : assert (write_ok);
       p_split_ops : assert (op_ok);
       p_split_fresh : assert (fresh_ok);
       p_split_link : assert (link_ok);
 
-      c_return : cover (alloc_push[LEVEL]);
-      c_write : cover (meta_wr[LEVEL]);
-      c_reclaim : cover (reclaim_now);
+      c_return : cover (alloc_push != '0);
+      c_write : cover (meta_wr != '0);
+      c_write_two : cover ((meta_wr & (meta_wr - 1'b1)) != '0);
+      c_reclaim : cover (reclaim_now != '0);
       c_link : cover (in_window && emit_done);
     end
   end
+`endif
+
+  // Lint counts the reset in disable iff as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+`ifndef FORMAL
+  `HF_ASSERT(s_pop_req, pop_req_ok)
+  `HF_ASSERT(s_return, return_ok)
+  `HF_ASSERT(s_return_unlinked, unlinked_ok)
+  `HF_ASSERT(s_split_write, write_ok)
+  `HF_ASSERT(s_split_ops, op_ok)
+  `HF_ASSERT(s_split_fresh, fresh_ok)
+  `HF_ASSERT(s_split_link, link_ok)
 `endif
 
 endmodule
