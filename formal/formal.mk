@@ -38,9 +38,12 @@ FORMAL_DEEP_RUNS += $(FORMAL_AG_DEEP_RUNS)
 # Planner contracts: each part against its neighbours' contracts without a
 # depth bound, the plan's p_start and the whole planner by bounded runs. The
 # split and push engine runs are built with three levels, so that a round
-# pops two chunks and a level lies below the seed level.
+# pops two chunks and a level lies below the seed level, but for the push
+# engine's wake run.
 FORMAL_PLANNER_RUNS      := hf_ag_planner_front.prove hf_ag_planner_push.prove \
-                            hf_ag_planner_split.prove hf_ag_planner_meta.prove
+                            hf_ag_planner_push.busy   hf_ag_planner_push.idle \
+                            hf_ag_planner_push.wake   hf_ag_planner_split.prove \
+                            hf_ag_planner_meta.prove
 FORMAL_PLANNER_DEEP_RUNS := hf_ag_planner.bmc hf_ag_planner_write.bmc hf_ag_planner_write.steady \
                             hf_ag_planner_plan.pushes hf_ag_planner_plan.calls \
                             hf_ag_planner_plan.lifecycle hf_ag_planner_plan.start \

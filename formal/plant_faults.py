@@ -283,7 +283,7 @@ PROOF_FAULTS = [
      "hf_ag_planner_meta", "prove", "p_meta_reclaim"),
     ("idle_with_rebuild", "hf_push.sv",
      "!stage_valid_q && !rebuild_q && !rd_valid_q;", "!stage_valid_q && !rd_valid_q;",
-     "hf_ag_planner_push", "prove", "p_push_busy"),
+     "hf_ag_planner_push", "busy", "p_push_busy"),
     ("lookup_lost_in_init", "hf_lookup_fe.sv",
      "ctx_d.valid     = valid_i;", "ctx_d.valid     = valid_i && init_done_i;",
      "hf_inv_latency", "ontime", "p_result_on_time"),
