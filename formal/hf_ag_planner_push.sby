@@ -23,8 +23,9 @@ idle: abc pdr
 wake: abc pdr
 cover: smtbmc bitwuzla
 
-# Three levels but for the wake run, one property a run, because PDR did
-# not decide them together at three levels
+# One property a run at three levels, because PDR did not decide them
+# together there. The wake run did not decide at three levels even alone,
+# so it is built at two.
 [script]
 ~wake: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL -DHF_FORMAL_LEVELS=3 --top hf_ag_planner_push_formal -F rtl/hf.f hf_ag_planner_push_formal.sv
 wake: read_slang -DSYNTHESIS -DFORMAL -DHF_CFG_FORMAL --top hf_ag_planner_push_formal -F rtl/hf.f hf_ag_planner_push_formal.sv
