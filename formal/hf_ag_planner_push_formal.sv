@@ -75,7 +75,7 @@ module hf_ag_planner_push_formal
   logic                              idle;
   logic        [    OPEN_W-1:0]      open_q;
   logic        [    OPEN_W-1:0]      oldest_q;
-  logic        [PUSH_TAG_W-1:0]      tag_q         [1<<OPEN_W];
+  logic        [PUSH_TAG_W-1:0]      tag_q         [ 1<<OPEN_W];
   logic        [NUM_LEVELS-1:0][1:0] meta_stage_q;
 
   assign seed_valid = seed_valid_pick_i && (seed_free != '0);
@@ -142,13 +142,13 @@ module hf_ag_planner_push_formal
   // Reference
   // ===========================================================================
 
-  logic                        fired_q;
-  logic                        busy_q;
-  logic       [     SEQ_W-1:0] seq_q;
-  logic       [   TABLE_W-1:0] tbl_q;
-  hf_header_t                  header_q;
-  logic       [   LEVEL_W-1:0] target_q;
-  logic       [          63:0] prefix_q;
+  logic                     fired_q;
+  logic                     busy_q;
+  logic       [  SEQ_W-1:0] seq_q;
+  logic       [TABLE_W-1:0] tbl_q;
+  hf_header_t               header_q;
+  logic       [LEVEL_W-1:0] target_q;
+  logic       [       63:0] prefix_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_valid && rd_ready_i) begin

@@ -11,31 +11,31 @@ module hf_ag_planner_push_formal_tb;
   localparam int unsigned POOL = pool_chunks(1);
   localparam int unsigned PUSH_TAG_W = 1 + LEVEL_W + WORD_INDEX_W;
 
-  logic                                  clk = 1'b0;
-  logic                                  rst_n;
-  logic       [       SEQ_W-1:0]         seq;
-  logic       [     TABLE_W-1:0]         tbl;
-  hf_header_t                            header;
-  logic       [     LEVEL_W-1:0]         target;
-  logic       [            63:0]         prefix;
-  logic                                  seed_valid_pick;
-  logic       [     CHUNK_W-1:0]         seed_chunk;
-  logic       [   ROOT_BITS-1:0]         seed_index;
-  logic                                  rebuild_valid;
-  logic       [     LEVEL_W-1:0]         rebuild_level;
-  logic       [     CHUNK_W-1:0]         rebuild_chunk;
-  logic                                  rd_ready;
-  logic                                  rsp_valid_pick;
-  hf_rd_rsp_t                            rsp;
-  logic       [  PUSH_TAG_W-1:0]         rsp_tag;
-  logic                                  op_ready;
-  hf_meta_t                              meta_rd_data     [NUM_LEVELS];
-  logic       [  NUM_LEVELS-1:0]         meta_rd_double;
-  logic                                  err_ready;
-  int unsigned                           quiet = 0;
-  int unsigned                           ops = 0;
-  int unsigned                           deep_ops = 0;
-  int unsigned                           answers = 0;
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  logic        [     SEQ_W-1:0] seq;
+  logic        [   TABLE_W-1:0] tbl;
+  hf_header_t                   header;
+  logic        [   LEVEL_W-1:0] target;
+  logic        [          63:0] prefix;
+  logic                         seed_valid_pick;
+  logic        [   CHUNK_W-1:0] seed_chunk;
+  logic        [ ROOT_BITS-1:0] seed_index;
+  logic                         rebuild_valid;
+  logic        [   LEVEL_W-1:0] rebuild_level;
+  logic        [   CHUNK_W-1:0] rebuild_chunk;
+  logic                         rd_ready;
+  logic                         rsp_valid_pick;
+  hf_rd_rsp_t                   rsp;
+  logic        [PUSH_TAG_W-1:0] rsp_tag;
+  logic                         op_ready;
+  hf_meta_t                     meta_rd_data    [NUM_LEVELS];
+  logic        [NUM_LEVELS-1:0] meta_rd_double;
+  logic                         err_ready;
+  int unsigned                  quiet = 0;
+  int unsigned                  ops = 0;
+  int unsigned                  deep_ops = 0;
+  int unsigned                  answers = 0;
 
   always #5 clk = !clk;
 
@@ -119,23 +119,23 @@ module hf_ag_planner_push_formal_tb;
       end
 
       // Seeds and rebuilds
-      rebuild_valid = u_harness.idle && (quiet == 0) && ($urandom_range(31) == 0);
-      rebuild_level = LEVEL_W'($urandom_range(1, NUM_LEVELS - 1));
-      rebuild_chunk = CHUNK_W'($urandom_range(POOL - 1));
-      quiet = rebuild_valid ? 2 : ((quiet > 0) ? quiet - 1 : 0);
+      rebuild_valid   = u_harness.idle && (quiet == 0) && ($urandom_range(31) == 0);
+      rebuild_level   = LEVEL_W'($urandom_range(1, NUM_LEVELS - 1));
+      rebuild_chunk   = CHUNK_W'($urandom_range(POOL - 1));
+      quiet           = rebuild_valid ? 2 : ((quiet > 0) ? quiet - 1 : 0);
       seed_valid_pick = !rebuild_valid && (quiet == 0) && ($urandom_range(7) == 0);
-      seed_chunk = CHUNK_W'($urandom_range(POOL - 1));
-      seed_index = ROOT_BITS'($urandom);
+      seed_chunk      = CHUNK_W'($urandom_range(POOL - 1));
+      seed_index      = ROOT_BITS'($urandom);
 
       // Read port, answers in order with the read's tag
-      rd_ready       = ($urandom_range(1) == 0) && (u_harness.open_q != '1);
-      rsp_valid_pick = ($urandom_range(1) == 0);
-      rsp            = hf_rd_rsp_t'({$urandom, $urandom, $urandom});
-      rsp.double     = ($urandom_range(15) == 0);
-      rsp_tag        = u_harness.tag_q[u_harness.oldest_q];
+      rd_ready        = ($urandom_range(1) == 0) && (u_harness.open_q != '1);
+      rsp_valid_pick  = ($urandom_range(1) == 0);
+      rsp             = hf_rd_rsp_t'({$urandom, $urandom, $urandom});
+      rsp.double      = ($urandom_range(15) == 0);
+      rsp_tag         = u_harness.tag_q[u_harness.oldest_q];
 
       // Write queues, records and error log
-      op_ready = ($urandom_range(2) != 0);
+      op_ready        = ($urandom_range(2) != 0);
       for (int level = 0; level < NUM_LEVELS; level++) begin
         meta_rd_data[level]   = hf_meta_t'({$urandom, $urandom, $urandom});
         meta_rd_double[level] = ($urandom_range(15) == 0);

@@ -36,13 +36,13 @@ module hf_ag_planner_split_formal
     input logic                       emit_advance_i,
 
     // Chunk allocators
-    input logic [NUM_LEVELS-1:0]              pop_valid_pick_i,
-    input logic [   CHUNK_W-1:0]              pop_id_i         [NUM_LEVELS],
-    input logic [NUM_LEVELS-1:0]              pop_err_i,
-    input logic [NUM_LEVELS-1:0]              release_pick_i,
-    input logic [   CHUNK_W-1:0]              release_id_i     [NUM_LEVELS],
-    input logic [NUM_LEVELS-1:0]              reclaim_pick_i,
-    input logic [   CHUNK_W-1:0]              reclaim_id_i     [NUM_LEVELS]
+    input logic [NUM_LEVELS-1:0] pop_valid_pick_i,
+    input logic [   CHUNK_W-1:0] pop_id_i        [NUM_LEVELS],
+    input logic [NUM_LEVELS-1:0] pop_err_i,
+    input logic [NUM_LEVELS-1:0] release_pick_i,
+    input logic [   CHUNK_W-1:0] release_id_i    [NUM_LEVELS],
+    input logic [NUM_LEVELS-1:0] reclaim_pick_i,
+    input logic [   CHUNK_W-1:0] reclaim_id_i    [NUM_LEVELS]
 );
 
   localparam int unsigned POOL = pool_chunks(1);
@@ -115,26 +115,26 @@ module hf_ag_planner_split_formal
   // One answer per request, at least a cycle later, with a free chunk or an
   // error, and a reclaimed chunk comes back free when the allocator releases
   // it. Level 16 has no pool.
-  chunk_state_e [NUM_LEVELS-1:0][   POOL-1:0]              chunk_q;
-  logic         [NUM_LEVELS-1:0][   POOL-1:0]              written_q;
-  logic         [NUM_LEVELS-1:0][   POOL-1:0]              linked_q;
-  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0]              last_pop_q;
-  logic         [NUM_LEVELS-1:0]                           pop_pend_q;
-  logic         [NUM_LEVELS-1:0]                           pop_req;
-  logic         [NUM_LEVELS-1:0]                           alloc_push;
-  logic         [NUM_LEVELS-1:0]                           pop_answer;
-  logic         [NUM_LEVELS-1:0]                           pop_ok;
-  logic         [NUM_LEVELS-1:0]                           pop_err;
-  logic         [NUM_LEVELS-1:0]                           release_now;
-  logic         [NUM_LEVELS-1:0]                           reclaim_now;
-  logic         [NUM_LEVELS-1:0][   15:0]                  free_chunks;
-  logic         [NUM_LEVELS-1:0][   15:0]                  reclaim_chunks;
-  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0]              new_id;
-  logic         [NUM_LEVELS-1:0]                           meta_wr;
-  hf_meta_t                                                meta_wr_data   [NUM_LEVELS];
-  logic                                                    window_q;
-  logic         [   LEVEL_W-1:0]                           window_target_q;
-  logic         [   LEVEL_W-1:0]                           leaf_q;
+  chunk_state_e [NUM_LEVELS-1:0][   POOL-1:0] chunk_q;
+  logic         [NUM_LEVELS-1:0][   POOL-1:0] written_q;
+  logic         [NUM_LEVELS-1:0][   POOL-1:0] linked_q;
+  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0] last_pop_q;
+  logic         [NUM_LEVELS-1:0]              pop_pend_q;
+  logic         [NUM_LEVELS-1:0]              pop_req;
+  logic         [NUM_LEVELS-1:0]              alloc_push;
+  logic         [NUM_LEVELS-1:0]              pop_answer;
+  logic         [NUM_LEVELS-1:0]              pop_ok;
+  logic         [NUM_LEVELS-1:0]              pop_err;
+  logic         [NUM_LEVELS-1:0]              release_now;
+  logic         [NUM_LEVELS-1:0]              reclaim_now;
+  logic         [NUM_LEVELS-1:0][       15:0] free_chunks;
+  logic         [NUM_LEVELS-1:0][       15:0] reclaim_chunks;
+  logic         [NUM_LEVELS-1:0][CHUNK_W-1:0] new_id;
+  logic         [NUM_LEVELS-1:0]              meta_wr;
+  hf_meta_t                                   meta_wr_data    [NUM_LEVELS];
+  logic                                       window_q;
+  logic         [   LEVEL_W-1:0]              window_target_q;
+  logic         [   LEVEL_W-1:0]              leaf_q;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -156,7 +156,7 @@ module hf_ag_planner_split_formal
           !round_q && (chunk_q[level][reclaim_slot] == CHUNK_OWNED) &&
           written_q[level][reclaim_slot];
 
-      free_chunks[level]    = '0;
+      free_chunks[level] = '0;
       reclaim_chunks[level] = '0;
       if (level > 0) begin
         for (int c = 0; c < POOL; c++) begin
@@ -229,9 +229,9 @@ module hf_ag_planner_split_formal
   // A chunk counts as linked from the first op that names it as a pivot:
   // the pivot of an upper new chunk in a pushed FRESH word, or the link
   // offered at the end of the emit. Ops before a pop never count for it.
-  hf_word_t                                  split_word;
-  hf_word_t                                  link_word;
-  logic     [NUM_LEVELS-1:0][    POOL-1:0] link_mark;
+  hf_word_t                            split_word;
+  hf_word_t                            link_word;
+  logic     [NUM_LEVELS-1:0][POOL-1:0] link_mark;
 
   assign split_word = hf_word_t'(split_op.data);
   assign link_word  = hf_word_t'(link_op.data);
@@ -250,8 +250,10 @@ module hf_ag_planner_split_formal
     for (int level = 1; level < NUM_LEVELS; level++) begin
       if (in_window && emit_done && (32'(leaf_q) + 1 == level)) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          if (link_op.lanes[lane] && link_word[lane].child && in_pool(link_word[lane].payload)) begin
-            link_mark[level][link_word[lane].payload[POOL_W-1:0]] = 1'b1;
+          logic [PAYLOAD_W-1:0] payload;
+          payload = link_word[lane].payload;
+          if (link_op.lanes[lane] && link_word[lane].child && in_pool(payload)) begin
+            link_mark[level][payload[POOL_W-1:0]] = 1'b1;
           end
         end
       end
@@ -350,24 +352,30 @@ module hf_ag_planner_split_formal
     write_ok    = 1'b1;
     for (int level = 1; level < NUM_LEVELS; level++) begin
       logic [POOL_W-1:0] slot;
-      slot = new_id[level][POOL_W-1:0];
+      logic              owned;
+      slot  = new_id[level][POOL_W-1:0];
+      owned = in_pool(new_id[level]) && (chunk_q[level][slot] == CHUNK_OWNED);
       if (pop_req[level]) begin
         pop_req_ok &= !pop_pend_q[level] && (free_chunks[level] != '0);
       end
       if (alloc_push[level]) begin
-        return_ok &= in_pool(new_id[level]) && (chunk_q[level][slot] == CHUNK_OWNED) &&
-            !written_q[level][slot];
-        unlinked_ok &= in_pool(new_id[level]) && !linked_q[level][slot];
+        return_ok &= owned && !written_q[level][slot];
+        unlinked_ok &= owned && !linked_q[level][slot];
       end
       if (meta_wr[level]) begin
-        write_ok &= in_pool(new_id[level]) && (chunk_q[level][slot] == CHUNK_OWNED);
+        write_ok &= owned;
       end
     end
   end
 
+  logic fresh_array;
+  logic link_array;
+
+  assign fresh_array = chunk_array(split_op.array);
+  assign link_array = entry_array(link_op.array);
   assign op_ok = (split_op.seq == seq_i) && (split_op.cls == WQ_FRESH) &&
-      (!emitted_q || chunk_array(split_op.array)) && (link_op.seq == seq_i) &&
-      (link_op.cls == WQ_LIVE) && entry_array(link_op.array) && (leaf_level == leaf_q);
+      (!emitted_q || fresh_array) && (link_op.seq == seq_i) && (link_op.cls == WQ_LIVE) &&
+      link_array && (leaf_level == leaf_q);
 
   // Within the span, each FRESH op writes the header or the word of the
   // chunk handed out to the round at its level, a pivot in that word names
@@ -375,10 +383,10 @@ module hf_ag_planner_split_formal
   // chunk in one lane. A reclaim of a round's chunk ends the span, which only
   // the model allows, because a later command can reclaim the chunk only
   // after this link.
-  logic                                 fresh_ok;
-  logic                                 link_ok;
-  logic [NUM_LEVELS-1:0]                round_level;
-  logic [NUM_LEVELS-1:0]                round_owned;
+  logic                               fresh_ok;
+  logic                               link_ok;
+  logic [NUM_LEVELS-1:0]              round_level;
+  logic [NUM_LEVELS-1:0]              round_owned;
   logic [NUM_LEVELS-1:0][CHUNK_W-1:0] below_pop;
 
   assign in_window = window_q && (target_i == window_target_q);
@@ -394,9 +402,9 @@ module hf_ag_planner_split_formal
     window_reclaim = 1'b0;
     fresh_ok       = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic header_ok;
       logic word_ok;
-      round_level[level] = (level > 0) && (32'(leaf_q) < level) &&
-          (32'(window_target_q) >= level);
+      round_level[level] = (level > 0) && (32'(leaf_q) < level) && (32'(window_target_q) >= level);
       round_owned[level] = round_level[level] && in_pool(last_pop_q[level]) &&
           (chunk_q[level][last_pop_q[level][POOL_W-1:0]] == CHUNK_OWNED);
       window_reclaim |= reclaim_now[level] && (reclaim_id_i[level] == last_pop_q[level]);
@@ -407,8 +415,8 @@ module hf_ag_planner_split_formal
               (split_word[lane].payload == PAYLOAD_W'(below_pop[level]));
         end
       end
-      fresh_ok |= round_owned[level] &&
-          (same_word(split_op, header_addr(LEVEL_W'(level), last_pop_q[level])) || word_ok);
+      header_ok = same_word(split_op, header_addr(LEVEL_W'(level), last_pop_q[level]));
+      fresh_ok |= round_owned[level] && (header_ok || word_ok);
     end
     fresh_ok |= !(in_window && !emit_done);
   end

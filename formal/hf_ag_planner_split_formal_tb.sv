@@ -10,38 +10,38 @@ module hf_ag_planner_split_formal_tb;
   localparam int unsigned RESET_AT = 21000;
   localparam int unsigned POOL = pool_chunks(1);
 
-  logic                                clk = 1'b0;
-  logic                                rst_n;
-  logic        [        SEQ_W-1:0]     seq;
-  logic        [      TABLE_W-1:0]     tbl;
-  logic        [             63:0]     prefix;
-  logic        [      LEVEL_W-1:0]     target;
-  logic        [       ELEN_W-1:0]     level_length;
-  logic        [     NH_IDX_W-1:0]     nh;
-  logic        [    ROOT_BITS-1:0]     range_base;
-  logic        [ROOT_BITS-LANE_W:0]    range_words;
-  logic        [        LANES-1:0]     range_lanes;
-  logic                                leaf_capture;
-  logic        [      LEVEL_W-1:0]     walk_level;
-  logic        [      CHUNK_W-1:0]     walk_chunk;
-  hf_entry_t                           walk_entry;
-  logic        [    ROOT_BITS-1:0]     walk_index;
-  logic                                header_load;
-  hf_header_t                          header;
-  logic                                pop_start_pick;
-  logic                                pop_end_pick;
-  logic                                emit_advance;
-  logic        [   NUM_LEVELS-1:0]     pop_valid_pick;
-  logic        [      CHUNK_W-1:0]     pop_id             [NUM_LEVELS];
-  logic        [   NUM_LEVELS-1:0]     pop_err;
-  logic        [   NUM_LEVELS-1:0]     release_pick;
-  logic        [      CHUNK_W-1:0]     release_id         [NUM_LEVELS];
-  logic        [   NUM_LEVELS-1:0]     reclaim_pick;
-  logic        [      CHUNK_W-1:0]     reclaim_id         [NUM_LEVELS];
-  int unsigned                         returns = 0;
-  int unsigned                         deep_writes = 0;
-  int unsigned                         links = 0;
-  int unsigned                         reclaims = 0;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic        [         SEQ_W-1:0] seq;
+  logic        [       TABLE_W-1:0] tbl;
+  logic        [              63:0] prefix;
+  logic        [       LEVEL_W-1:0] target;
+  logic        [        ELEN_W-1:0] level_length;
+  logic        [      NH_IDX_W-1:0] nh;
+  logic        [     ROOT_BITS-1:0] range_base;
+  logic        [ROOT_BITS-LANE_W:0] range_words;
+  logic        [         LANES-1:0] range_lanes;
+  logic                             leaf_capture;
+  logic        [       LEVEL_W-1:0] walk_level;
+  logic        [       CHUNK_W-1:0] walk_chunk;
+  hf_entry_t                        walk_entry;
+  logic        [     ROOT_BITS-1:0] walk_index;
+  logic                             header_load;
+  hf_header_t                       header;
+  logic                             pop_start_pick;
+  logic                             pop_end_pick;
+  logic                             emit_advance;
+  logic        [    NUM_LEVELS-1:0] pop_valid_pick;
+  logic        [       CHUNK_W-1:0] pop_id          [NUM_LEVELS];
+  logic        [    NUM_LEVELS-1:0] pop_err;
+  logic        [    NUM_LEVELS-1:0] release_pick;
+  logic        [       CHUNK_W-1:0] release_id      [NUM_LEVELS];
+  logic        [    NUM_LEVELS-1:0] reclaim_pick;
+  logic        [       CHUNK_W-1:0] reclaim_id      [NUM_LEVELS];
+  int unsigned                      returns = 0;
+  int unsigned                      deep_writes = 0;
+  int unsigned                      links = 0;
+  int unsigned                      reclaims = 0;
 
   always #5 clk = !clk;
 
@@ -152,21 +152,21 @@ module hf_ag_planner_split_formal_tb;
       header           = hf_header_t'($urandom);
 
       // Round controls
-      pop_start_pick = ($urandom_range(3) == 0);
-      pop_end_pick   = ($urandom_range(1) == 0);
+      pop_start_pick   = ($urandom_range(3) == 0);
+      pop_end_pick     = ($urandom_range(1) == 0);
 
       // Allocators
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [CHUNK_W-1:0] id;
-        id                    = CHUNK_W'($urandom_range(POOL - 1));
+        id = CHUNK_W'($urandom_range(POOL - 1));
         pop_valid_pick[level] = ($urandom_range(1) == 0);
-        pop_id[level]         = id;
-        pop_err[level]        = ($urandom_range(5) == 0) ||
+        pop_id[level] = id;
+        pop_err[level] = ($urandom_range(5) == 0) ||
             (u_harness.chunk_q[level][id[$clog2(POOL)-1:0]] != u_harness.CHUNK_FREE);
-        release_pick[level]   = ($urandom_range(3) == 0);
-        release_id[level]     = CHUNK_W'($urandom_range(POOL - 1));
-        reclaim_pick[level]   = ($urandom_range(15) == 0);
-        reclaim_id[level]     = CHUNK_W'($urandom_range(POOL - 1));
+        release_pick[level] = ($urandom_range(3) == 0);
+        release_id[level] = CHUNK_W'($urandom_range(POOL - 1));
+        reclaim_pick[level] = ($urandom_range(15) == 0);
+        reclaim_id[level] = CHUNK_W'($urandom_range(POOL - 1));
       end
 
       // The emit reads the settled round state
@@ -175,8 +175,9 @@ module hf_ag_planner_split_formal_tb;
           ($urandom_range(1) == 0);
     end
 
-    $display("split harness: %0d returns, %0d rounds of two or more chunks, %0d link cycles, %0d reclaims",
-             returns, deep_writes, links, reclaims);
+    $display(
+        "split harness: %0d returns, %0d rounds of two or more chunks, %0d link cycles, %0d reclaims",
+        returns, deep_writes, links, reclaims);
     if ((returns == 0) || (deep_writes == 0) || (links == 0) || (reclaims == 0)) begin
       $error("stimulus missed a case");
     end
