@@ -51,7 +51,10 @@ is one word. The key is ``lookup_key_i[3:0]`` and a command's prefix is bits
 63 to 60 of its prefix field. IPv4 and IPv6 tables both hold prefixes of 0 to
 4 bits. The lookup still leaves the resolver and the result port at the
 cycles of the full configuration, so a result is returned exactly 32 cycles
-after its lookup.
+after its lookup. The part proofs of the planner's split and push engine add
+the define HF_FORMAL_LEVELS=3, which gives a third level of four-entry chunks,
+6-bit keys and IPv6 prefixes of up to 6 bits. The block is never built that
+way.
 
 Every lookup-visible array has eight banks in every configuration. An entry
 word has a linear number made of its table (first level) or chunk ID above
