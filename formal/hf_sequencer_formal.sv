@@ -106,9 +106,33 @@ module hf_sequencer_formal
       assign view_occupied[i] = (QCNT_W'(distance) < u_queue.count_q);
     end
 
+    // Kind flag of each kept slot against the slot before it
+    logic [DEPTH-1:0] view_same_ok;
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_same
+      logic [QPTR_W-1:0] distance;
+      hf_wq_op_t         cur;
+      hf_wq_op_t         prev;
+      assign distance = QPTR_W'(i) - u_queue.rd_ptr_q;
+      assign cur = u_queue.entry_q[i];
+      assign prev = u_queue.entry_q[QPTR_W'(i+DEPTH-1)];
+      assign view_same_ok[i] = (distance == '0) || (QCNT_W'(distance) >= u_queue.count_q) ||
+          (u_queue.same_prev_q[i] == ((cur.seq == prev.seq) && (cur.cls == prev.cls) &&
+          (cur.array == prev.array)));
+    end
+
     assign view_ptr_ok[q] = (u_queue.count_q <= QCNT_W'(DEPTH)) &&
         (u_queue.wr_ptr_q == u_queue.rd_ptr_q + QPTR_W'(u_queue.count_q)) &&
         ((u_queue.count_q == '0) || (u_queue.head_q == u_queue.entry_q[u_queue.rd_ptr_q])) &&
+        // Registered next op and flags
+        ((u_queue.count_q < QCNT_W'(2)) ||
+         (u_queue.next_q == u_queue.entry_q[u_queue.rd_ptr_q + QPTR_W'(1)])) &&
+        (u_queue.valid_q == (u_queue.count_q != '0)) &&
+        (u_queue.full_q == (u_queue.count_q == QCNT_W'(DEPTH))) &&
+        (u_queue.next_valid_q == ((u_queue.count_q >= QCNT_W'(2)) &&
+         (view_op[q][1].seq == view_op[q][0].seq) && (view_op[q][1].cls == view_op[q][0].cls) &&
+         (view_op[q][1].array == view_op[q][0].array))) &&
+        (&view_same_ok) &&
         (u_queue.occupied_q == view_occupied);
   end
 
