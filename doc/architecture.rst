@@ -545,31 +545,36 @@ moved on is dropped.
 
 The planner is split into the following modules.
 
-=========================== ==================================================
-Module                      Function
-=========================== ==================================================
-``hf_planner``              front, read port, split, records and push
-                            engine around the plan back
-``hf_planner_port``         read port sharing, tags, replay of walked words
-                            to the back
-``hf_planner_front``        command intake, sequence numbers, walks read
-                            ahead, read records and restarts
-``hf_planner_plan``         command handed to the back, decode, walk and
-                            emitter
-``hf_planner_back``         phases
-``hf_planner_end``          commit, abort and end, status, completion record
-                            and error report
-``hf_planner_decode``       decode, argument checks, readback addresses,
-                            resolver-table writes
-``hf_planner_walk``         walk and range passes, next walk address
-``hf_planner_eval``         entry rules for one word
-``hf_planner_emit``         range-word operations, write-queue pushes and
-                            child header rewrites
-``hf_planner_split``        pool checks, pops, new chunks and the link
-``hf_planner_meta``         metadata upkeep, record rebuild, collapse
-``hf_planner_read``         read port with hazard check and tagged responses
-``hf_push``                 header push engine
-=========================== ==================================================
+============================= ==================================================
+Module                        Function
+============================= ==================================================
+``hf_planner``                front, read port, split, records and push
+                              engine around the plan back
+``hf_planner_port``           read port sharing, tags, replay of walked words
+                              to the back
+``hf_planner_front``          command intake, sequence numbers, walks read
+                              ahead, read records and restarts
+``hf_planner_plan``           command handed to the back, decode, walk and
+                              emitter
+``hf_planner_back``           phase register, emitter load and record read
+                              registers
+``hf_planner_back_command``   decode, walk, readback, barrier and end phases
+``hf_planner_back_range``     range passes, default route and level-16 sweep
+``hf_planner_back_split``     split phases, from the pool wait to the link
+``hf_planner_back_collapse``  record close, collapse and rebuild phases
+``hf_planner_end``            commit, abort and end, status, completion record
+                              and error report
+``hf_planner_decode``         decode, argument checks, readback addresses,
+                              resolver-table writes
+``hf_planner_walk``           walk and range passes, next walk address
+``hf_planner_eval``           entry rules for one word
+``hf_planner_emit``           range-word operations, write-queue pushes and
+                              child header rewrites
+``hf_planner_split``          pool checks, pops, new chunks and the link
+``hf_planner_meta``           metadata upkeep, record rebuild, collapse
+``hf_planner_read``           read port with hazard check and tagged responses
+``hf_push``                   header push engine
+============================= ==================================================
 
 Pushes through deeper chunks are made by the push engine (``hf_push``), which
 has one unit per chunk level (``hf_push_level``). A chunk whose header the

@@ -20,6 +20,10 @@ hf_planner_eval.sv
 hf_planner_port.sv
 hf_planner_front.sv
 hf_planner_end.sv
+hf_planner_back_command.sv
+hf_planner_back_range.sv
+hf_planner_back_split.sv
+hf_planner_back_collapse.sv
 hf_planner_back.sv
 hf_planner_plan.sv
 hf_planner.sv

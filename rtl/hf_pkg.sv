@@ -406,6 +406,83 @@ package hf_pkg;
   endfunction
 
   // ===========================================================================
+  // Planner back phases
+  // ===========================================================================
+
+  // Idle must stay the first phase, because the proofs count a command as
+  // held by the back whenever the phase is not zero
+  typedef enum logic [4:0] {
+    BACK_IDLE,
+    BACK_DECODE,
+    BACK_WALK,
+    BACK_RANGE_ONE,
+    BACK_CHECK,
+    BACK_WRITE,
+    BACK_ROOT,
+    BACK_DRAIN,
+    BACK_SWEEP,
+    BACK_SPLIT_HDR,
+    BACK_POOL,
+    BACK_POP,
+    BACK_SPLIT_EMIT,
+    BACK_READBACK,
+    BACK_BARRIER,
+    BACK_META_WB,
+    BACK_COL_HDR,
+    BACK_COL_WAIT,
+    BACK_COLLAPSE,
+    BACK_RECLAIM,
+    BACK_COL_META,
+    BACK_REBUILD,
+    BACK_END
+  } hf_back_state_e;
+
+  localparam int unsigned BACK_QUEUE_W = $clog2(NUM_WQ);
+
+  // Decision of one back cycle, made by the part that owns the phase
+  typedef struct packed {
+    hf_back_state_e          state;
+    logic                    commit;
+    logic                    fail;
+    hf_status_e              fail_status;
+    logic                    readback;
+    logic                    finish;
+    logic                    word_err;
+    logic                    rsp_pop;
+    logic                    one_now;
+    hf_rd_req_t              one_req;
+    logic                    walk_step;
+    logic                    range_start;
+    logic [CHUNK_W-1:0]      range_chunk;
+    logic                    range_single;
+    logic                    scan_start;
+    logic                    write_start;
+    logic                    eval_pop;
+    logic                    check;
+    logic                    emit_load;
+    logic                    emit_op;
+    hf_wq_op_t               emit_op_data;
+    logic [BACK_QUEUE_W-1:0] emit_queue;
+    logic                    leaf_capture;
+    logic                    header_load;
+    logic                    pop_start;
+    logic                    pop_return;
+    logic                    chunk_write;
+    logic                    emit_start;
+    logic                    emit_advance;
+    logic                    rec_read;
+    logic [LEVEL_W-1:0]      rec_read_level;
+    logic [CHUNK_W-1:0]      rec_read_id;
+    logic                    rec_want_set;
+    logic                    range_update;
+    logic                    range_close;
+    logic                    leaf_close;
+    logic                    parent_close;
+    logic                    rebuilt_close;
+    logic                    reclaim_fire;
+  } hf_back_step_t;
+
+  // ===========================================================================
   // Bank mapping
   // ===========================================================================
 
