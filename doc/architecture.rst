@@ -585,7 +585,11 @@ one per cycle. Each word read reserves an entry in the level's frontier buffer
 (``hf_push_frontier``), and the response fills the entry with the word's
 inheriting pivots. The unit of the next level takes these children one per
 cycle, issuing the child's header write in the same cycle and its record read
-in the next one.
+in the next one. The frontier buffer keeps the lanes of its head entry in a
+register of its own. That register is loaded with the lanes of the entry
+behind the head, or of the word filled in the same cycle, when the head
+leaves, so the offer of a child starts from registers and the grant of the
+header writes across the levels passes no pointer select.
 The buffers of the engine are listed below.
 
 =================== ======================== ==================================
@@ -898,6 +902,12 @@ sweep start                     sequencer's drained,  700 ps     967 ps     of t
                                 through the back, to                        200 ps, because the sweep starts in
                                 the level-16 array                          the cycle the last queued write is
                                                                             performed
+child valid and take between    push engine level's   400 ps     1,267 ps   a child is taken in the cycle its level
+push engine levels              frontier, through the                       offers it, with its header write, so one
+(``child_valid_o``,             header write grant,                         child per cycle and level moves. The offer
+``child_take_i``)               to the next level and                       leaves the frontier's register of the head
+                                back                                        entry's lanes, so no pointer select lies
+                                                                            on the path
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler

@@ -51,6 +51,7 @@ module hf_push_frontier
   logic     [    PTR_W-1:0]              head_ptr_q;
   logic     [   USED_W-1:0]              used_q;
   logic     [   USED_W-1:0]              unfilled_q;
+  logic     [    LANES-1:0]              head_lanes_q;
 
   hf_word_t                              fill_word;
   logic     [    LANES-1:0]              fill_lanes;
@@ -61,6 +62,9 @@ module hf_push_frontier
   logic     [   LANE_W-1:0]              head_lane;
   logic                                  head_skip;
   logic                                  head_pop;
+  logic     [    PTR_W-1:0]              next_ptr;
+  logic     [    LANES-1:0]              next_lanes;
+  logic     [    LANES-1:0]              stay_lanes;
 
   assign fill_word = hf_word_t'(fill_rsp_i.data);
 
@@ -86,8 +90,10 @@ module hf_push_frontier
   // Head
   // ===========================================================================
 
+  // The head entry's lanes are kept in a register of their own, so that no
+  // pointer select lies between the frontier and the next level's take
   assign head_filled = (used_q != unfilled_q);
-  assign head_lanes  = lanes_q[head_ptr_q];
+  assign head_lanes  = head_lanes_q;
   assign head_first  = head_lanes & ~(head_lanes - 1'b1);
 
   always_comb begin
@@ -115,6 +121,20 @@ module hf_push_frontier
   end
   assign child_path_o = 64'({path_q[head_ptr_q], head_lane}) << (64 - WORD_BITS - LANE_W);
 
+  // Lanes of the head after this cycle, prepared for both outcomes so that
+  // the pop only selects. A fill while the head is unfilled is the head's.
+  assign next_ptr = head_ptr_q + 1'b1;
+  assign next_lanes = (fill_i && (fill_ptr_q == next_ptr)) ? fill_lanes : lanes_q[next_ptr];
+
+  always_comb begin
+    stay_lanes = head_lanes_q;
+    if (child_take_i) begin
+      stay_lanes = head_lanes_q & ~head_first;
+    end else if (fill_i && !head_filled) begin
+      stay_lanes = fill_lanes;
+    end
+  end
+
   assign room_o = (used_q < USED_W'(DEPTH));
   assign used_o = used_q;
   assign fill_chunk_o = parent_q[fill_ptr_q];
@@ -125,11 +145,12 @@ module hf_push_frontier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_ptr_q <= '0;
-      fill_ptr_q  <= '0;
-      head_ptr_q  <= '0;
-      used_q      <= '0;
-      unfilled_q  <= '0;
+      alloc_ptr_q  <= '0;
+      fill_ptr_q   <= '0;
+      head_ptr_q   <= '0;
+      used_q       <= '0;
+      unfilled_q   <= '0;
+      head_lanes_q <= '0;
       for (int entry = 0; entry < DEPTH; entry++) begin
         lanes_q[entry] <= '0;
       end
@@ -142,12 +163,11 @@ module hf_push_frontier
         lanes_q[fill_ptr_q] <= fill_lanes;
       end
       if (head_pop) begin
-        head_ptr_q <= head_ptr_q + 1'b1;
-      end else if (child_take_i) begin
-        lanes_q[head_ptr_q] <= head_lanes & ~head_first;
+        head_ptr_q <= next_ptr;
       end
-      used_q     <= used_q + USED_W'(alloc_i) - USED_W'(head_pop);
-      unfilled_q <= unfilled_q + USED_W'(alloc_i) - USED_W'(fill_i);
+      head_lanes_q <= head_pop ? next_lanes : stay_lanes;
+      used_q       <= used_q + USED_W'(alloc_i) - USED_W'(head_pop);
+      unfilled_q   <= unfilled_q + USED_W'(alloc_i) - USED_W'(fill_i);
     end
   end
 
@@ -167,6 +187,8 @@ module hf_push_frontier
   `HF_ASSERT(a_used_bound, used_q <= USED_W'(DEPTH))
   `HF_ASSERT(a_child_held, (child_valid_o && !child_take_i) |=> (child_valid_o && $stable
                            (child_chunk_o) && $stable(child_path_o)))
+  `HF_ASSERT(a_take_clears_lane, (child_take_i && !head_pop) |=> (head_lanes_q == $past
+                                 (head_lanes & ~head_first)))
   `HF_ASSERT_KNOWN(a_known_child, child_valid_o)
 
   // Single-bit flags need no action here
