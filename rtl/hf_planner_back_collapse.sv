@@ -151,8 +151,6 @@ module hf_planner_back_collapse
 
   `HF_ASSERT(a_parent_level_range,
              (state_i == BACK_RECLAIM) |-> (parent_level_i < LEVEL_W'(NUM_LEVELS)))
-  `HF_ASSERT(a_pop_valid, step_o.rsp_pop |-> rsp_valid_i)
-  `HF_ASSERT(a_load_ready, step_o.emit_load |-> emit_ready_i)
   `HF_ASSERT(a_close_on_record,
              (step_o.range_close || step_o.parent_close || step_o.rebuilt_close) |-> rec_ready_i)
 

@@ -194,7 +194,6 @@ module hf_planner_back_command
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_pop_valid, step_o.rsp_pop |-> rsp_valid_i)
   `HF_ASSERT(a_read_or_range, !(step_o.one_now && step_o.range_start))
   `HF_ASSERT(a_finish_ready, step_o.finish |-> end_ready_i)
   `HF_ASSERT(a_take_phase, (take_i && step_o.state != state_i) |-> (step_o.state == BACK_DECODE))

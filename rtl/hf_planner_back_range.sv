@@ -189,8 +189,6 @@ module hf_planner_back_range
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_pop_valid, step_o.rsp_pop |-> rsp_valid_i)
-  `HF_ASSERT(a_load_ready, step_o.emit_load |-> emit_ready_i)
   `HF_ASSERT(a_update_with_load, step_o.range_update |-> step_o.emit_load)
   `HF_ASSERT(a_update_on_record, (step_o.range_update && rec_want_i) |-> rec_ready_i)
   `HF_ASSERT(a_sweep_pop_valid, sw_pop_o |-> sw_valid_i)

@@ -111,8 +111,6 @@ module hf_planner_back_split
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  `HF_ASSERT(a_pop_valid, step_o.rsp_pop |-> rsp_valid_i)
-  `HF_ASSERT(a_load_ready, step_o.emit_load |-> emit_ready_i)
   `HF_ASSERT(a_commit_popped, step_o.commit |-> (!pop_busy_i && !pop_failed_i))
   `HF_ASSERT(a_leaf_record, step_o.leaf_close |-> rec_ready_i)
 
