@@ -1,5 +1,5 @@
 // =============================================================================
-// hf_planner_back.sv : planner phases, commit, abort and end
+// hf_planner_back.sv : planner back phases, load and record read registers
 // =============================================================================
 
 `include "hf_assert.svh"
@@ -329,7 +329,7 @@ module hf_planner_back
   // Phase sequencing
   // ===========================================================================
 
-  // The part that owns the phase decides; an unused code returns to idle
+  // The part that owns the phase decides. An unused code returns to idle.
   always_comb begin
     unique case (state_q)
       BACK_IDLE, BACK_DECODE, BACK_WALK, BACK_READBACK, BACK_BARRIER, BACK_END: begin
