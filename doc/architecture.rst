@@ -545,31 +545,36 @@ moved on is dropped.
 
 The planner is split into the following modules.
 
-=========================== ==================================================
-Module                      Function
-=========================== ==================================================
-``hf_planner``              front, read port, split, records and push
-                            engine around the plan back
-``hf_planner_port``         read port sharing, tags, replay of walked words
-                            to the back
-``hf_planner_front``        command intake, sequence numbers, walks read
-                            ahead, read records and restarts
-``hf_planner_plan``         command handed to the back, decode, walk and
-                            emitter
-``hf_planner_back``         phases
-``hf_planner_end``          commit, abort and end, status, completion record
-                            and error report
-``hf_planner_decode``       decode, argument checks, readback addresses,
-                            resolver-table writes
-``hf_planner_walk``         walk and range passes, next walk address
-``hf_planner_eval``         entry rules for one word
-``hf_planner_emit``         range-word operations, write-queue pushes and
-                            child header rewrites
-``hf_planner_split``        pool checks, pops, new chunks and the link
-``hf_planner_meta``         metadata upkeep, record rebuild, collapse
-``hf_planner_read``         read port with hazard check and tagged responses
-``hf_push``                 header push engine
-=========================== ==================================================
+============================= ==================================================
+Module                        Function
+============================= ==================================================
+``hf_planner``                front, read port, split, records and push
+                              engine around the plan back
+``hf_planner_port``           read port sharing, tags, replay of walked words
+                              to the back
+``hf_planner_front``          command intake, sequence numbers, walks read
+                              ahead, read records and restarts
+``hf_planner_plan``           command handed to the back, decode, walk and
+                              emitter
+``hf_planner_back``           phase register, emitter load and record read
+                              registers
+``hf_planner_back_command``   decode, walk, readback, barrier and end phases
+``hf_planner_back_range``     range passes, default route and level-16 sweep
+``hf_planner_back_split``     split phases, from the pool wait to the link
+``hf_planner_back_collapse``  record close, collapse and rebuild phases
+``hf_planner_end``            commit, abort and end, status, completion record
+                              and error report
+``hf_planner_decode``         decode, argument checks, readback addresses,
+                              resolver-table writes
+``hf_planner_walk``           walk and range passes, next walk address
+``hf_planner_eval``           entry rules for one word
+``hf_planner_emit``           range-word operations, write-queue pushes and
+                              child header rewrites
+``hf_planner_split``          pool checks, pops, new chunks and the link
+``hf_planner_meta``           metadata upkeep, record rebuild, collapse
+``hf_planner_read``           read port with hazard check and tagged responses
+``hf_push``                   header push engine
+============================= ==================================================
 
 Pushes through deeper chunks are made by the push engine (``hf_push``), which
 has one unit per chunk level (``hf_push_level``). A chunk whose header the
@@ -580,7 +585,11 @@ one per cycle. Each word read reserves an entry in the level's frontier buffer
 (``hf_push_frontier``), and the response fills the entry with the word's
 inheriting pivots. The unit of the next level takes these children one per
 cycle, issuing the child's header write in the same cycle and its record read
-in the next one.
+in the next one. The frontier buffer keeps the lanes of its head entry in a
+register of its own. That register is loaded with the lanes of the entry
+behind the head, or of the word filled in the same cycle, when the head
+leaves, so the offer of a child starts from registers and the grant of the
+header writes across the levels passes no pointer select.
 The buffers of the engine are listed below.
 
 =================== ======================== ==================================
@@ -893,6 +902,12 @@ sweep start                     sequencer's drained,  700 ps     967 ps     of t
                                 through the back, to                        200 ps, because the sweep starts in
                                 the level-16 array                          the cycle the last queued write is
                                                                             performed
+child valid and take between    push engine level's   400 ps     1,267 ps   a child is taken in the cycle its level
+push engine levels              frontier, through the                       offers it, with its header write, so one
+(``child_valid_o``,             header write grant,                         child per cycle and level moves. The offer
+``child_take_i``)               to the next level and                       leaves the frontier's register of the head
+                                back                                        entry's lanes, so no pointer select lies
+                                                                            on the path
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
