@@ -50,13 +50,14 @@ module hf_array
     input  logic         scrub_free_i,
 
     // Level-16 sweep for the default-route scan
-    input  logic                       sw_start_i,
-    input  logic       [  TABLE_W-1:0] sw_tbl_i,
-    output logic                       sw_busy_o,
-    output logic                       sw_valid_o,
-    output hf_rd_rsp_t                 sw_rsp_o,
-    output logic       [ROOT_BITS-1:0] sw_index_o,
-    input  logic                       sw_pop_i,
+    input  logic                        sw_start_i,
+    input  logic        [  TABLE_W-1:0] sw_tbl_i,
+    output logic                        sw_busy_o,
+    output logic                        sw_valid_o,
+    output hf_rd_rsp_t                  sw_rsp_o,
+    output logic        [ROOT_BITS-1:0] sw_index_o,
+    input  logic                        sw_pop_i,
+    output hf_err_rpt_t                 sw_err_o,
 
     output logic        init_done_o,
     output hf_err_rpt_t err_o
@@ -216,7 +217,7 @@ module hf_array
 
   // Every bank walks the table's rows on its own whenever neither the lookup
   // nor the update access uses it, so the pass takes about 2,048 cycles per
-  // table. Only words that hold an inheriting pivot or an error are kept.
+  // table. Only words that hold an inheriting pivot are kept for the planner.
   // The planner starts a sweep only once the write queues have drained, so
   // no queued write can be missed.
   if (SWEEP) begin : g_sweep
@@ -229,32 +230,52 @@ module hf_array
     localparam int unsigned FILL_W = $clog2(FIFO_DEPTH + 1);
     localparam int unsigned FPTR_W = $clog2(FIFO_DEPTH);
 
+    // The scrubber's arbiter serves the sweep's holder within one round of
+    // its holders, so reports leave at least that far apart and none is lost
+    localparam int unsigned REPORT_GAP = NUM_ERR;
+    localparam int unsigned GAP_W = $clog2(REPORT_GAP + 1);
+
     typedef struct packed {
       logic [DATA_W-1:0] data;
-      logic [SYND_W-1:0] syndrome;
-      logic              single;
-      logic              uncorrectable;
       logic [PTR_W-1:0]  ptr;
     } kept_t;
+
+    typedef struct packed {
+      logic                 valid;
+      logic [DATA_W-1:0]    data;
+      logic [ROOT_BITS-1:0] index;
+    } offer_t;
 
     logic                                    active_q;
     logic        [  TABLE_W-1:0]             tbl_q;
     logic        [NUM_BANKS-1:0]             done_q;
+    logic        [NUM_BANKS-1:0]             retry_q;
     logic        [NUM_BANKS-1:0]             stage1_q;
     logic        [NUM_BANKS-1:0]             stage2_q;
     logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr_q;
     logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr1_q;
     logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr2_q;
     logic        [NUM_BANKS-1:0][FILL_W-1:0] cnt_q;
-    logic        [NUM_BANKS-1:0]             keep;
     logic        [NUM_BANKS-1:0]             bank_pop;
-    kept_t                                   kept         [NUM_BANKS];
-    kept_t                                   head         [NUM_BANKS];
+    kept_t                                   kept          [NUM_BANKS];
+    kept_t                                   head          [NUM_BANKS];
+    logic        [NUM_BANKS-1:0]             word_error;
+    logic        [NUM_BANKS-1:0]             uncorrectable;
+    logic        [NUM_BANKS-1:0][SYND_W-1:0] syndrome;
+    logic        [NUM_BANKS-1:0]             rewind;
+    logic                                    report_any;
+    logic        [   BANK_W-1:0]             report_bank;
+    logic                                    report_open;
+    logic                                    report_load;
+    logic        [    GAP_W-1:0]             gap_q;
+    hf_err_rpt_t                             report_q;
     logic                                    any;
     logic        [   BANK_W-1:0]             sel;
-    logic                                    head_err;
-    logic                                    report_load;
-    hf_err_rpt_t                             report_q;
+    logic                                    fill;
+    logic                                    move;
+    offer_t                                  fill_word;
+    offer_t                                  offer_q;
+    offer_t                                  spare_q;
     logic                                    finished;
     logic        [NUM_BANKS-1:0]             unused_banks;
 
@@ -271,10 +292,17 @@ module hf_array
       return word_row(sweep_word(tbl, ptr, bank));
     endfunction
 
+    // Index of a word's first entry within its table
+    function automatic logic [ROOT_BITS-1:0] sweep_index(
+        logic [TABLE_W-1:0] tbl, logic [PTR_W-1:0] ptr, logic [BANK_W-1:0] bank);
+      return ROOT_BITS'((sweep_word(tbl, ptr, bank) & TABLE_WORD_MASK) << LANE_W);
+    endfunction
+
     // Banks
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_bank
       hf_word_t              word;
       logic     [ LANES-1:0] pass_on;
+      logic                  single;
       kept_t                 fifo_q  [FIFO_DEPTH];
       logic     [FPTR_W-1:0] wr_q;
       logic     [FPTR_W-1:0] rd_q;
@@ -282,8 +310,9 @@ module hf_array
 
       // A scrub repair still in flight when the sweep starts would write its
       // word back after a sweep read of it, and the sweep would report the
-      // upset again, so the bank waits for the repair's write.
-      assign sw_req[b] = active_q && !done_q[b] &&
+      // upset again, so the bank waits for the repair's write. A bank that
+      // must read a failing word again waits for the report to be free.
+      assign sw_req[b] = active_q && !done_q[b] && !(retry_q[b] && !report_open) &&
           !(scrub_rmw_o.req && (scrub_rmw_o.bank == BANK_W'(b))) &&
           (32'(cnt_q[b]) + 32'(stage1_q[b]) + 32'(stage2_q[b]) < FIFO_DEPTH);
       assign sw_row[b] = sweep_row(tbl_q, ptr_q[b], BANK_W'(b));
@@ -296,9 +325,9 @@ module hf_array
       ) u_sweep_dec (
           .code_i    (sw_rdata[b]),
           .data_o    (kept[b].data),
-          .syndrome_o(kept[b].syndrome),
-          .single_o  (kept[b].single),
-          .double_o  (kept[b].uncorrectable)
+          .syndrome_o(syndrome[b]),
+          .single_o  (single),
+          .double_o  (uncorrectable[b])
       );
 
       assign kept[b].ptr = ptr2_q[b];
@@ -310,8 +339,9 @@ module hf_array
         end
       end
 
-      assign keep[b] = (pass_on != '0) || kept[b].single || kept[b].uncorrectable;
-      assign push    = stage2_q[b] && keep[b];
+      // An uncorrectable word is reported and skipped
+      assign word_error[b] = stage2_q[b] && (single || uncorrectable[b]);
+      assign push = stage2_q[b] && !rewind[b] && !uncorrectable[b] && (pass_on != '0);
       assign head[b] = fifo_q[rd_q];
 
       always_ff @(posedge clk_i) begin
@@ -341,35 +371,42 @@ module hf_array
 
     // Row walk
     assign finished = active_q && (&done_q) && (stage1_q == '0) && (stage2_q == '0) &&
-        (cnt_q == '0) && !report_q.valid;
+        (cnt_q == '0) && !spare_q.valid && !offer_q.valid && !report_q.valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         active_q <= 1'b0;
         tbl_q    <= '0;
         done_q   <= '0;
+        retry_q  <= '0;
         stage1_q <= '0;
         stage2_q <= '0;
         ptr_q    <= '0;
         ptr1_q   <= '0;
         ptr2_q   <= '0;
       end else begin
-        stage1_q <= sw_gnt;
-        stage2_q <= stage1_q;
+        stage1_q <= sw_gnt & ~rewind;
+        stage2_q <= stage1_q & ~rewind;
         ptr1_q   <= ptr_q;
         ptr2_q   <= ptr1_q;
         if (sw_start_i) begin
           active_q <= 1'b1;
           tbl_q    <= sw_tbl_i;
           done_q   <= unused_banks;
+          retry_q  <= '0;
           ptr_q    <= '0;
         end else begin
           if (finished) begin
             active_q <= 1'b0;
           end
           for (int b = 0; b < NUM_BANKS; b++) begin
-            if (sw_gnt[b]) begin
-              ptr_q[b] <= ptr_q[b] + 1'b1;
+            if (rewind[b]) begin
+              ptr_q[b]   <= ptr2_q[b];
+              done_q[b]  <= 1'b0;
+              retry_q[b] <= 1'b1;
+            end else if (sw_gnt[b]) begin
+              ptr_q[b]   <= ptr_q[b] + 1'b1;
+              retry_q[b] <= 1'b0;
               if (ptr_q[b] == PTR_W'(TABLE_ROWS - 1)) begin
                 done_q[b] <= 1'b1;
               end
@@ -378,6 +415,55 @@ module hf_array
         end
       end
     end
+
+    // A failing word is reported three cycles after its read, like an update
+    // port read, so that the scrubber's write and repair windows place the
+    // read correctly. The lowest failing bank takes a free report. Every
+    // other failing bank drops the words it has read since and reads its
+    // failing word again, so no report waits and none is lost.
+    always_comb begin
+      report_any  = 1'b0;
+      report_bank = '0;
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (word_error[b]) begin
+          report_any  = 1'b1;
+          report_bank = BANK_W'(b);
+        end
+      end
+    end
+
+    assign report_open = (gap_q == '0);
+    assign report_load = report_any && report_open;
+
+    always_comb begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rewind[b] = word_error[b] && !(report_load && (report_bank == BANK_W'(b)));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_q <= '0;
+        gap_q    <= '0;
+      end else begin
+        report_q <= '0;
+        if (report_load) begin
+          report_q.valid    <= 1'b1;
+          report_q.source   <= SRC_PLANNER;
+          report_q.double   <= uncorrectable[report_bank];
+          report_q.array    <= ARRAY;
+          report_q.bank     <= report_bank;
+          report_q.row      <= sweep_row(tbl_q, ptr2_q[report_bank], report_bank);
+          report_q.syndrome <= syndrome[report_bank];
+          gap_q             <= GAP_W'(REPORT_GAP - 1);
+        end else if (gap_q != '0) begin
+          gap_q <= gap_q - 1'b1;
+        end
+      end
+    end
+
+    assign sw_err_o = report_q;
+    assign err_o    = sched_err;
 
     // Kept words, lowest bank first
     always_comb begin
@@ -391,55 +477,59 @@ module hf_array
       end
     end
 
-    // Register the error report of a popped word, off the pop path, and hold
-    // it until a cycle in which the scheduler reports none. No command write
-    // of a level-16 word is performed while the sweep runs, and the sweep
-    // stays busy until the register is empty, so the report still reaches the
-    // scrubber before the first write of its word that follows the read.
-    assign head_err = head[sel].single || head[sel].uncorrectable;
-    assign sw_busy_o = active_q;
-    assign sw_valid_o = any && !(head_err && report_q.valid);
-    assign sw_index_o = ROOT_BITS'((sweep_word(
-        tbl_q, head[sel].ptr, sel
-    ) & TABLE_WORD_MASK) << LANE_W);
-    assign report_load = sw_pop_i && head_err;
+    // Two-entry output stage. The FIFOs refill the stage from its registered
+    // state alone, so the planner's pop, which arrives late in its cycle,
+    // only moves words between the two entries and never reaches a count.
+    assign fill = any && !spare_q.valid;
+    assign move = !offer_q.valid || sw_pop_i;
+    assign fill_word = '{
+            valid: 1'b1,
+            data: head[sel].data,
+            index: sweep_index(tbl_q, head[sel].ptr, sel)
+        };
 
     always_comb begin
-      sw_rsp_o        = '0;
-      sw_rsp_o.data   = WORD_DATA_W'(head[sel].data);
-      sw_rsp_o.single = head[sel].single;
-      sw_rsp_o.double = head[sel].uncorrectable;
-      bank_pop        = '0;
-      bank_pop[sel]   = sw_pop_i;
-      err_o           = sched_err.valid ? sched_err : report_q;
+      bank_pop      = '0;
+      bank_pop[sel] = fill;
     end
 
-    // Sweep error report
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        report_q <= '0;
-      end else if (report_load) begin
-        report_q          <= '0;
-        report_q.valid    <= 1'b1;
-        report_q.source   <= SRC_PLANNER;
-        report_q.double   <= head[sel].uncorrectable;
-        report_q.array    <= ARRAY;
-        report_q.bank     <= sel;
-        report_q.row      <= sweep_row(tbl_q, head[sel].ptr, sel);
-        report_q.syndrome <= head[sel].syndrome;
-      end else if (!sched_err.valid) begin
-        report_q.valid <= 1'b0;
+        offer_q <= '0;
+        spare_q <= '0;
+      end else if (move) begin
+        if (spare_q.valid) begin
+          offer_q <= spare_q;
+        end else begin
+          offer_q <= fill ? fill_word : '0;
+        end
+        spare_q <= '0;
+      end else if (fill) begin
+        spare_q <= fill_word;
       end
     end
+
+    // The error of a kept word was reported at its read
+    always_comb begin
+      sw_rsp_o      = '0;
+      sw_rsp_o.data = WORD_DATA_W'(offer_q.data);
+    end
+
+    assign sw_busy_o  = active_q;
+    assign sw_valid_o = offer_q.valid;
+    assign sw_index_o = offer_q.index;
 
     // Lint counts the reset in disable iff as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     `HF_ASSERT(a_sweep_pop_valid, sw_pop_i |-> sw_valid_o)
     `HF_ASSERT(a_sweep_start_idle, sw_start_i |-> !active_q)
-    `HF_ASSERT(a_sweep_report_free, report_load |-> !report_q.valid)
+    `HF_ASSERT(a_sweep_spare_behind, spare_q.valid |-> offer_q.valid)
+    `HF_ASSERT(a_sweep_report_gap, report_q.valid |-> (gap_q == GAP_W'(REPORT_GAP - 1)))
     `HF_ASSERT(a_sweep_report_busy, report_q.valid |-> active_q)
+    `HF_ASSERT(a_sweep_retry_done, (retry_q & done_q) == '0)
     `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_table_pow2, (1 << TABLE_WORD_BITS) == TABLE_WORDS)
+    `HF_ASSERT_STATIC(a_sweep_gap_fits, REPORT_GAP < (1 << GAP_W))
   end else begin : g_no_sweep
     // Sweep controls are unused outside the level-16 entry array
     logic unused_sweep;
@@ -451,6 +541,7 @@ module hf_array
     assign sw_valid_o   = 1'b0;
     assign sw_rsp_o     = '0;
     assign sw_index_o   = '0;
+    assign sw_err_o     = '0;
     assign err_o        = sched_err;
   end
 

@@ -582,7 +582,8 @@ package hf_pkg;
   localparam int unsigned ERR_CMD_FIFO = ERR_ALLOC + 2 * NUM_HDR_ARRAYS;
   localparam int unsigned ERR_CPL_FIFO = ERR_CMD_FIFO + 1;
   localparam int unsigned ERR_PLANNER = ERR_CMD_FIFO + 2;
-  localparam int unsigned NUM_ERR = ERR_PLANNER + 1;
+  localparam int unsigned ERR_SWEEP = ERR_PLANNER + 1;
+  localparam int unsigned NUM_ERR = ERR_SWEEP + 1;
   localparam int unsigned LOST_W = $clog2(NUM_ERR + 1);
 
   // Cycle at which the result leaves the pipeline

@@ -151,6 +151,7 @@ module hf_top
   logic          [ NUM_SCHED-1:0]       sweep_valid;
   hf_rd_rsp_t                           sweep_rsp       [   NUM_SCHED];
   logic          [ ROOT_BITS-1:0]       sweep_index     [   NUM_SCHED];
+  hf_err_rpt_t                          sweep_err       [   NUM_SCHED];
   logic          [ NUM_SCHED-1:0]       rd_gnt;
   logic          [ NUM_SCHED-1:0]       rd_rsp_valid;
   hf_rd_rsp_t                           rd_rsp          [   NUM_SCHED];
@@ -365,15 +366,19 @@ module hf_top
       .restart_o        (plan_restart)
   );
 
-  // Only the level-16 entry array sweeps
+  // Only the level-16 entry array sweeps, and it reports its failing words
+  // to a holder of its own
   logic unused_sweep;
 
   always_comb begin
     unused_sweep = 1'b0;
     for (int s = 1; s < NUM_SCHED; s++) begin
-      unused_sweep = unused_sweep ^ (^{sweep_busy[s], sweep_valid[s], sweep_rsp[s], sweep_index[s]});
+      unused_sweep = unused_sweep ^ (^{sweep_busy[s], sweep_valid[s], sweep_rsp[s], sweep_index[s],
+                                        sweep_err[s]});
     end
   end
+
+  assign err_rpt[ERR_SWEEP] = sweep_err[0];
 
   assign alloc_pop_valid[0] = 1'b0;
   assign alloc_pop_id[0]    = '0;
@@ -648,6 +653,7 @@ module hf_top
         .sw_rsp_o       (sweep_rsp[l]),
         .sw_index_o     (sweep_index[l]),
         .sw_pop_i       (sweep_pop),
+        .sw_err_o       (sweep_err[l]),
         .clean_i        (clean_acc[l]),
         .clean_gnt_o    (clean_gnt[l]),
         .scrub_i        (scrub_acc[l]),
@@ -695,6 +701,7 @@ module hf_top
         .sw_rsp_o       (sweep_rsp[S]),
         .sw_index_o     (sweep_index[S]),
         .sw_pop_i       (sweep_pop),
+        .sw_err_o       (sweep_err[S]),
         .clean_i        (clean_acc[S]),
         .clean_gnt_o    (clean_gnt[S]),
         .scrub_i        (scrub_acc[S]),
@@ -756,6 +763,7 @@ module hf_top
         .sw_rsp_o       (sweep_rsp[S]),
         .sw_index_o     (sweep_index[S]),
         .sw_pop_i       (sweep_pop),
+        .sw_err_o       (sweep_err[S]),
         .clean_i        (clean_acc[S]),
         .clean_gnt_o    (clean_gnt[S]),
         .scrub_i        (scrub_acc[S]),
