@@ -302,14 +302,22 @@ resolves to. The children of pivots in P's range are rewritten directly. A
 level-16 words for inheriting pivots. In the sweep each of the eight
 level-16 banks walks its 2,048 rows of the table on its own, in every cycle
 that neither a lookup nor the update access takes that bank, corrects each
-word in its own decoder, and keeps only words with an inheriting pivot or an
-error in a four-word FIFO, from which the planner takes one word per cycle.
-The error report of a taken word is registered in the sweep and passed to
-the scrubber in the next cycle in which the scheduler reports none. The
-sweep stays busy until that register is empty, and it offers no further word
-with an error while a report waits. The sweep makes no hazard check per
-word, so it starts only once every queued write has been performed. No
-level-16 entry write can be queued by the /0 change itself.
+word in its own decoder, and keeps only words with an inheriting pivot in a
+four-word FIFO. The FIFOs refill a two-entry output stage from its registered
+state, and the planner takes one word per cycle from the stage's offer
+register, so the planner's pop only moves words within the stage.
+
+A word with an error is reported by the sweep itself, three cycles after its
+read, through a holding register of its own in the scrubber, and an
+uncorrectable word is not kept. The sweep's reports leave at least one round
+of the scrubber's arbiter (48 cycles) apart, so the holding register is always
+free when the next one arrives. When several banks find an error in the same
+cycle, or a bank finds one before the round has passed, the lowest such bank
+reports it. Each other bank discards the words it has read since its failing
+word, and reads that word again once a report can leave. The sweep stays busy
+until its last report has left. It makes no hazard check per word, so it
+starts only once every queued write has been performed. No level-16 entry
+write can be queued by the /0 change itself.
 
 A command commits once it can no longer fail, after validation, the walk, the
 range reads and allocation. A range of more than one word is checked in one
@@ -793,7 +801,10 @@ the check as well as with the queues, and its result is registered, so the
 read is offered to its scheduler one cycle later from a register and a push
 in the added cycle cannot be missed. The sequencer's rule 7 ages take each
 write-queue pop in the cycle it is performed, which the table below lists as
-an exception.
+an exception. The level-16 sweep offers its words (valid, index and data) from
+the offer register of a two-entry output stage, so the sweep's FIFO counts
+and bank select end at that stage and do not reach the planner's back, read
+port or front in the same cycle.
 
 Signals that cannot leave a register on their way to the next unit are
 listed below, with the share of the 1,667 ps cycle that each side may use.
@@ -856,7 +867,9 @@ command take (``cmd_ready``)    planner front to      900 ps     700 ps     a co
                                                                             forms both outcomes of the pop ahead
 command take, sweep pop         planner back to       600 ps     1,000 ps   the back takes the next command in the
                                 planner front and                           cycle the current one ends, and a sweep
-                                level-16 scheduler                          word in the cycle the emitter frees
+                                the level-16 sweep's                        word in the cycle the emitter frees,
+                                output stage                                where the pop only moves words between
+                                                                            the stage's two entries
 write-queue head eligible       sequencer to the      700 ps     900 ps     eligibility is worked out from the
                                 write queues'                               sequencer's counts and ages and the
                                 eligibility                                 queue heads of the same cycle, and
@@ -1027,7 +1040,7 @@ Errors and scrubbing
 Every memory carries SECDED. Lookups correct single-bit errors on the fly and
 report the address. Each reader of a memory has one holding register in the
 scrubber, and a round-robin arbiter passes one held report per cycle to the
-filter, so a report waits at most one round of the readers (47 in the full and
+filter, so a report waits at most one round of the readers (48 in the full and
 reduced configurations). A report that finds its register taken by a report of
 another word or kind is counted as lost. The filter compares each report with
 the pending repairs and the last logged record, logs the rest, and issues a
@@ -1051,12 +1064,9 @@ read came first. Reports of the word that arrive in the two cycles after a
 write are marked stale as well. Lookup and update reads report two or three
 cycles after their read, and no read of the bank takes place in the cycle of
 the write, so this window separates reads before the write from reads after it
-exactly. A level-16 sweep report arrives many cycles after its read, but no
-command write of a level-16 word is performed while the sweep is busy, and the
-sweep stays busy until its last report has left, so every such write that
-follows the read is seen after the report. A clean scrub read is seen four
-cycles after its read, so a report that arrived in the cycle before comes from
-a later read and is left unmarked. A stale lookup or command-read report of a
+exactly. A level-16 sweep report also arrives three cycles after its read. A
+clean scrub read is seen four cycles after its read, so a report that arrived
+in the cycle before comes from a later read and is left unmarked. A stale lookup or command-read report of a
 repaired word is dropped at once. A stale report of a rewritten word is kept,
 because its upset may not have been logged, and it is passed to the filter
 without a repair. A report that is not stale and matches a stale held report
