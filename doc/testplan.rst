@@ -307,6 +307,10 @@ Test                       Checks                                       Cover po
                            modifies of /16 routes, in the lane beside   found, of source 1 or 3, a
                            the route, each in a fresh word, with the    source-3 record in some round,
                            word's bank hammered in another row          ERROR from lookups of both lanes
+``sweep_upsets_together``  Single-bit upsets in two rows of every       One record per upset and
+                           level-16 bank of table 0 that no lookup      ERR_SINGLE of 16 against the
+                           reads, found together by the sweep of a /0   model, ERR_OVFL 0
+                           add
 ``freelist_upset``         Single-bit, then double-bit upset in the     Correction, ECC_ERROR or another
                            level-24 free-list entry that a split pops   chunk, no chunk linked twice
 ``free_chunk_double``      Double-bit upsets in two entry words of the  One double-bit scrubber record

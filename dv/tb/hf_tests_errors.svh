@@ -14,6 +14,7 @@ class hf_tests_errors extends hf_tests;
     case (name)
       "errlog_queued_rewrite": errlog_queued_rewrite();
       "errlog_double_sources": errlog_double_sources();
+      "sweep_upsets_together": sweep_upsets_together();
       default: found = 0;
     endcase
   endtask
@@ -267,6 +268,38 @@ class hf_tests_errors extends hf_tests;
              sources[hf_pkg::SRC_UPDATE]
              ));
     env.check(sources[hf_pkg::SRC_UPDATE] != 0, "no upset was found by a read-modify-write");
+  endtask
+
+  // ===========================================================================
+  // Upsets that the level-16 sweep finds together
+  // ===========================================================================
+
+  // Single-bit upsets in two rows of every level-16 bank of table 0, with
+  // random lookups in table 1 only, so that no lookup reads them. The sweep of
+  // a /0 add finds several in one cycle and the rest within one round of the
+  // scrubber's arbiter, so most must be read again before they can be
+  // reported. Each upset is logged and counted once.
+  task sweep_upsets_together();
+    int unsigned upsets = 0;
+    lookups_on(4'b0010);
+    src.hot.delete();
+    env.bring_up();
+    bfm.wr(hf_regs::SCRUB_RATE, 0);
+    env.setup_next_hops(16, 0);
+    clear_errors();
+    env.cycles(200);
+
+    for (int unsigned row = 200; row < 202; row++) begin
+      for (int unsigned bank = 0; bank < hf_pkg::NUM_BANKS; bank++) begin
+        hf_mem_backdoor_pkg::flip(hf_pkg::ARR_ENT_L16, bank, row, 3 + 5 * bank + row % 2);
+        model.error_logged(hf_pkg::ARR_ENT_L16, bank, row, 0);
+        upsets++;
+      end
+    end
+    expect_status(env.add(0, 0, 0, 1), hf_regs::S_OK, "default route over the upset words");
+    env.wait_idle();
+    env.cycles(300);
+    expect_errlog($sformatf("after a sweep over %0d single-bit upsets", upsets));
   endtask
 
 endclass
