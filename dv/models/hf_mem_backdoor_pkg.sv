@@ -243,6 +243,48 @@ package hf_mem_backdoor_pkg;
   endfunction
 
   // ===========================================================================
+  // Access monitor
+  // ===========================================================================
+
+  // One macro access, stamped with the simulation time of its clock edge
+  typedef struct {
+    longint unsigned at;
+    int unsigned     row;
+    bit              write;
+  } access_t;
+
+  bit watch_on[64][NUM_BANKS];
+  access_t accesses[int unsigned][$];
+
+  // Accesses of one memory are kept from the call with on set until the call
+  // that clears it. Only single-port memories built from macro tiles report.
+  function automatic void watch(hf_array_e array, int unsigned bank, bit on);
+    void'(find(array, bank));
+    watch_on[array][bank] = on;
+    if (!on) accesses.delete(memory_key(array, bank));
+  endfunction
+
+  function automatic void record_access(hf_array_e array, int unsigned bank, int unsigned row,
+                                        bit write, longint unsigned at);
+    access_t access;
+    access.at = at;
+    access.row = row;
+    access.write = write;
+    accesses[memory_key(array, bank)].push_back(access);
+  endfunction
+
+  // Accesses kept since the last call, oldest first, then forgotten
+  function automatic void take_accesses(hf_array_e array, int unsigned bank,
+                                        ref access_t result[$]);
+    int unsigned key;
+    key = memory_key(array, bank);
+    result.delete();
+    if (!accesses.exists(key)) return;
+    result = accesses[key];
+    accesses[key].delete();
+  endfunction
+
+  // ===========================================================================
   // Upsets
   // ===========================================================================
 

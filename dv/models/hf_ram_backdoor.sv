@@ -93,6 +93,19 @@ module hf_ram_backdoor
         endclass
         /* verilator lint_on DECLFILENAME */
 
+        // Accesses of the first column stand for the whole row
+        if (w == 0 && ARRAY <= ARR_BUCKET && BANK < NUM_BANKS) begin : g_monitor
+          always @(posedge g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.clk) begin
+            if (hf_mem_backdoor_pkg::watch_on[ARRAY][BANK] &&
+                g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.ce_in === 1'b1) begin
+              hf_mem_backdoor_pkg::record_access(
+                  ARRAY, BANK,
+                  d * MACRO_DEPTH + int'(g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.addr_in),
+                  g_macro.g_deep[d].g_wide[w].g_family.g_kind.u_macro.u_array.we_in === 1'b1, $time);
+            end
+          end
+        end
+
         storage_c storage;
 
         initial begin
