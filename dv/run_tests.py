@@ -413,7 +413,12 @@ def main():
         name = prefix + job.name
         listed = name in known or job.name in known
         if verdict == "pass":
-            state = "PASS (listed, can be removed)" if name in known else "PASS"
+            if name in known:
+                state = "PASS (listed, can be removed)"
+            elif listed:
+                state = "PASS (listed for every simulator)"
+            else:
+                state = "PASS"
         elif listed:
             state = "KNOWN " + verdict
         else:
