@@ -265,16 +265,18 @@ A hammered queue head lost every  medium   a queue head whose bank the     the t
 idle slot of its bank to a read            last two lookups took goes      ``hammer_*_reads_before_slot``
 of another bank of its array               first in a lookup-free cycle    tests, ``array`` unit test,
 offered just before it, so one             (architecture, Bank scheduler)  scheduler ``hammer`` proof
-write waited for each later                                                (``p_sched_slot``)
-command's read
+write waited for each later                                                (``p_sched_slot``); reads of
+command's read                                                             the head's own bank in
+                                                                           ``hammer_insert24_behind_range``,
+                                                                           which fails (known issues)
 The planner's own report of a     medium   a planner report of a word that ``unit_scrubber`` and
 word that the update port had              lookups read is dropped on      ``unit_scrubber.open``
 already reported could arrive              arrival (interface              (``test_planner_late``)
 after the write window and was             specification, Repeated
 counted twice                              reports)
-A scrub repair in flight when the low      the sweep reads no row of the   none; sweep and scrub tests
-level-16 sweep started could               repair's bank until its write   pass with it (known issues,
-write its word back after a sweep          is performed (architecture,     ``sweep.scrub_in_flight_test``)
+A scrub repair in flight when the low      the sweep reads no row of the   ``sweep_scrub_in_flight``
+level-16 sweep started could               repair's bank until its write
+write its word back after a sweep          is performed (architecture,
 read, and the sweep reported the           Bank scheduler)
 upset again
 ================================= ======== =============================== ===============================

@@ -22,8 +22,9 @@ Component               File                     Job
 Signal bundle           ``hf_dut_if.sv``         Top-level signals, cycle count, edges since
                                                  reset release
 Packet source           ``hf_lookup_src.svh``    One lookup per clock with uniform, targeted,
-                                                 zero-low-bit and bank-hammering keys, and
-                                                 idle-slot patterns
+                                                 zero-low-bit and bank-hammering keys,
+                                                 idle-slot patterns, and one probe key at a
+                                                 chosen edge
 Control CPU             ``hf_cpu_bfm.svh``       Command bursts on the window, register reads
                                                  and writes, completion drain on the interrupt
 Register map            ``hf_tb_regs.svh``,      Every offset, field and code read from the
@@ -32,8 +33,9 @@ Route tables            ``hf_route_gen.svh``     Backbone-like IPv4 and IPv6 pre
                                                  the seed
 Reference model         ``hf_ref_model.svh``     Per-length prefix sets with one version per
                                                  command, next hops, ECMP, statuses, pool use,
-                                                 readback values, interrupt causes, and error
-                                                 records and counts of injected upsets
+                                                 readback values, interrupt causes, error
+                                                 records and counts of injected upsets, and the
+                                                 bank and row of each level-16 word
 Scoreboard              ``hf_scoreboard.svh``    Results against the versions inside each
                                                  lookup's flight window
 Assertions              ``hf_top_sva.sv``        Handshakes, reset, latency and idle slots
@@ -48,6 +50,9 @@ Error log tests         ``hf_tests_errors.svh``  Upsets behind a queued repair, 
 Hammer and train tests  ``hf_tests_hammer.svh``  Idle slots of a hammered bank against reads of
                                                  other banks, trains of queued writes to one
                                                  array
+Bound tests             ``hf_tests_bounds.svh``  A hammered head behind a range's reads, sweep
+                                                 reports and repairs in flight, timed from the
+                                                 memory models' access monitor
 ======================= ======================== ===============================================
 
 Running
@@ -76,7 +81,9 @@ one model per testbench and configuration under
 ``build/dv/verilator/models/`` and runs each test from it in
 ``build/dv/verilator/<name>/``. A failure of Verilator alone is listed as
 ``verilator.<name>``, and a failure listed under the test's own name stands
-in both simulators. A bench listed as ``verilator.<name>`` with a reason that
+in both simulators. A Verilator run that passes while its test is listed
+under its own name is reported as such, because the listing may still hold
+for the other simulator. A bench listed as ``verilator.<name>`` with a reason that
 starts with "not built" is neither built nor run in Verilator. Verilator simulates in two states, with every
 register and memory starting at 0.
 
@@ -321,6 +328,17 @@ Test                       Checks                                       Cover po
                            level-16 bank hammered and ``SCRUB_RATE``    queued behind each after it;
                            1, over 24 level-24 chunks that inherit the  the sweep is not starved by
                            default                                      the scrub
+``sweep_report_bound``     Single-bit upset in a level-16 word that no  Error interrupt within 64
+                           lookup reads, then a /0 modify over 448      cycles of the sweep's read of
+                           inheriting level-24 chunks, with every       the word (``sweep_report_delay``
+                           lookup through the chunks of one header      gives the worst), one record
+                           bank, four rounds                            and one count, word corrected
+``sweep_scrub_in_flight``  Single-bit upset in level-16 word 0 of       Sweep started between the
+                           table 0, found by one probe lookup, and a    repair's read and write in some
+                           /0 modify, moved against the probe each      round, no access of the bank
+                           round from the delays seen until the sweep   in that time, one record and
+                           starts while the repair is in flight         one count per round, word
+                                                                        corrected and read back
 ``random_dense``           Every prefix under one /16, so commands      Restarts of overlapped
                            meet on the same words                       commands
 ``random_dense6``          Every prefix under one IPv6 /32, lengths 33  Header pushes through several
@@ -493,7 +511,11 @@ in the focus table (70% of them /12 to /15, 4% /1 to /5), over the focus or
 elsewhere. Lookups of tables 0 (IPv4) and 1
 (IPv6) run in every cycle but the idle slot, 90% of them under the pivots.
 
-The tests are kept in ``hf_tests_hammer.svh`` and listed below.
+The tests below are kept in ``hf_tests_hammer.svh``, except
+``hammer_insert24_behind_range``, which is kept in ``hf_tests_bounds.svh``.
+That test has no offsets. It sends the insert and the /1 behind it in one
+burst after an idle slot, and logs the reads of the /1's rows that the access
+monitor sees in the hammered bank before the insert's level-16 write.
 
 ===================================== ============================================ ===============================
 Test                                  Commands                                     Checks
@@ -514,6 +536,10 @@ Test                                  Commands                                  
 ``random_write_train``                150 trains of 8 to 32 commands on a random   The same, the focus read back
                                       focus with range changes, a quarter of them  every 16 trains and at the end
                                       followed by an 8-command train on another
+``hammer_insert24_behind_range``      A /24 insert that splits under a /16 leaf in The insert within 1,200 cycles
+                                      the hammered level-16 word, and an add of    (``insert24_behind_range``),
+                                      128.0.0.0/1, whose range holds 1,024 rows of paths read back
+                                      that bank, in one burst
 ===================================== ============================================ ===============================
 
 Coverage
@@ -630,6 +656,10 @@ Measurement                      Test                              Limit        
                                                                                    neighbours to a level-48 word,
                                                                                    uniform IPv4 lookups in another
                                                                                    table
+``insert24_behind_range``        ``hammer_insert24_behind_range``  1,200 cycles    Last beat accepted to ``irq_o``,
+                                                                                   a /24 insert ahead of a /1 add in
+                                                                                   one burst, every lookup in the
+                                                                                   insert's level-16 word
 ================================ ================================= =============== ==================================
 
 The specification sets no limit for a change of a /1 to /15 route and gives

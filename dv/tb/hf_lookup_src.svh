@@ -49,6 +49,12 @@ class hf_lookup_src;
   longint unsigned idle_at;
   longint unsigned last_idle;
 
+  // One lookup of this table and key at this sampling edge, in place of the
+  // drawn one
+  longint unsigned probe_at;
+  bit [1:0] probe_table;
+  bit [127:0] probe_key;
+
   bit [11:0] next_tag;
   int unsigned busy_run;
   int unsigned phase;
@@ -122,6 +128,10 @@ class hf_lookup_src;
         bit [  1:0] table_id;
         bit [127:0] key;
         next_lookup(table_id, key);
+        if (vif.cycle + 1 == probe_at) begin
+          table_id = probe_table;
+          key = probe_key;
+        end
         vif.lookup_valid <= 1;
         vif.lookup_table <= table_id;
         vif.lookup_key   <= key[127-:hf_pkg::KEY_W];

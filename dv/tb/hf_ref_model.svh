@@ -564,6 +564,23 @@ class hf_ref_model;
     return (int_status(completions_waiting) & int_enable) != 0;
   endfunction
 
+  // Bank and row of the level-16 word of a table index: the word's linear
+  // number is the table above the word's index, its low three bits the bank
+  function void place16(int unsigned table_id, bit [15:0] index, output int unsigned bank,
+                        output int unsigned row);
+    bit [15:0] word = {table_id[1:0], index[15:2]};
+    bank = word[2:0];
+    row  = word[15:3];
+  endfunction
+
+  // Last cycle by which a report of a read made in the given cycle must be
+  // logged, counted, dropped or counted as lost
+  localparam longint unsigned REPORT_BOUND = 64;
+
+  function longint unsigned report_deadline(longint unsigned read_cycle);
+    return read_cycle + REPORT_BOUND;
+  endfunction
+
   // One error that the filter passes: counted, and logged while the log has room
   function void error_logged(hf_pkg::hf_array_e array, int unsigned bank, int unsigned row,
                              bit double);

@@ -19,5 +19,6 @@ package hf_tb_pkg;
   `include "hf_tests_progress.svh"
   `include "hf_tests_errors.svh"
   `include "hf_tests_hammer.svh"
+  `include "hf_tests_bounds.svh"
 
 endpackage

@@ -14,6 +14,7 @@ typedef class hf_tests_overlap;
 typedef class hf_tests_progress;
 typedef class hf_tests_errors;
 typedef class hf_tests_hammer;
+typedef class hf_tests_bounds;
 
 class hf_tests;
 
@@ -95,6 +96,7 @@ class hf_tests;
         hf_tests_progress progress;
         hf_tests_errors errors;
         hf_tests_hammer hammer;
+        hf_tests_bounds bounds;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
@@ -109,6 +111,10 @@ class hf_tests;
         if (!found) begin
           hammer = new(env);
           hammer.run_hammer(name, found);
+        end
+        if (!found) begin
+          bounds = new(env);
+          bounds.run_bounds(name, found);
         end
         if (!found) $fatal(1, "unknown test %s", name);
       end
