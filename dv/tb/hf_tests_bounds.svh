@@ -454,7 +454,7 @@ class hf_tests_bounds extends hf_tests;
       env.cycles(300);
       expect_errlog({what, ", after the /0 change"});
     end
-    env.note($sformatf("window %s in round %0d", hit ? "hit" : "never hit", hit_round));
+    if (hit) env.note($sformatf("window hit in round %0d", hit_round));
     env.check(hit, "no round started the sweep between the repair's read and write");
     env.check(word16(bank, row) == original, "upset word not corrected at the end");
     check_path(0, probe, 0);
