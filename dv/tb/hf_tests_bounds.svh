@@ -214,7 +214,7 @@ class hf_tests_bounds extends hf_tests;
     bit used_word[bit [13:0]];
     int unsigned header_bank = 0;
     longint unsigned worst = 0;
-    int unsigned over = 0;
+    string late[$];
     hf_cmd c[$];
     lookups_on();
     src.uniform_pct = 0;
@@ -303,23 +303,26 @@ class hf_tests_bounds extends hf_tests;
                ));
       if (delay > worst) worst = delay;
       if (read_at != 0 && logged_at > model.report_deadline(read_at)) begin
-        over++;
-        env.check(0, $sformatf(
-                  "%s: report logged %0d cycles after the sweep's read, bound %0d",
-                  what,
-                  delay,
-                  model.REPORT_BOUND
-                  ));
+        late.push_back($sformatf(
+                       "%s: report logged %0d cycles after the sweep's read, bound %0d",
+                       what,
+                       delay,
+                       model.REPORT_BOUND
+                       ));
       end
       wait_word(bank, row, original, 20000, what);
       env.cycles(300);
       expect_errlog({what, ", after the /0 change"});
     end
-    env.note($sformatf("%0d of 4 reports later than the bound", over));
-    $display("MEASURE sweep_report_delay %0d cycles", worst);
     src.hot.delete();
     src.key_mode = KEYS_UNIFORM;
     env.check_pools();
+
+    // Late reports are failed only here, because Verilator stops at the first
+    // failed check and every round should give its figure
+    env.note($sformatf("%0d of 4 reports later than the bound", late.size()));
+    $display("MEASURE sweep_report_delay %0d cycles", worst);
+    foreach (late[i]) env.check(0, late[i]);
   endtask
 
   // ===========================================================================
