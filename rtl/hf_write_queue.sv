@@ -50,6 +50,7 @@ module hf_write_queue
   logic      [ PTR_W-1:0] wr_ptr_d;
   logic      [FILL_W-1:0] count_q;
   logic      [FILL_W-1:0] count_d;
+  logic      [FILL_W-1:0] count_stay;
 
   logic      [ DEPTH-1:0] occupied_q;
   logic      [ DEPTH-1:0] occupied_d;
@@ -104,7 +105,8 @@ module hf_write_queue
       wr_ptr_d   = tail_ptr + 1'b1;
       occupied_d = occupied_d | tail_slot;
     end
-    count_d = kept_count + FILL_W'(do_push) - FILL_W'(pop_i);
+    count_stay = kept_count + FILL_W'(do_push);
+    count_d    = pop_i ? (count_stay - 1'b1) : count_stay;
   end
 
   // Each slot's occupancy is held in a flop of its own rather than decoded
@@ -197,7 +199,8 @@ module hf_write_queue
 
   // All of them leave the queue from flops. The full and valid flags are the
   // count's own compares moved ahead of the register, so they are exact in
-  // every cycle.
+  // every cycle. The pop is the scheduler's late grant, so each flag is
+  // formed for both outcomes and the pop drives only the final select.
   logic full_q;
   logic valid_q;
   logic eligible_q;
@@ -230,6 +233,21 @@ module hf_write_queue
       (!kept[next_ptr] || push_same_next);
   assign next_same_hold = kept[next_ptr] ? next_same_head : (!kept[rd_ptr_q] || push_same_head);
 
+  // Flags after the cycle, without and with a pop
+  logic [1:0] full_d;
+  logic [1:0] valid_d;
+  logic [1:0] eligible_d;
+  logic [1:0] next_valid_d;
+
+  assign full_d[0]       = (count_stay == FILL_W'(DEPTH));
+  assign full_d[1]       = (count_stay == FILL_W'(DEPTH + 1));
+  assign valid_d[0]      = (count_stay != '0);
+  assign valid_d[1]      = (count_stay > FILL_W'(1));
+  assign eligible_d[0]   = eligible_i && valid_d[0];
+  assign eligible_d[1]   = eligible_i && head_same && valid_d[1];
+  assign next_valid_d[0] = (count_stay > FILL_W'(1)) && next_same_hold;
+  assign next_valid_d[1] = (count_stay > FILL_W'(2)) && next_same_pop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q       <= 1'b0;
@@ -237,10 +255,10 @@ module hf_write_queue
       eligible_q   <= 1'b0;
       next_valid_q <= 1'b0;
     end else begin
-      full_q       <= (count_d == FILL_W'(DEPTH));
-      valid_q      <= (count_d != '0);
-      eligible_q   <= eligible_i && (!pop_i || head_same) && (count_d != '0);
-      next_valid_q <= (count_d > FILL_W'(1)) && (pop_i ? next_same_pop : next_same_hold);
+      full_q       <= full_d[pop_i];
+      valid_q      <= valid_d[pop_i];
+      eligible_q   <= eligible_d[pop_i];
+      next_valid_q <= next_valid_d[pop_i];
     end
   end
 
