@@ -428,6 +428,25 @@ module hf_bank_sched
   assign op_next_full = (LANES == 1) || (&op_next_i.lanes);
   assign rmw_ends = scrub_clean;
 
+  // A head that loses a cycle in which its bank is free to a planner read
+  // ranks above planner reads until it is performed. Without this, reads of
+  // a later command in the head's own bank would take every idle slot of a
+  // hammered bank for as long as the planner offers them. The age is taken
+  // from the register alone, so the lookup bank stays off the candidates and
+  // the head can lose one more slot in the cycle after.
+  logic head_aged_q;
+  logic head_bank_free;
+
+  assign head_bank_free = !(lk_req_i && (lk_bank_i == op_i.bank));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_aged_q <= 1'b0;
+    end else begin
+      head_aged_q <= op_mine && !op_done_o && (head_aged_q || (rd_gnt_o && head_bank_free));
+    end
+  end
+
   // The level-16 sweep reads a bank only in cycles that no update access
   // takes. In a hammered bank the scrub walk would take every idle slot and
   // the sweep would never end, so the scrub waits while the sweep runs.
@@ -522,6 +541,8 @@ module hf_bank_sched
     logic                             op_at_rmw;
     logic                             clean_at_rmw;
     logic [REQ_CODES-1:0]             avail;
+    logic [  NUM_REQ-1:0]             first_avail;
+    logic                             head_aged;
     logic [REQ_CODES-1:0][BANK_W-1:0] bank;
     logic [   BANK_W-1:0]             first_bank;
     logic                             first_spec;
@@ -595,6 +616,13 @@ module hf_bank_sched
         avail[REQ_SCRUB] = 1'b0;
       end
 
+      // An aged head passes the read for the first pick only
+      head_aged   = op_mine && !hyp_op_next[h] && head_aged_q;
+      first_avail = avail[NUM_REQ-1:0];
+      if (head_aged && avail[REQ_OP]) begin
+        first_avail[REQ_READ] = 1'b0;
+      end
+
       // First: highest priority. Second: highest priority in another bank,
       // or in any bank behind a speculative read. Both are one-hot picks, so
       // no request table is read by index. The first pick is left out of the
@@ -604,8 +632,8 @@ module hf_bank_sched
       first_bank = '0;
       ahead = '0;
       for (int r = 0; r < NUM_REQ; r++) begin
-        hyp_pick[h][0][r] = avail[r] && (ahead == '0);
-        ahead[r] = avail[r];
+        hyp_pick[h][0][r] = first_avail[r] && (ahead == '0);
+        ahead[r] = first_avail[r];
         if (hyp_pick[h][0][r]) begin
           first_bank = bank[r];
         end

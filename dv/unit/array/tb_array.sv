@@ -1331,17 +1331,24 @@ module tb_array;
 
   // With the entry array's bank hammered and a stream of reads of that
   // array in other banks, a head in the hammered bank takes the bank's
-  // next idle slot
-  task automatic idle_slot_case(ref int unsigned seq);
-    localparam int unsigned READS = 800;
-    hf_rd_req_t  stream  [$];
+  // next idle slot. With the reads in the hammered bank, the head loses at
+  // most one idle slot to them and takes the next.
+  task automatic idle_slot_case(ref int unsigned seq, input bit same_bank);
+    int unsigned reads;
+    int unsigned slots;
+    hf_rd_req_t  stream        [$];
     hf_wq_op_t   op;
     int unsigned id;
     longint      eligible_time;
-    for (int unsigned i = 0; i < READS; i++) begin
+    string       where;
+    reads = same_bank ? 64 : 800;
+    slots = same_bank ? 2 : 1;
+    where = same_bank ? "in its own bank" : "in other banks";
+    for (int unsigned i = 0; i < reads; i++) begin
       hf_rd_req_t req;
       req.array = ENT;
-      req.bank  = BANK_W'((HAMMER_BANK + 1 + i % (NUM_BANKS - 1)) % NUM_BANKS);
+      req.bank  = same_bank ? BANK_W'(HAMMER_BANK) :
+          BANK_W'((HAMMER_BANK + 1 + i % (NUM_BANKS - 1)) % NUM_BANKS);
       req.row   = ROW_W'($urandom_range(ENT_ROWS - 1));
       stream.push_back(req);
     end
@@ -1377,12 +1384,12 @@ module tb_array;
     join
     lookup_mode = 0;
     wait_quiet();
-    $display("tb_array: head in the hammered bank waited %0d cycles beside a read stream",
-             ops[id].perf_time - eligible_time);
+    $display("tb_array: head in the hammered bank waited %0d cycles beside a read stream %s",
+             ops[id].perf_time - eligible_time, where);
     expect_true(ops[id].op.bank == BANK_W'(HAMMER_BANK) &&
-                    ops[id].perf_time - eligible_time <= 128 + 8, $sformatf(
-                "head in the hammered bank waited %0d cycles beside a read stream",
-                ops[id].perf_time - eligible_time));
+                    ops[id].perf_time - eligible_time <= 128 * slots + 8, $sformatf(
+                "head in the hammered bank waited %0d cycles beside a read stream %s",
+                ops[id].perf_time - eligible_time, where));
   endtask
 
   // ===========================================================================
@@ -1621,7 +1628,8 @@ module tb_array;
     read_stream_cases(seq);
 
     back_to_back_case(seq);
-    idle_slot_case(seq);
+    idle_slot_case(seq, 1'b0);
+    idle_slot_case(seq, 1'b1);
 
     // Error correction cases
     lookup_mode = 1;
