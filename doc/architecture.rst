@@ -893,6 +893,11 @@ sweep start                     sequencer's drained,  700 ps     967 ps     of t
                                 through the back, to                        200 ps, because the sweep starts in
                                 the level-16 array                          the cycle the last queued write is
                                                                             performed
+write-queue pop into the        bank scheduler to     1,000 ps   600 ps     the flags are registered for the next
+queue's own flags (``pop_i``    write queues                                cycle's push and candidates, so the queue
+to ``full_o``, head valid,                                                  forms each one for both outcomes of the
+eligible and next valid)                                                    pop from its count without the pop, and
+                                                                            the pop drives only the final select
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -902,7 +907,9 @@ Each array has one scheduler and one update access per cycle, which never
 uses the bank of the lookup in that cycle. The update access goes, in order
 of priority, to the initialization sweep, the write half of a
 read-modify-write, a planner read, the oldest eligible queued operation, a
-cleaning write and a scrub read. A partial entry word is written by
+cleaning write and a scrub read. A queued operation that has lost an idle
+slot of its bank to a planner read ranks above planner reads (see the rules
+for hammering below). A partial entry word is written by
 read-modify-write, one in flight per array, with later writes to that word
 held. A read-modify-write that meets an uncorrectable word writes it back
 still failing and reports it, so lookups keep returning ERROR. The level-16
@@ -969,10 +976,30 @@ turn                                 per array
 ==================================== ========================= ==========
 
 Under hammering a bank is free of lookups in one cycle in 128, and every
-access to it waits for that idle slot. The first candidate is granted
-whenever its bank is free, with one exception. When the second candidate is
-the queue head in a bank other than the first candidate's, and the lookups
-of the two previous cycles both took the head's bank, the head is granted if
+access to it waits for that idle slot. Two rules keep a queue head from
+losing these slots to other requests without end.
+
+The first rule ages the head. When a planner read of the array is granted
+in a cycle in which the bank of an eligible head of the array is free of
+lookups, the head has lost an idle slot, and it ranks above planner reads
+until it is performed. A read then takes a cycle only where the head cannot
+(its bank taken by a lookup, or its word held by a read-modify-write). The
+age is kept in one register, set from the grant and the lookup bank, and
+the candidates take it from that register alone, so the lookup bank stays
+off their path. The candidates for the cycle after the lost slot were
+chosen before the age was set, so a head whose bank is free in two
+consecutive cycles can lose both, and no head loses more than two idle slots
+of its bank to reads. Under hammering the idle slots of a bank are far apart
+and the head loses one. Without the rule a younger command's range read of
+about a thousand rows of a hammered bank would take each of those idle slots
+ahead of an older command's head in that bank. A new head starts without the
+age.
+
+The second rule lets the head pass the first candidate. The first
+candidate is granted whenever its bank is free, with one exception. When
+the second candidate is the queue head in a bank other than the first
+candidate's, and the lookups of the two previous cycles both took the
+head's bank, the head is granted if
 its bank is now free, and the first candidate keeps its place for the next
 cycle. Without this rule a request whose bank is free in every cycle (a
 planner read in another bank) would take each idle slot of the head's bank
@@ -980,9 +1007,15 @@ in turn. Two lookups are required rather than one, because under uniformly
 random lookups a rule on the last lookup alone holds back a planner read in
 one cycle of eight, which made IPv6 /48 modifies in key order 3% slower. The
 rule compares the candidates with registered lookup banks, so it adds one
-gate to the grant path. In the array unit bench a head in the hammered bank, beside a stream
-of reads of its array in the other banks, must be performed within 136
-cycles, and is performed at the first idle slot.
+gate to the grant path.
+
+The array unit bench checks both rules with the lookups of the entry array
+on one bank and an idle slot in every 128 cycles. A head in that bank,
+beside a stream of reads of its array in the other banks, must be performed
+within 136 cycles, and is performed at the first idle slot (93 cycles).
+Beside a stream of 64 reads of its own bank it must be performed within 264
+cycles, and is performed at the second idle slot (178 cycles). Before the
+first rule it waited for all 64 reads (8,177 cycles).
 
 The update path makes progress only if no access that a command waits on
 can lose the idle slot of its bank without end to a requester that asks
@@ -1020,6 +1053,11 @@ longer, because a /0 change reads the 2,048 rows of its table in the hammered
 level-16 bank one per idle slot, and a rewrite of a short prefix reads its
 whole range before its first write. The sweep sets the longer bound of
 2,048 × 128 + 1,024 = 263,168 cycles.
+
+A queue head in a hammered bank is performed by the fifth idle slot of its
+wait: a scrub read chosen before the head and its write-back, one planner
+read, then the read and the write of the head's own read-modify-write.
+Five slots take 640 cycles.
 
 Errors and scrubbing
 ====================
