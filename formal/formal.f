@@ -32,6 +32,8 @@ hf_ag_planner_write_formal.sv
 hf_ag_planner_write_formal_tb.sv
 hf_ag_sched_formal.sv
 hf_ag_sched_formal_tb.sv
+hf_ag_progress_formal.sv
+hf_ag_progress_formal_tb.sv
 hf_ag_mem_formal.sv
 hf_ag_mem_formal_tb.sv
 hf_cpl_fifo_formal.sv

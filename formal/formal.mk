@@ -54,7 +54,8 @@ FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
 # Contracts of the bank scheduler, the banked RAM and the completion FIFO,
 # which the block invariants take as given
 FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.starve \
-                        hf_ag_sched.idle     hf_ag_sched.hammer    hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
+                        hf_ag_sched.idle     hf_ag_sched.reads     hf_ag_sched.hammer \
+                        hf_cpl_fifo.order    hf_ag_mem.lookup_reg \
                         hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head \
                         hf_cpl_fifo.order8
 FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
@@ -86,7 +87,8 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_ag_walk_formal_tb hf_ag_snapshot_formal_tb hf_ag_secded_formal_tb \
                hf_ag_bank_formal_tb \
                hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb \
-               hf_ag_sched_formal_tb hf_ag_mem_formal_tb hf_cpl_fifo_formal_tb
+               hf_ag_sched_formal_tb hf_ag_progress_formal_tb hf_ag_mem_formal_tb \
+               hf_cpl_fifo_formal_tb
 FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
                hf_ag_planner_write_formal_tb
 

@@ -2,15 +2,15 @@
 // hf_ag_progress_formal.sv : update progress of a scheduler and its queue
 // =============================================================================
 
+`include "hf_assert.svh"
+
 module hf_ag_progress_formal
   import hf_pkg::*;
 #(
     // Lookup-free cycles of one wait by the last of which an access is made
     parameter int unsigned ACCESS_BOUND = 7,
-    // Lookup-free cycles by the last of which a waiting head is performed,
-    // and the new planner reads of this array allowed during one wait
-    parameter int unsigned HEAD_BOUND   = 13,
-    parameter int unsigned READ_BUDGET  = 1
+    // Lookup-free cycles by the last of which a waiting head is performed
+    parameter int unsigned HEAD_BOUND   = 14
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,7 +46,6 @@ module hf_ag_progress_formal
   localparam int unsigned ROWS = 2;
   localparam int unsigned ACCESS_W = $clog2(ACCESS_BOUND + 1);
   localparam int unsigned HEAD_W = $clog2(HEAD_BOUND + 1);
-  localparam int unsigned BUDGET_W = $clog2(READ_BUDGET + 2);
 
   // ===========================================================================
   // Units
@@ -183,7 +182,6 @@ module hf_ag_progress_formal
   hf_bank_acc_t                scrub_q;
   logic         [ACCESS_W-1:0] access_idle_q;
   logic         [  HEAD_W-1:0] head_idle_q;
-  logic         [BUDGET_W-1:0] reads_q;
 
   assign read_mine = rd_valid_i && (rd_req_i.array == ARRAY);
   assign head_mine = head_valid && head_eligible && (head.array == ARRAY);
@@ -214,7 +212,6 @@ module hf_ag_progress_formal
       scrub_q          <= '0;
       access_idle_q    <= '0;
       head_idle_q      <= '0;
-      reads_q          <= '0;
     end else begin
       if (push_i && (push_op_i.seq != open_seq_q)) begin
         open_seq_q       <= push_op_i.seq;
@@ -249,12 +246,6 @@ module hf_ag_progress_formal
         head_idle_q <= '0;
       end else if (!lk_req_i && (head_idle_q != '1)) begin
         head_idle_q <= head_idle_q + 1'b1;
-      end
-
-      if (!waiting) begin
-        reads_q <= '0;
-      end else if (rd_gnt && (reads_q != '1)) begin
-        reads_q <= reads_q + 1'b1;
       end
     end
   end
@@ -296,12 +287,6 @@ module hf_ag_progress_formal
       (32'(rd_req_i.row) < ROWS) && (32'(rd_next_req_i.row) < ROWS) &&
       (32'(clean_i.row) < ROWS) && (32'(scrub_i.row) < ROWS);
 
-  // Head run only: the planner's reads of this array granted during one wait
-  // stay within the budget
-  logic budget_ok;
-
-  assign budget_ok = !(waiting && rd_gnt && (32'(reads_q) >= READ_BUDGET));
-
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -312,8 +297,8 @@ module hf_ag_progress_formal
 
   assign access_ok = !(stalled && !lk_req_i && (32'(access_idle_q) >= ACCESS_BOUND - 1));
 
-  // With the read budget, the head itself is performed at the latest in its
-  // HEAD_BOUND-th cycle without a lookup
+  // The head itself is performed at the latest in its HEAD_BOUND-th cycle
+  // without a lookup, whatever the planner reads
   logic head_ok;
 
   assign head_ok = !(waiting && !lk_req_i && (32'(head_idle_q) >= HEAD_BOUND - 1));
@@ -330,9 +315,6 @@ module hf_ag_progress_formal
     if (rst_ni) begin
       assume (queue_ok);
       assume (port_ok);
-`ifdef HF_PROGRESS_HEAD
-      a_read_budget : assume (budget_ok);
-`endif
     end
   end
 
@@ -347,6 +329,20 @@ module hf_ag_progress_formal
 `endif
     end
   end
+`endif
+
+  // ===========================================================================
+  // Simulation properties
+  // ===========================================================================
+
+`ifndef FORMAL
+  a_queue :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
+  a_port :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) port_ok);
+
+  `HF_ASSERT(s_progress_access, access_ok)
+  `HF_ASSERT(s_progress_head, head_ok)
 `endif
 
 endmodule

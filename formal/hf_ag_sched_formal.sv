@@ -10,16 +10,21 @@ module hf_ag_sched_formal
     // Cycles without a lookup that an eligible head may see before it is
     // performed, under any lookup pattern
     parameter int unsigned IDLE_BOUND = 15,
+    // The same with planner reads of the array free while the head waits
+    parameter int unsigned READ_IDLE_BOUND = 16,
     // Idle slots of a hammered bank that an eligible head in that bank may
     // see before it is performed, and the least distance between the slots
-    parameter int unsigned SLOT_BOUND = 4,
-    parameter int unsigned SLOT_GAP   = 8
+    parameter int unsigned SLOT_BOUND = 5,
+    parameter int unsigned SLOT_GAP = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic              lk_req_i,
     input logic [BANK_W-1:0] hammer_bank_i,
+    // Simulation only: the testbench's hammer phase, in which the hammer
+    // rules replace the quiet rule
+    input logic              sim_hammer_i,
     input logic [BANK_W-1:0] lk_bank_i,
 
     input logic                   op_valid_i,
@@ -50,7 +55,7 @@ module hf_ag_sched_formal
 
   localparam hf_array_e ARRAY = ARR_ENT_L16;
   localparam int unsigned ROWS = 2;
-  localparam int unsigned IDLE_W = $clog2(IDLE_BOUND + 2);
+  localparam int unsigned IDLE_W = $clog2(READ_IDLE_BOUND + 2);
   localparam int unsigned SLOT_W = $clog2(SLOT_BOUND + 2);
   localparam int unsigned GAP_W = $clog2(SLOT_GAP + 1);
 
@@ -272,15 +277,12 @@ module hf_ag_sched_formal
   assign scrub_quiet_ok = !head_mine || !scrub_i.req || scrub_held_q;
 
   // The hammer run: every lookup takes one bank, except in idle slots at
-  // least SLOT_GAP cycles apart. Reads of this array may stream in other
-  // banks while a head waits, but no new read of the hammered bank comes.
+  // least SLOT_GAP cycles apart. Reads of this array stream freely, in the
+  // hammered bank as well, while a head waits.
   logic hammer_ok;
 
   assign hammer_ok = (hammer_bank_i == hammer_q) &&
-      (!init_done || !slot || (!lk_req_i && (32'(gap_q) >= SLOT_GAP - 1))) &&
-      (!head_mine || ((!read_mine || read_held_q || (rd_req_i.bank != hammer_bank_i)) &&
-                      !(rd_next_valid_i && (rd_next_req_i.array == ARRAY) &&
-                        (rd_next_req_i.bank == hammer_bank_i))));
+      (!init_done || !slot || (!lk_req_i && (32'(gap_q) >= SLOT_GAP - 1)));
 
   // ===========================================================================
   // Properties
@@ -321,6 +323,12 @@ module hf_ag_sched_formal
 
   assign idle_ok = !waiting || (32'(idle_seen_q) < IDLE_BOUND);
 
+  // With planner reads free as well, the head loses at most two idle cycles
+  // to them before it ranks above reads
+  logic idle_reads_ok;
+
+  assign idle_reads_ok = !waiting || (32'(idle_seen_q) < READ_IDLE_BOUND);
+
   // Under hammering, an eligible head in the hammered bank is performed by
   // the SLOT_BOUND-th idle slot, whatever reads of other banks do
   logic slot_ok;
@@ -341,7 +349,9 @@ module hf_ag_sched_formal
 `ifdef HF_SCHED_HAMMER
       assume (hammer_ok);
 `elsif HF_SCHED_IDLE
+`ifndef HF_SCHED_READS
       assume (read_quiet_ok);
+`endif
 `ifndef HF_SCHED_STARVE
       assume (scrub_quiet_ok);
 `endif
@@ -355,6 +365,9 @@ module hf_ag_sched_formal
 `ifdef HF_SCHED_HAMMER
       p_sched_slot : assert (slot_ok);
       c_sched_slot : cover (waiting && (32'(slot_seen_q) == SLOT_BOUND - 1));
+`elsif HF_SCHED_READS
+      p_sched_idle_reads : assert (idle_reads_ok);
+      c_sched_idle_reads : cover (waiting && (32'(idle_seen_q) == READ_IDLE_BOUND - 1));
 `else
       p_sched_idle : assert (idle_ok);
       c_sched_idle : cover (waiting && (32'(idle_seen_q) == IDLE_BOUND - 1));
@@ -378,12 +391,16 @@ module hf_ag_sched_formal
   a_env :
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_ok);
   a_quiet :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) read_quiet_ok);
+  assume property (@(posedge clk_i) disable iff (!rst_ni || sim_hammer_i) read_quiet_ok);
+  a_hammer :
+  assume property (@(posedge clk_i) disable iff (!rst_ni || !sim_hammer_i) hammer_ok);
 
   `HF_ASSERT(s_sched_done, done_ok)
   `HF_ASSERT(s_sched_read, read_ok)
   `HF_ASSERT(s_sched_other, other_ok)
-  `HF_ASSERT(s_sched_idle, idle_ok)
+  `HF_ASSERT(s_sched_idle, idle_ok, clk_i, rst_ni && !sim_hammer_i)
+  `HF_ASSERT(s_sched_slot, slot_ok, clk_i, rst_ni && sim_hammer_i)
+  `HF_ASSERT(s_sched_idle_reads, idle_reads_ok)
 `endif
 
 endmodule

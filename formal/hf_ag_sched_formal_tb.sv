@@ -43,6 +43,9 @@ module hf_ag_sched_formal_tb;
   logic                           granted = 1'b0;
   logic                           cleaned = 1'b0;
   logic                           scrubbed = 1'b0;
+  logic                           hammer_phase = 1'b0;
+  int unsigned                    slot_done = 0;
+  int unsigned                    slot_reads = 0;
 
   always #5 clk = !clk;
 
@@ -52,6 +55,7 @@ module hf_ag_sched_formal_tb;
       .lk_req_i       (lk_req),
       .lk_bank_i      (lk_bank),
       .hammer_bank_i  (hammer_bank),
+      .sim_hammer_i   (hammer_phase),
       .op_valid_i     (op_valid),
       .op_i           (op),
       .op_eligible_i  (op_eligible),
@@ -86,19 +90,28 @@ module hf_ag_sched_formal_tb;
   // Lookups hammer one bank in phases and leave the idle cycle as late as
   // the pattern allows. A head stays until it is performed, a read until it
   // is granted, after which the port offers its next read. The next read is
-  // held with its head. Scrubs arrive freely.
+  // held with its head. Scrubs arrive freely. In the hammer phase every
+  // lookup takes bank 0, idle slots are at least IDLE_PERIOD cycles apart,
+  // and reads of every bank stream while a head waits.
   task automatic drive();
     logic waiting;
     logic new_read;
     logic next_held;
-    if ($urandom_range(499) == 0) begin
+    logic quiet;
+    quiet = !hammer_phase;
+    if (!hammer_phase && ($urandom_range(499) == 0)) begin
       hammer_bank = BANK_W'($urandom);
     end
     if ($urandom_range(999) == 0) begin
       sweep_busy = !sweep_busy;
     end
-    lk_req   = u_harness.init_done && (busy_run < IDLE_PERIOD - 1) && ($urandom_range(15) != 0);
-    lk_bank  = ($urandom_range(3) == 0) ? BANK_W'($urandom) : hammer_bank;
+    if (hammer_phase) begin
+      lk_req  = u_harness.init_done && ((busy_run < IDLE_PERIOD - 1) || ($urandom_range(3) != 0));
+      lk_bank = hammer_bank;
+    end else begin
+      lk_req  = u_harness.init_done && (busy_run < IDLE_PERIOD - 1) && ($urandom_range(15) != 0);
+      lk_bank = ($urandom_range(3) == 0) ? BANK_W'($urandom) : hammer_bank;
+    end
     busy_run = lk_req ? busy_run + 1 : 0;
     // A head of another array leaves through that array's scheduler
     if (op_valid && op_eligible && (op.array != ARR_ENT_L16) && ($urandom_range(3) == 0)) begin
@@ -110,15 +123,15 @@ module hf_ag_sched_formal_tb;
       op_next_valid = 1'b0;
     end else if (!op_valid || popped) begin
       op_next_valid = 1'b0;
-      op_valid    = u_harness.init_done && ($urandom_range(3) == 0);
-      op          = '0;
-      op.array    = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
-      op.bank     = ($urandom_range(1) == 0) ? hammer_bank : BANK_W'($urandom);
-      op.row      = ROW_W'($urandom_range(1));
-      op.lanes    = ($urandom_range(1) == 0) ? '1 : LANES'($urandom);
-      op.data     = WORD_DATA_W'({$urandom, $urandom, $urandom});
-      op_code     = WORD_W'({$urandom, $urandom, $urandom, $urandom});
-      op_eligible = 1'b0;
+      op_valid      = u_harness.init_done && ($urandom_range(3) == 0);
+      op            = '0;
+      op.array      = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
+      op.bank       = ($urandom_range(1) == 0) ? hammer_bank : BANK_W'($urandom);
+      op.row        = ROW_W'($urandom_range(1));
+      op.lanes      = ($urandom_range(1) == 0) ? '1 : LANES'($urandom);
+      op.data       = WORD_DATA_W'({$urandom, $urandom, $urandom});
+      op_code       = WORD_W'({$urandom, $urandom, $urandom, $urandom});
+      op_eligible   = 1'b0;
     end
     waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
 
@@ -142,7 +155,7 @@ module hf_ag_sched_formal_tb;
       rd_valid = rd_next_valid;
       rd_req   = rd_next_req;
     end else if (!rd_valid) begin
-      rd_valid = u_harness.init_done && !waiting && ($urandom_range(5) == 0);
+      rd_valid = u_harness.init_done && !(quiet && waiting) && ($urandom_range(5) == 0);
       rd_req   = random_read();
     end
     new_read  = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
@@ -162,22 +175,22 @@ module hf_ag_sched_formal_tb;
     // of this array, which would otherwise break the quiet rule
     if (op_valid && !op_eligible) begin
       op_eligible = ($urandom_range(3) == 0) &&
-          ((op.array != ARR_ENT_L16) ||
+          ((op.array != ARR_ENT_L16) || !quiet ||
            !(new_read || (next_held && (rd_next_req.array == ARR_ENT_L16))));
     end
     waiting = op_valid && op_eligible && (op.array == ARR_ENT_L16);
     if (!next_held) begin
       rd_next_req = random_read();
       rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
-          (!waiting || (rd_next_req.array != ARR_ENT_L16));
+          (!(quiet && waiting) || (rd_next_req.array != ARR_ENT_L16));
     end
     up_data   = WORD_DATA_W'({$urandom, $urandom, $urandom});
     up_single = ($urandom_range(15) == 0);
     up_double = !up_single && ($urandom_range(31) == 0);
   endtask
 
-  initial begin
-    rst_n         = 1'b0;
+  // Inputs at reset
+  task automatic idle_inputs();
     op_valid      = 1'b0;
     op_eligible   = 1'b0;
     rd_valid      = 1'b0;
@@ -198,34 +211,55 @@ module hf_ag_sched_formal_tb;
     up_single     = 1'b0;
     up_double     = 1'b0;
     sweep_busy    = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    // Grants are taken mid-cycle, and the next requests are driven just
-    // after the edge
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
-      popped   = u_harness.op_done;
-      granted  = u_harness.rd_gnt;
-      cleaned  = u_harness.clean_gnt;
-      scrubbed = u_harness.scrub_gnt;
-      done += int'(rst_n && popped);
-      partial += int'(rst_n && popped && !(&op.lanes));
-      reads += int'(rst_n && granted);
-      back_to_back += int'(rst_n && popped && popped_last);
-      popped_last = popped;
-      if (u_harness.waiting) begin
-        wait_run++;
-        longest = (wait_run > longest) ? wait_run : longest;
-      end else begin
-        wait_run = 0;
+    busy_run      = 0;
+    popped        = 1'b0;
+    granted       = 1'b0;
+    cleaned       = 1'b0;
+    scrubbed      = 1'b0;
+  endtask
+
+  // The free phase, then the hammer phase from a new reset
+  initial begin
+    for (int phase = 0; phase < 2; phase++) begin
+      rst_n = 1'b0;
+      idle_inputs();
+      hammer_phase = (phase == 1);
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      // Grants are taken mid-cycle, and the next requests are driven just
+      // after the edge
+      for (int cycle = 0; cycle < CYCLES; cycle++) begin
+        @(negedge clk);
+        popped   = u_harness.op_done;
+        granted  = u_harness.rd_gnt;
+        cleaned  = u_harness.clean_gnt;
+        scrubbed = u_harness.scrub_gnt;
+        done += int'(rst_n && popped);
+        partial += int'(rst_n && popped && !(&op.lanes));
+        reads += int'(rst_n && granted);
+        back_to_back += int'(rst_n && popped && popped_last);
+        slot_done += int'(hammer_phase && popped && (op.bank == hammer_bank));
+        slot_reads += int'(hammer_phase && granted && u_harness.waiting &&
+                           (op.bank == hammer_bank) && (rd_req.bank == hammer_bank));
+        popped_last = popped;
+        if (u_harness.waiting) begin
+          wait_run++;
+          longest = (wait_run > longest) ? wait_run : longest;
+        end else begin
+          wait_run = 0;
+        end
+        @(posedge clk);
+        #1;
+        drive();
       end
-      @(posedge clk);
-      #1;
-      drive();
     end
-    $display("scheduler harness: %0d heads performed (%0d partial, %0d right after another), %0d reads, longest wait %0d",
-             done, partial, back_to_back, reads, longest);
-    if (partial == 0 || reads == 0 || back_to_back == 0) begin
+    $display(
+        "scheduler harness: %0d heads performed (%0d partial, %0d right after another), %0d reads, longest wait %0d",
+        done, partial, back_to_back, reads, longest);
+    $display(
+        "scheduler harness, hammer phase: %0d heads performed in the hammered bank, %0d reads of that bank granted while one waited",
+        slot_done, slot_reads);
+    if (partial == 0 || reads == 0 || back_to_back == 0 || slot_done == 0 || slot_reads == 0) begin
       $error("stimulus missed a case");
     end
     $finish;
