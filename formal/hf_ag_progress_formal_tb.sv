@@ -75,6 +75,8 @@ module hf_ag_progress_formal_tb;
       .merge_code_i   (WORD_W'(up_data))
   );
 
+  `include "hf_ag_sched_stimulus.svh"
+
   function automatic hf_rd_req_t random_read();
     hf_rd_req_t req;
     req.array = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARRAY;
@@ -176,22 +178,11 @@ module hf_ag_progress_formal_tb;
       rd_next_req   = random_read();
       rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0);
     end
-    if (!clean.req || cleaned) begin
-      clean.req  = u_harness.init_done && ($urandom_range(7) == 0);
-      clean.bank = BANK_W'($urandom);
-      clean.row  = ROW_W'($urandom_range(1));
-    end
-    if (!scrub.req || scrubbed) begin
-      scrub.req  = u_harness.init_done && ($urandom_range(3) == 0);
-      scrub.bank = BANK_W'($urandom);
-      scrub.row  = ROW_W'($urandom_range(1));
-    end
+    drive_clean_scrub();
     if ($urandom_range(999) == 0) begin
       sweep_busy = !sweep_busy;
     end
-    up_data   = WORD_DATA_W'({$urandom, $urandom, $urandom});
-    up_single = ($urandom_range(15) == 0);
-    up_double = !up_single && ($urandom_range(31) == 0);
+    drive_read_data();
   endtask
 
   initial begin

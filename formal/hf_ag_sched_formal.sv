@@ -10,12 +10,10 @@ module hf_ag_sched_formal
     // Cycles without a lookup that an eligible head may see before it is
     // performed, under any lookup pattern
     parameter int unsigned IDLE_BOUND = 15,
-    // The same with planner reads of the array free while the head waits
-    parameter int unsigned READ_IDLE_BOUND = 16,
     // Idle slots of a hammered bank that an eligible head in that bank may
     // see before it is performed, and the least distance between the slots
     parameter int unsigned SLOT_BOUND = 5,
-    parameter int unsigned SLOT_GAP = 8
+    parameter int unsigned SLOT_GAP   = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,7 +53,7 @@ module hf_ag_sched_formal
 
   localparam hf_array_e ARRAY = ARR_ENT_L16;
   localparam int unsigned ROWS = 2;
-  localparam int unsigned IDLE_W = $clog2(READ_IDLE_BOUND + 2);
+  localparam int unsigned IDLE_W = $clog2(IDLE_BOUND + 2);
   localparam int unsigned SLOT_W = $clog2(SLOT_BOUND + 2);
   localparam int unsigned GAP_W = $clog2(SLOT_GAP + 1);
 
@@ -323,12 +321,6 @@ module hf_ag_sched_formal
 
   assign idle_ok = !waiting || (32'(idle_seen_q) < IDLE_BOUND);
 
-  // With planner reads free as well, the head loses at most two idle cycles
-  // to them before it ranks above reads
-  logic idle_reads_ok;
-
-  assign idle_reads_ok = !waiting || (32'(idle_seen_q) < READ_IDLE_BOUND);
-
   // Under hammering, an eligible head in the hammered bank is performed by
   // the SLOT_BOUND-th idle slot, whatever reads of other banks do
   logic slot_ok;
@@ -366,8 +358,8 @@ module hf_ag_sched_formal
       p_sched_slot : assert (slot_ok);
       c_sched_slot : cover (waiting && (32'(slot_seen_q) == SLOT_BOUND - 1));
 `elsif HF_SCHED_READS
-      p_sched_idle_reads : assert (idle_reads_ok);
-      c_sched_idle_reads : cover (waiting && (32'(idle_seen_q) == READ_IDLE_BOUND - 1));
+      p_sched_idle_reads : assert (idle_ok);
+      c_sched_idle_reads : cover (waiting && (32'(idle_seen_q) == IDLE_BOUND - 1));
 `else
       p_sched_idle : assert (idle_ok);
       c_sched_idle : cover (waiting && (32'(idle_seen_q) == IDLE_BOUND - 1));
@@ -398,9 +390,8 @@ module hf_ag_sched_formal
   `HF_ASSERT(s_sched_done, done_ok)
   `HF_ASSERT(s_sched_read, read_ok)
   `HF_ASSERT(s_sched_other, other_ok)
-  `HF_ASSERT(s_sched_idle, idle_ok, clk_i, rst_ni && !sim_hammer_i)
+  `HF_ASSERT(s_sched_idle, idle_ok)
   `HF_ASSERT(s_sched_slot, slot_ok, clk_i, rst_ni && sim_hammer_i)
-  `HF_ASSERT(s_sched_idle_reads, idle_reads_ok)
 `endif
 
 endmodule

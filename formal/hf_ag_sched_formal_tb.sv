@@ -79,6 +79,8 @@ module hf_ag_sched_formal_tb;
       .merge_code_i   (WORD_W'(up_data))
   );
 
+  `include "hf_ag_sched_stimulus.svh"
+
   function automatic hf_rd_req_t random_read();
     hf_rd_req_t req;
     req.array = ($urandom_range(3) == 0) ? ARR_ENT_L24 : ARR_ENT_L16;
@@ -160,16 +162,7 @@ module hf_ag_sched_formal_tb;
     end
     new_read  = rd_valid && (rd_req.array == ARR_ENT_L16) && !u_harness.read_held_q;
     next_held = rd_valid && rd_next_valid && !granted;
-    if (!clean.req || cleaned) begin
-      clean.req  = u_harness.init_done && ($urandom_range(7) == 0);
-      clean.bank = BANK_W'($urandom);
-      clean.row  = ROW_W'($urandom_range(1));
-    end
-    if (!scrub.req || scrubbed) begin
-      scrub.req  = u_harness.init_done && ($urandom_range(3) == 0);
-      scrub.bank = BANK_W'($urandom);
-      scrub.row  = ROW_W'($urandom_range(1));
-    end
+    drive_clean_scrub();
 
     // A head becomes eligible only in a cycle without a new or held next read
     // of this array, which would otherwise break the quiet rule
@@ -184,9 +177,7 @@ module hf_ag_sched_formal_tb;
       rd_next_valid = u_harness.init_done && ($urandom_range(1) == 0) &&
           (!(quiet && waiting) || (rd_next_req.array != ARR_ENT_L16));
     end
-    up_data   = WORD_DATA_W'({$urandom, $urandom, $urandom});
-    up_single = ($urandom_range(15) == 0);
-    up_double = !up_single && ($urandom_range(31) == 0);
+    drive_read_data();
   endtask
 
   // Inputs at reset
