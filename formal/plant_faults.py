@@ -297,8 +297,8 @@ PROOF_FAULTS = [
 # contract, so a failed PDR run counts for the property it holds.
 CONTRACT_FAULTS = [
     ("ineligible_performed", "rtl/hf_bank_sched.sv",
-     "assign op_mine  = op_valid_i && op_eligible_i && (op_i.array == ARRAY);",
-     "assign op_mine  = op_valid_i && (op_i.array == ARRAY);",
+     "assign op_mine = op_valid_i && op_eligible_i && (op_i.array == ARRAY);",
+     "assign op_mine = op_valid_i && (op_i.array == ARRAY);",
      "hf_ag_sched", "prove", "p_sched_done"),
     ("read_grant_blocked", "rtl/hf_bank_sched.sv",
      "assign rd_gnt_o = grant.valid && grant.hot[REQ_READ];",
