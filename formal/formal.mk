@@ -65,8 +65,8 @@ FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
 # Update progress of one bank scheduler and its write queue, without a
-# depth bound. The head run does not decide and is left out of both lists.
-FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove
+# depth bound
+FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove hf_ag_progress.head
 FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.cover
 
 FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)

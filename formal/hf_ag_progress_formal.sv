@@ -51,7 +51,14 @@ module hf_ag_progress_formal
   // Units
   // ===========================================================================
 
-  // Word contents play no part in progress, so pushed data and codes are zero
+  // Word contents play no part in progress, so pushed data and codes are zero.
+  // Of the rows only bit 0 is used (ROWS is 2), and of the sequence number
+  // only CMD_W bits, enough to tell apart the eight commands that the window
+  // rule below allows from the head's to the newest. Only those bits are
+  // passed on, so that the rest stay zero and drop out of the proof, which
+  // did not decide with them.
+  localparam int unsigned CMD_W = 3;
+
   hf_wq_op_t             push_op;
   logic                  full;
   logic                  head_valid;
@@ -66,6 +73,24 @@ module hf_ag_progress_formal
   always_comb begin
     push_op      = push_op_i;
     push_op.data = '0;
+    push_op.row  = ROW_W'(push_op_i.row[0]);
+    push_op.seq  = SEQ_W'(push_op_i.seq[CMD_W-1:0]);
+  end
+
+  hf_rd_req_t   rd_req;
+  hf_rd_req_t   rd_next_req;
+  hf_bank_acc_t clean;
+  hf_bank_acc_t scrub;
+
+  always_comb begin
+    rd_req          = rd_req_i;
+    rd_req.row      = ROW_W'(rd_req_i.row[0]);
+    rd_next_req     = rd_next_req_i;
+    rd_next_req.row = ROW_W'(rd_next_req_i.row[0]);
+    clean           = clean_i;
+    clean.row       = ROW_W'(clean_i.row[0]);
+    scrub           = scrub_i;
+    scrub.row       = ROW_W'(scrub_i.row[0]);
   end
 
   hf_write_queue #(
@@ -124,16 +149,16 @@ module hf_ag_progress_formal
       .op_next_i      (next),
       .op_next_code_i ('0),
       .rd_valid_i     (rd_valid_i),
-      .rd_req_i       (rd_req_i),
+      .rd_req_i       (rd_req),
       .rd_next_valid_i(rd_next_valid_i),
-      .rd_next_req_i  (rd_next_req_i),
+      .rd_next_req_i  (rd_next_req),
       .rd_gnt_o       (rd_gnt),
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
-      .clean_i        (clean_i),
+      .clean_i        (clean),
       .clean_code_i   ('0),
       .clean_gnt_o    (clean_gnt),
-      .scrub_i        (scrub_i),
+      .scrub_i        (scrub),
       .scrub_gnt_o    (scrub_gnt),
       .scrub_rmw_o    (scrub_rmw),
       .scrub_free_i   (scrub_free_i),
@@ -183,7 +208,7 @@ module hf_ag_progress_formal
   logic         [ACCESS_W-1:0] access_idle_q;
   logic         [  HEAD_W-1:0] head_idle_q;
 
-  assign read_mine = rd_valid_i && (rd_req_i.array == ARRAY);
+  assign read_mine = rd_valid_i && (rd_req.array == ARRAY);
   assign head_mine = head_valid && head_eligible && (head.array == ARRAY);
   assign waiting   = head_mine && !op_done;
   assign abort_seq = open_seq_q;
@@ -213,8 +238,8 @@ module hf_ag_progress_formal
       access_idle_q    <= '0;
       head_idle_q      <= '0;
     end else begin
-      if (push_i && (push_op_i.seq != open_seq_q)) begin
-        open_seq_q       <= push_op_i.seq;
+      if (push_i && (push_op.seq != open_seq_q)) begin
+        open_seq_q       <= push_op.seq;
         open_aborted_q   <= 1'b0;
         open_committed_q <= 1'b0;
       end else begin
@@ -227,14 +252,14 @@ module hf_ag_progress_formal
       end
       read_held_q  <= read_mine && !rd_gnt;
       offer_held_q <= rd_valid_i && !rd_gnt;
-      read_q       <= rd_req_i;
+      read_q       <= rd_req;
       granted_q    <= rd_gnt;
       next_valid_q <= rd_next_valid_i;
-      next_req_q   <= rd_next_req_i;
-      clean_held_q <= clean_i.req && !clean_gnt;
-      clean_q      <= clean_i;
-      scrub_held_q <= scrub_i.req && !scrub_gnt;
-      scrub_q      <= scrub_i;
+      next_req_q   <= rd_next_req;
+      clean_held_q <= clean.req && !clean_gnt;
+      clean_q      <= clean;
+      scrub_held_q <= scrub.req && !scrub_gnt;
+      scrub_q      <= scrub;
 
       if (!stalled) begin
         access_idle_q <= '0;
@@ -255,7 +280,8 @@ module hf_ag_progress_formal
   // ===========================================================================
 
   // Commands are pushed in order, and only the newest one can be aborted, so
-  // aborted ops sit at the tail. The sequencer makes a head eligible only
+  // aborted ops sit at the tail. A new command starts only while fewer than
+  // eight commands lie from the head's to it, as in the sequencer's slots. The sequencer makes a head eligible only
   // once its command is committed, and a committed command is never aborted.
   // The eligibility of a head stays until the head leaves. Another array's
   // head leaves only when that array performs it.
@@ -264,8 +290,9 @@ module hf_ag_progress_formal
   assign open_eligible = head_valid && (head.seq == open_seq_q) && (eligible_i || head_eligible);
 
   assign queue_ok = (!push_i || (!full && (32'(push_op_i.row) < ROWS) &&
-                                 (((push_op_i.seq == open_seq_q) && !open_aborted_q && !abort_i) ||
-                                  (push_op_i.seq == open_seq_q + 1'b1)))) &&
+                                 (((push_op.seq == open_seq_q) && !open_aborted_q && !abort_i) ||
+                                  ((push_op.seq == SEQ_W'(CMD_W'(open_seq_q + 1'b1))) &&
+                                   !(head_valid && (push_op.seq == head.seq)))))) &&
       (!abort_i || (!open_aborted_q && !open_committed_q && !open_eligible)) &&
       (!head_eligible || eligible_i) &&
       (!other_done_i || (head_valid && head_eligible && (head.array != ARRAY))) &&
@@ -278,14 +305,14 @@ module hf_ag_progress_formal
   // initialization sweep ends.
   logic port_ok;
 
-  assign port_ok = (!read_held_q || (read_mine && (rd_req_i == read_q))) &&
-      (!granted_q || ((rd_valid_i == next_valid_q) && (!rd_valid_i || (rd_req_i == next_req_q)))) &&
-      (!offer_held_q || !next_valid_q || (rd_valid_i && ((rd_req_i == next_req_q) ||
-       ((rd_req_i == read_q) && rd_next_valid_i && (rd_next_req_i == next_req_q))))) &&
-      (!clean_held_q || (clean_i == clean_q)) && (!scrub_held_q || (scrub_i == scrub_q)) &&
-      (init_done || !(rd_valid_i || rd_next_valid_i || clean_i.req || scrub_i.req || lk_req_i)) &&
-      (32'(rd_req_i.row) < ROWS) && (32'(rd_next_req_i.row) < ROWS) &&
-      (32'(clean_i.row) < ROWS) && (32'(scrub_i.row) < ROWS);
+  assign port_ok = (!read_held_q || (read_mine && (rd_req == read_q))) &&
+      (!granted_q || ((rd_valid_i == next_valid_q) && (!rd_valid_i || (rd_req == next_req_q)))) &&
+      (!offer_held_q || !next_valid_q || (rd_valid_i && ((rd_req == next_req_q) ||
+       ((rd_req == read_q) && rd_next_valid_i && (rd_next_req == next_req_q))))) &&
+      (!clean_held_q || (clean == clean_q)) && (!scrub_held_q || (scrub == scrub_q)) &&
+      (init_done || !(rd_valid_i || rd_next_valid_i || clean.req || scrub.req || lk_req_i)) &&
+      (32'(rd_req.row) < ROWS) && (32'(rd_next_req.row) < ROWS) &&
+      (32'(clean.row) < ROWS) && (32'(scrub.row) < ROWS);
 
   // ===========================================================================
   // Properties

@@ -112,12 +112,15 @@ module hf_ag_progress_formal_tb;
   // ===========================================================================
 
   // Ops of the open command are pushed until it ends or aborts, and a new
-  // command opens with the next sequence number. Older commands count as
-  // committed. The head is eligible once its command is committed, which
-  // keeps the eligibility until the head leaves.
+  // command opens with the next sequence number, which the harness counts
+  // in three bits, unless that would reach the head's command. Older
+  // commands count as committed. The head is eligible once its command is
+  // committed, which keeps the eligibility until the head leaves.
   task automatic drive_queue();
-    logic head_open;
+    logic             head_open;
+    logic [SEQ_W-1:0] next_seq;
     head_open = u_harness.head_valid && (u_harness.head.seq == open_seq);
+    next_seq = SEQ_W'(3'(open_seq + 1'b1));
 
     abort = u_harness.init_done && !open_aborted && !open_committed && !head_open &&
         ($urandom_range(199) == 0);
@@ -131,9 +134,13 @@ module hf_ag_progress_formal_tb;
     if (u_harness.init_done && !u_harness.full && ($urandom_range(3) == 0)) begin
       push = 1'b1;
       if (open_aborted || ($urandom_range(3) == 0)) begin
-        open_seq       = open_seq + 1'b1;
-        open_committed = 1'b0;
-        open_aborted   = 1'b0;
+        if (u_harness.head_valid && (u_harness.head.seq == next_seq)) begin
+          push = open_aborted ? 1'b0 : push;
+        end else begin
+          open_seq       = next_seq;
+          open_committed = 1'b0;
+          open_aborted   = 1'b0;
+        end
       end
       push_op.seq   = open_seq;
       push_op.cls   = hf_wq_class_e'($urandom_range(1));
