@@ -57,7 +57,8 @@ FORMAL_DEEP_RUNS += $(FORMAL_PLANNER_DEEP_RUNS)
 # Contracts of the bank scheduler, the banked RAM and the completion FIFO,
 # which the block invariants take as given
 FORMAL_CONTRACT_RUNS := hf_chunk_alloc.scrub hf_ag_sched.prove     hf_ag_sched.starve \
-                        hf_ag_sched.idle     hf_ag_sched.hammer    hf_cpl_fifo.order     hf_ag_mem.lookup_reg \
+                        hf_ag_sched.idle     hf_ag_sched.reads     hf_ag_sched.hammer \
+                        hf_cpl_fifo.order    hf_ag_mem.lookup_reg \
                         hf_ag_mem.lookup_comb hf_cpl_fifo.head8    hf_cpl_fifo.head \
                         hf_cpl_fifo.order8
 FORMAL_CONTRACT_DEEP_RUNS := hf_cpl_fifo.order8bmc hf_cpl_fifo.head64 \
@@ -67,9 +68,9 @@ FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
 # Update progress of one bank scheduler and its write queue, without a
-# depth bound. The head run's time varies from seconds to minutes.
-FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove
-FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.head hf_ag_progress.cover
+# depth bound
+FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove hf_ag_progress.head
+FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.cover
 
 FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_PROGRESS_DEEP_RUNS)
@@ -89,7 +90,8 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_ag_walk_formal_tb hf_ag_snapshot_formal_tb hf_ag_secded_formal_tb \
                hf_ag_bank_formal_tb \
                hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb \
-               hf_ag_sched_formal_tb hf_ag_mem_formal_tb hf_cpl_fifo_formal_tb
+               hf_ag_sched_formal_tb hf_ag_progress_formal_tb hf_ag_mem_formal_tb \
+               hf_cpl_fifo_formal_tb
 FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
                hf_ag_planner_write_formal_tb
 
