@@ -1102,6 +1102,28 @@ ERR_OVFL adds the scrubber's count of reports that it could not take one
 cycle after they are lost, from a register of the register block, because
 the scrubber forms that count from its own registers in the same cycle.
 
+The scrubber is split into the modules listed below. Its shared types,
+constants and array classes are in the package ``hf_scrubber_pkg``. The watch
+of each array gives the other parts one registered view of its events, and
+every part that compares a word with those events uses the same word match.
+
+=========================== =========== ==============================================
+Module                      Instances   Function
+=========================== =========== ==============================================
+``hf_scrubber_watch``       one per     scrub read-modify-write, command and cleaning
+                            array       writes, repair and rewrite events
+``hf_scrubber_report``      1           holding registers, stale marks, round-robin
+                                        arbiter, candidate register, lost count
+``hf_scrubber_filter``      1           repeat filter, error log outputs, last
+                                        logged record and its hold
+``hf_scrubber_repair``      1           repair queue entries and their holds
+``hf_scrubber_walk``        1           walk rate and positions, scrub requests
+``hf_scrubber_match``       two, and    events of the array watches at one word (the
+                            one per     candidate, the last record, a repair entry)
+                            repair
+                            entry
+=========================== =========== ==============================================
+
 Reset and initialization
 ========================
 

@@ -33,6 +33,13 @@ hf_lookup_fe.sv
 hf_level_stage.sv
 hf_resolver.sv
 hf_ecmp.sv
+hf_scrubber_pkg.sv
+hf_scrubber_watch.sv
+hf_scrubber_match.sv
+hf_scrubber_report.sv
+hf_scrubber_filter.sv
+hf_scrubber_repair.sv
+hf_scrubber_walk.sv
 hf_scrubber.sv
 hf_top.sv
 hf_push_fifo.sv

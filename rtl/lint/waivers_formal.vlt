@@ -7,7 +7,7 @@
 // Two-bit entry indexes and four-chunk pools make some range checks constant
 lint_off -rule CMPCONST -file "*/hf_planner_decode.sv"
 lint_off -rule UNSIGNED -file "*/hf_planner_split.sv"
-lint_off -rule UNSIGNED -file "*/hf_scrubber.sv"
+lint_off -rule UNSIGNED -file "*/hf_scrubber_walk.sv"
 
 // Readback index fields keep their full-size width
 lint_off -rule WIDTHEXPAND -file "*/hf_planner_decode.sv"
