@@ -82,6 +82,8 @@ module hf_scrubber_filter
 
   logic                       last_hold_q;
   logic    [     STAMP_W-1:0] last_stamp_q;
+  logic    [     STAMP_W-1:0] took_stamp_q;
+  logic    [     STAMP_W-1:0] last_stamp;
   logic    [      HOLD_W-1:0] last_timer_q;
 
   logic    [REPAIR_DEPTH-1:0] repair_hit;
@@ -120,7 +122,7 @@ module hf_scrubber_filter
   assign last_hit = last_log_q.valid && !fifo_word && same_kind(
       cand_i, last_log_q
   ) && (!last_hold_q || (cand_stale && not_later(
-      cand_stamp, last_stamp_q
+      cand_stamp, last_stamp
   )));
   assign duplicate = (|repair_hit) || last_hit || ((|word_repaired[WORD_CAND]) && droppable(
       cand_i
@@ -171,21 +173,36 @@ module hf_scrubber_filter
   // Filters every matching report
   assign last_filter    = last_log_q.valid && !last_hold_q;
 
+  // The stamp is read only in the hold, and a hold starts either with a take
+  // or with an event seen outside a hold, at the stamp of that cycle. So the
+  // candidate's stamp is registered in every cycle and selected in the cycle
+  // after a take, and outside a hold the register follows the cycle stamp.
+  // Neither load waits for the filter's decision or the watches' events,
+  // which would close their timing only at the end of the cycle.
+  assign last_stamp     = log_push_o ? took_stamp_q : last_stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      took_stamp_q <= '0;
+      last_stamp_q <= '0;
+    end else begin
+      took_stamp_q <= cand_stamp;
+      last_stamp_q <= last_hold_q ? last_stamp : stamp_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_log_q   <= '0;
       last_hold_q  <= 1'b0;
       last_timer_q <= '0;
-      last_stamp_q <= '0;
     end else if (take) begin
       last_log_q   <= cand_i;
       last_hold_q  <= cand_stale;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
-      last_stamp_q <= cand_stamp;
     end else if ((|last_rewritten) && !last_hold_q) begin
       last_hold_q  <= 1'b1;
       last_timer_q <= HOLD_W'(REPEAT_HOLD - 2);
-      last_stamp_q <= stamp_i;
     end else if (last_hold_q && (last_timer_q != '0)) begin
       last_timer_q <= last_timer_q - HOLD_W'(1);
     end else if (last_hold_q) begin
@@ -212,6 +229,7 @@ module hf_scrubber_filter
       (|last_rewritten) && !take ##1 (!take && !(|last_rewritten)) [* REPEAT_HOLD - 1] |=> !last_log_q.valid)
   `HF_ASSERT(a_repeat_double_kept, (|last_kept) && last_filter && !take |=> last_filter)
   `HF_ASSERT(a_repeat_one_watch, $onehot0(last_rewritten | last_kept))
+  `HF_ASSERT(a_hold_stamp_kept, last_hold_q && !take |=> last_stamp == $past(last_stamp))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -85,9 +85,8 @@ module hf_scrubber_repair
       for (int unsigned e = 0; e < REPAIR_DEPTH; e++) begin
         if (repair_q[e].state inside {ENTRY_PENDING, ENTRY_LOADED, ENTRY_ISSUED} &&
             entry_rewritten[e]) begin
-          repair_q[e].state       <= ENTRY_HELD;
-          repair_q[e].timer       <= HOLD_W'(REPEAT_HOLD - 2);
-          repair_q[e].event_stamp <= stamp_i;
+          repair_q[e].state <= ENTRY_HELD;
+          repair_q[e].timer <= HOLD_W'(REPEAT_HOLD - 2);
         end else begin
           case (repair_q[e].state)
             ENTRY_PENDING: begin
@@ -114,18 +113,22 @@ module hf_scrubber_repair
             end
             default: begin
               if (queue_i && free_slot == REPAIR_W'(e)) begin
-                repair_q[e] <= '{
-                    state: ENTRY_PENDING,
-                    array: cand_i.array,
-                    sched: queue_sched_i,
-                    bank: cand_i.bank,
-                    row: cand_i.row,
-                    timer: '0,
-                    event_stamp: '0
-                };
+                repair_q[e].state <= ENTRY_PENDING;
+                repair_q[e].array <= cand_i.array;
+                repair_q[e].sched <= queue_sched_i;
+                repair_q[e].bank  <= cand_i.bank;
+                repair_q[e].row   <= cand_i.row;
+                repair_q[e].timer <= '0;
               end
             end
           endcase
+        end
+
+        // The stamp is read only in the hold, and every hold starts at the
+        // stamp of its first cycle, so outside the hold it follows the cycle
+        // stamp and its load waits for no event
+        if (repair_q[e].state != ENTRY_HELD) begin
+          repair_q[e].event_stamp <= stamp_i;
         end
       end
     end
