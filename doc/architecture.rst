@@ -1074,7 +1074,17 @@ repair entry or the last record filters a report only when the report's stamp
 is not later than its own, so a report from a read between two events of the
 word is a new upset, and a new upset of the word is logged and repaired at
 once. A report waits at most one round of the arbiter and a hold lasts 64
-cycles, so compared stamps are always less than 128 cycles apart. A repair
+cycles, so compared stamps are always less than 128 cycles apart.
+
+A stamp register is read only during its hold. The stamp register of a repair
+entry and that of the last record therefore follow the cycle stamp outside
+their holds, and the cycle that starts a hold leaves the stamp of that cycle
+in place without a load enable. The candidate's stamp is registered in every
+cycle and stands for the record's stamp in the cycle after the record is
+logged, after which the record's register keeps it. No stamp register waits
+for the filter's decision or for the end of a scrub read-modify-write, which
+settle late in the cycle, and the filter sees the same stamps as it would
+with loads on those events. A repair
 entry is loaded only into the scrub request of its own array, which holds it
 until the grant, so the array's scrub grant issues the loaded entry from the
 entry's registered state without an address compare. A repair entry that was
