@@ -177,8 +177,8 @@ module hf_scrubber_filter
   // or with an event seen outside a hold, at the stamp of that cycle. So the
   // candidate's stamp is registered in every cycle and selected in the cycle
   // after a take, and outside a hold the register follows the cycle stamp.
-  // Neither load waits for the filter's decision or the watches' events,
-  // which would close their timing only at the end of the cycle.
+  // Neither register then waits for the filter's decision or a watch event,
+  // which settle late in the cycle.
   assign last_stamp     = log_push_o ? took_stamp_q : last_stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
