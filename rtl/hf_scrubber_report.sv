@@ -108,41 +108,56 @@ module hf_scrubber_report
   // held one may. The report that loses is counted. A matching report from a
   // read after the held word's rewrite or repair takes the holder from the
   // stale one without a count, so that a new upset is not taken for a repeat.
+  // The grant settles late in the cycle, so the next state is formed for
+  // both outcomes of the holder's grant and the grant only selects one.
   always_comb begin
     for (int unsigned s = 0; s < NUM_ERR; s++) begin
-      logic busy;
-      held_d[s]             = held_q[s];
-      held_d[s].stale       = held_stale[s];
-      held_d[s].recent      = 1'b0;
-      held_d[s].event_stamp = held_stamp[s];
-      lost_d[s]             = 1'b0;
-      busy                  = held_valid[s] && !grant[s] && !held_drop[s];
-      if (grant[s] || held_drop[s]) begin
-        held_d[s].report.valid = 1'b0;
-      end
-      // A report of the word and kind already held is a repeat of it
-      if (err_i[s].valid && !arrive_drop[s]) begin
-        if (!busy) begin
-          held_d[s] = '{
-              report: err_i[s],
-              stale: arrive_stale[s],
-              recent: 1'b1,
-              event_stamp: arrive_stamp[s]
-          };
-        end else if (!same_kind(err_i[s], held_q[s].report)) begin
-          lost_d[s] = 1'b1;
-          if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
-            held_d[s] = '{
+      held_t held_next[2];
+      logic  lost_next[2];
+
+      for (int unsigned granted = 0; granted < 2; granted++) begin
+        logic busy;
+        held_next[granted]             = held_q[s];
+        held_next[granted].stale       = held_stale[s];
+        held_next[granted].recent      = 1'b0;
+        held_next[granted].event_stamp = held_stamp[s];
+        lost_next[granted]             = 1'b0;
+        busy                           = held_valid[s] && (granted == 0) && !held_drop[s];
+        if ((granted != 0) || held_drop[s]) begin
+          held_next[granted].report.valid = 1'b0;
+        end
+        // A report of the word and kind already held is a repeat of it
+        if (err_i[s].valid && !arrive_drop[s]) begin
+          if (!busy) begin
+            held_next[granted] = '{
                 report: err_i[s],
                 stale: arrive_stale[s],
                 recent: 1'b1,
                 event_stamp: arrive_stamp[s]
             };
+          end else if (!same_kind(err_i[s], held_q[s].report)) begin
+            lost_next[granted] = 1'b1;
+            if (!droppable(err_i[s]) && droppable(held_q[s].report)) begin
+              held_next[granted] = '{
+                  report: err_i[s],
+                  stale: arrive_stale[s],
+                  recent: 1'b1,
+                  event_stamp: arrive_stamp[s]
+              };
+            end
+          end else if (held_stale[s] && !arrive_stale[s]) begin
+            held_next[granted] = '{
+                report: err_i[s],
+                stale: 1'b0,
+                recent: 1'b1,
+                event_stamp: stamp_i
+            };
           end
-        end else if (held_stale[s] && !arrive_stale[s]) begin
-          held_d[s] = '{report: err_i[s], stale: 1'b0, recent: 1'b1, event_stamp: stamp_i};
         end
       end
+
+      held_d[s] = grant[s] ? held_next[1] : held_next[0];
+      lost_d[s] = grant[s] ? lost_next[1] : lost_next[0];
     end
   end
 
