@@ -1084,7 +1084,9 @@ cycle and stands for the record's stamp in the cycle after the record is
 logged, after which the record's register keeps it. No stamp register waits
 for the filter's decision or for the end of a scrub read-modify-write, which
 settle late in the cycle, and the filter sees the same stamps as it would
-with loads on those events. A repair
+with loads on those events. The round-robin grant settles late as well, so each
+holding register's next state is formed for both outcomes of its grant and the
+grant only selects one. A repair
 entry is loaded only into the scrub request of its own array, which holds it
 until the grant, so the array's scrub grant issues the loaded entry from the
 entry's registered state without an address compare. A repair entry that was
