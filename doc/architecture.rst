@@ -1137,7 +1137,19 @@ repair entry or the last record filters a report only when the report's stamp
 is not later than its own, so a report from a read between two events of the
 word is a new upset, and a new upset of the word is logged and repaired at
 once. A report waits at most one round of the arbiter and a hold lasts 64
-cycles, so compared stamps are always less than 128 cycles apart. A repair
+cycles, so compared stamps are always less than 128 cycles apart.
+
+A stamp register is read only during its hold. The stamp register of a repair
+entry and that of the last record therefore follow the cycle stamp outside
+their holds, and the cycle that starts a hold leaves the stamp of that cycle
+in place without a load enable. The candidate's stamp is registered in every
+cycle and stands for the record's stamp in the cycle after the record is
+logged, after which the record's register keeps it. No stamp register waits
+for the filter's decision or for the end of a scrub read-modify-write, which
+settle late in the cycle, and the filter sees the same stamps as it would
+with loads on those events. The round-robin grant settles late as well, so each
+holding register's next state is formed for both outcomes of its grant and the
+grant only selects one. A repair
 entry is loaded only into the scrub request of its own array, which holds it
 until the grant, so the array's scrub grant issues the loaded entry from the
 entry's registered state without an address compare. A repair entry that was
@@ -1164,6 +1176,28 @@ write.
 ERR_OVFL adds the scrubber's count of reports that it could not take one
 cycle after they are lost, from a register of the register block, because
 the scrubber forms that count from its own registers in the same cycle.
+
+The scrubber is split into the modules listed below. Its shared types,
+constants and array classes are in the package ``hf_scrubber_pkg``. The watch
+of each array gives the other parts one registered view of its events, and
+every part that compares a word with those events uses the same word match.
+
+=========================== =========== ==============================================
+Module                      Instances   Function
+=========================== =========== ==============================================
+``hf_scrubber_watch``       one per     scrub read-modify-write, command and cleaning
+                            array       writes, repair and rewrite events
+``hf_scrubber_report``      1           holding registers, stale marks, round-robin
+                                        arbiter, candidate register, lost count
+``hf_scrubber_filter``      1           repeat filter, error log outputs, last
+                                        logged record and its hold
+``hf_scrubber_repair``      1           repair queue entries and their holds
+``hf_scrubber_walk``        1           walk rate and positions, scrub requests
+``hf_scrubber_match``       two, and    events of the array watches at one word (the
+                            one per     candidate, the last record, a repair entry)
+                            repair
+                            entry
+=========================== =========== ==============================================
 
 Reset and initialization
 ========================
