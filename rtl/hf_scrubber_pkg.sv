@@ -130,7 +130,7 @@ package hf_scrubber_pkg;
   endfunction
 
   // Fixed target of a reader's slot: each lookup stage and each update port
-  // reports one array
+  // reports one array, and the sweep reports the level-16 entry array
   function automatic target_t slot_target(int unsigned slot);
     target_t target;
     target = '0;
@@ -146,6 +146,8 @@ package hf_scrubber_pkg;
       target = '{repairable: 1'b1, sched: SCHED_W'(SCHED_BUCKET)};
     end else if (slot >= ERR_SCHED && slot < ERR_SCHED + NUM_SCHED) begin
       target = '{repairable: 1'b1, sched: SCHED_W'(slot - ERR_SCHED)};
+    end else if (slot == ERR_SWEEP) begin
+      target = '{repairable: 1'b1, sched: SCHED_W'(0)};
     end
     return target;
   endfunction
