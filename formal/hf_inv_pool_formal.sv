@@ -403,10 +403,12 @@ module hf_inv_pool_formal
   logic meta_ok;
 
   always_comb begin
-    meta_ok = !init_done_o || (&meta_clean);
+    meta_ok = (!init_done_o || (&meta_clean)) &&
+        (u_alloc.u_meta.port_valid_q || (u_alloc.u_meta.port_code_q == u_alloc.u_meta.free_code));
     for (int c = 0; c < POOL; c++) begin
       logic pending;
       pending = u_alloc.u_meta.stage_q && (u_alloc.u_meta.stage_id_q == ID_W'(c));
+      pending |= u_alloc.u_meta.port_valid_q && (u_alloc.u_meta.port_id_q == ID_W'(c));
       for (int i = 0; i < WBUF_SLOTS; i++) begin
         pending |= u_alloc.u_meta.wbuf_valid_q[i] && (u_alloc.u_meta.wbuf_id_q[i] == ID_W'(c));
       end
@@ -474,6 +476,7 @@ module hf_inv_pool_formal
                                 (rtail == '0) && (state_q == {POOL{CHUNK_FREE}}) &&
                                 (written_q == '0) && !u_alloc.u_meta.stage_q &&
                                 (u_alloc.u_meta.wbuf_valid_q == '0) &&
+                                !u_alloc.u_meta.port_valid_q &&
                                 (32'(u_alloc.init_idx_q) < POOL))) &&
       (u_alloc.head_prev_q == head - ID_W'(1)) &&
       (ready_count == cleaning_chunks) &&

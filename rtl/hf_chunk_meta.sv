@@ -60,6 +60,7 @@ module hf_chunk_meta
     META_INIT,
     META_READ,
     META_DRAIN,
+    META_WAIT,
     META_POP,
     META_CLEAN_RD,
     META_CLEAN_WR
@@ -82,7 +83,6 @@ module hf_chunk_meta
   logic                          wbuf_any;
   logic        [ WBUF_IDX_W-1:0] wbuf_head;
   logic                          wbuf_drain;
-  logic                          wbuf_direct;
   logic        [ WBUF_SLOTS-1:0] wbuf_wr_match;
   logic        [ WBUF_SLOTS-1:0] wbuf_rd_match;
   logic                          wbuf_free_any;
@@ -92,6 +92,20 @@ module hf_chunk_meta
   logic        [ WBUF_IDX_W-1:0] stage_slot;
   logic                          fwd_hit_q;
   logic        [ WBUF_IDX_W-1:0] fwd_slot_q;
+  logic                          fwd_port;
+  logic                          fwd_port_q;
+  hf_meta_t                      fwd_data;
+
+  // Port write register
+  logic                          port_valid_q;
+  logic        [       ID_W-1:0] port_id_q;
+  logic        [META_CODE_W-1:0] port_code_q;
+  logic                          port_write;
+  logic                          port_load;
+  logic                          stage_to_port;
+  logic                          port_rd_match;
+  hf_meta_t                      port_next_data;
+  logic        [META_CODE_W-1:0] port_next_code;
 
   // Port
   meta_op_e                      meta_op;
@@ -101,9 +115,6 @@ module hf_chunk_meta
   logic                          meta_we;
   logic        [       ID_W-1:0] meta_addr;
   logic        [META_CODE_W-1:0] free_code;
-  logic        [META_CODE_W-1:0] stage_code;
-  logic        [META_CODE_W-1:0] wbuf_code;
-  logic        [META_CODE_W-1:0] meta_wcode;
   logic        [META_CODE_W-1:0] meta_rcode;
   hf_meta_t                      meta_rdata;
   logic        [     SYND_W-1:0] meta_syndrome;
@@ -116,8 +127,8 @@ module hf_chunk_meta
   // Write stage
   // ===========================================================================
 
-  // Writes are taken into a register before they reach the buffer or the RAM,
-  // so the record logic in front of the port has a cycle of its own. A read
+  // Writes are taken into a register before they reach the buffer or the port
+  // register, so the record logic in front of the port has a cycle of its own. A read
   // in the next cycle finds the staged write by forwarding.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,8 +149,8 @@ module hf_chunk_meta
   // ===========================================================================
 
   // Planner reads always win the port, so their latency is fixed. A staged
-  // write that meets a read waits here, one slot per chunk, and a later write
-  // to a waiting chunk replaces its data.
+  // write waits here, one slot per chunk, while the port register is taken,
+  // and a later write to a waiting chunk replaces its data.
   always_comb begin
     wbuf_any      = |wbuf_valid_q;
     wbuf_head     = '0;
@@ -159,17 +170,19 @@ module hf_chunk_meta
     end
   end
 
-  // The staged write is newer than any buffered one
+  // Newest first: the staged write, a buffer slot, the port register
   assign stage_rd_match = stage_q && (stage_id_q == rd_id_i);
+  assign port_rd_match  = port_valid_q && (port_id_q == rd_id_i);
 
-  // A read takes forwarded data from the buffer in the next cycle, so only a
-  // slot number follows the late read address. No slot drains in a read
-  // cycle, and a staged write has moved into its slot by then.
+  // A read takes forwarded data from the buffer or the port register in the
+  // next cycle, so only a slot number and a flag follow the late read address.
+  // The port register does not write in a read cycle, so it loads only when
+  // empty, and then takes the buffer head or the staged write.
   always_comb begin
-    fwd_hit = stage_rd_match || (|wbuf_rd_match);
+    fwd_hit = stage_rd_match || (|wbuf_rd_match) || port_rd_match;
 
-    // Buffer slot that the staged write takes at the end of a read cycle
-    stage_slot = wbuf_free;
+    // Buffer slot that the staged write takes
+    stage_slot = wbuf_free_any ? wbuf_free : wbuf_head;
     for (int i = 0; i < WBUF_SLOTS; i++) begin
       if (wbuf_wr_match[i]) begin
         stage_slot = WBUF_IDX_W'(i);
@@ -177,17 +190,19 @@ module hf_chunk_meta
     end
 
     fwd_slot = stage_slot;
+    fwd_port = stage_to_port;
     if (!stage_rd_match) begin
+      fwd_port = port_rd_match;
       for (int i = 0; i < WBUF_SLOTS; i++) begin
         if (wbuf_rd_match[i]) begin
           fwd_slot = WBUF_IDX_W'(i);
+          fwd_port = wbuf_drain && (wbuf_head == WBUF_IDX_W'(i));
         end
       end
     end
   end
 
-  assign wbuf_drain  = (meta_op == META_DRAIN) && wbuf_any;
-  assign wbuf_direct = (meta_op == META_DRAIN) && !wbuf_any;
+  assign wbuf_drain = port_load && wbuf_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,8 +217,8 @@ module hf_chunk_meta
       end
 
       // A write to the slot that drains now keeps the slot, because the
-      // drain takes the old data to the RAM in this cycle
-      if (stage_q && !wbuf_direct) begin
+      // drain takes the old data to the port register in this cycle
+      if (stage_q && !stage_to_port) begin
         if (|wbuf_wr_match) begin
           for (int i = 0; i < WBUF_SLOTS; i++) begin
             if (wbuf_wr_match[i]) begin
@@ -225,16 +240,65 @@ module hf_chunk_meta
   end
 
   // ===========================================================================
+  // Port write register
+  // ===========================================================================
+
+  // Every write reaches the RAM from this register, already encoded, so the
+  // macro's write data pins are driven from flops and its write address and
+  // enable from flops chosen only by the reads of the cycle. The register
+  // holds the code of a free record while empty, which the initialization
+  // and cleaning writes use.
+  assign port_write     = (meta_op == META_DRAIN);
+  assign port_load      = !port_valid_q || port_write;
+  assign stage_to_port  = port_load && !wbuf_any && stage_q;
+
+  assign port_next_data = wbuf_any ? wbuf_data_q[wbuf_head] : stage_data_q;
+
+  hf_secded_enc #(
+      .DATA_W(META_W)
+  ) u_port_enc (
+      .data_i(port_next_data),
+      .code_o(port_next_code)
+  );
+
+  hf_secded_enc #(
+      .DATA_W(META_W)
+  ) u_free_enc (
+      .data_i(FREE_META),
+      .code_o(free_code)
+  );
+
+  // The code of the zero record is zero, which is the reset value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+      port_id_q    <= '0;
+      port_code_q  <= '0;
+    end else if (port_load) begin
+      port_valid_q <= wbuf_any || stage_q;
+      if (wbuf_any || stage_q) begin
+        port_id_q   <= wbuf_any ? wbuf_id_q[wbuf_head] : stage_id_q;
+        port_code_q <= port_next_code;
+      end else begin
+        port_code_q <= free_code;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Port
   // ===========================================================================
 
+  // Internal reads wait until every write has reached the RAM
   always_comb begin
     if (init_busy_i) begin
       meta_op = META_INIT;
     end else if (rd_req_i) begin
       meta_op = META_READ;
-    end else if (wbuf_any || stage_q) begin
+    end else if (port_valid_q) begin
       meta_op = META_DRAIN;
+    end else if (wbuf_any || stage_q) begin
+      meta_op = META_WAIT;
     end else if (pop_req_i) begin
       meta_op = META_POP;
     end else if (clean_rd_req_i) begin
@@ -247,7 +311,7 @@ module hf_chunk_meta
   end
 
   always_comb begin
-    meta_req  = (meta_op != META_NONE);
+    meta_req  = !(meta_op inside {META_NONE, META_WAIT});
     meta_we   = 1'b0;
     meta_addr = init_idx_i;
     unique case (meta_op)
@@ -259,7 +323,7 @@ module hf_chunk_meta
       end
       META_DRAIN: begin
         meta_we   = 1'b1;
-        meta_addr = wbuf_any ? wbuf_id_q[wbuf_head] : stage_id_q;
+        meta_addr = port_id_q;
       end
       META_POP: begin
         meta_addr = pop_id_i;
@@ -280,40 +344,6 @@ module hf_chunk_meta
   assign clean_rd_gnt_o = (meta_op == META_CLEAN_RD);
   assign clean_wr_gnt_o = (meta_op == META_CLEAN_WR);
 
-  // Write codes are formed from registers and chosen by registers, so no
-  // request of this cycle reaches the RAM's write data
-  hf_secded_enc #(
-      .DATA_W(META_W)
-  ) u_free_enc (
-      .data_i(FREE_META),
-      .code_o(free_code)
-  );
-
-  hf_secded_enc #(
-      .DATA_W(META_W)
-  ) u_stage_enc (
-      .data_i(stage_data_q),
-      .code_o(stage_code)
-  );
-
-  hf_secded_enc #(
-      .DATA_W(META_W)
-  ) u_wbuf_enc (
-      .data_i(wbuf_data_q[wbuf_head]),
-      .code_o(wbuf_code)
-  );
-
-  always_comb begin
-    if (init_busy_i) begin
-      meta_wcode = free_code;
-    end else if (wbuf_any) begin
-      meta_wcode = wbuf_code;
-    end else if (stage_q) begin
-      meta_wcode = stage_code;
-    end else begin
-      meta_wcode = free_code;
-    end
-  end
 
   hf_ram_sp #(
       .ARRAY(META_ARRAY),
@@ -325,7 +355,7 @@ module hf_chunk_meta
       .req_i  (meta_req),
       .we_i   (meta_we),
       .addr_i (meta_addr),
-      .wdata_i(meta_wcode),
+      .wdata_i(port_code_q),
       .rdata_o(meta_rcode)
   );
 
@@ -348,13 +378,17 @@ module hf_chunk_meta
       rd_row_q   <= '0;
       fwd_hit_q  <= 1'b0;
       fwd_slot_q <= '0;
+      fwd_port_q <= 1'b0;
     end else begin
-      rd_op_q    <= meta_we ? META_NONE : meta_op;
+      rd_op_q    <= (meta_req && !meta_we) ? meta_op : META_NONE;
       rd_row_q   <= meta_addr;
       fwd_hit_q  <= (meta_op == META_READ) && fwd_hit;
       fwd_slot_q <= fwd_slot;
+      fwd_port_q <= fwd_port;
     end
   end
+
+  assign fwd_data = fwd_port_q ? hf_meta_t'(port_code_q[META_W-1:0]) : wbuf_data_q[fwd_slot_q];
 
   // ===========================================================================
   // Planner read return
@@ -369,7 +403,7 @@ module hf_chunk_meta
     end else begin
       rd_valid_o <= (rd_op_q == META_READ);
       if (rd_op_q == META_READ) begin
-        rd_data_o   <= fwd_hit_q ? wbuf_data_q[fwd_slot_q] : meta_rdata;
+        rd_data_o   <= fwd_hit_q ? fwd_data : meta_rdata;
         rd_double_o <= !fwd_hit_q && meta_double;
       end
     end
@@ -404,19 +438,25 @@ module hf_chunk_meta
   // Assertions
   // ===========================================================================
 
+  logic port_only_match;
+  assign port_only_match = port_rd_match && !stage_rd_match && !(|wbuf_rd_match);
+
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HF_ASSERT(a_rd_latency, rd_req_i |-> ##2 rd_valid_o)
   `HF_ASSERT(a_rd_only, rd_valid_o |-> $past(rd_req_i, 2))
   `HF_ASSERT(a_wbuf_no_overflow,
-             stage_q && !wbuf_direct |-> wbuf_free_any || (|wbuf_wr_match) || wbuf_drain)
+             stage_q && !stage_to_port |-> wbuf_free_any || (|wbuf_wr_match) || wbuf_drain)
   `HF_ASSERT(a_wbuf_unique, stage_q |-> $onehot0(wbuf_wr_match))
   `HF_ASSERT(a_internal_read_clean,
-             meta_op inside {META_POP, META_CLEAN_RD} |-> !wbuf_any && !stage_q)
-  `HF_ASSERT(a_stage_forward,
-             rd_req_i && stage_rd_match |=> fwd_hit_q && wbuf_data_q[fwd_slot_q] == $past
-             (stage_data_q))
-  `HF_ASSERT(a_fwd_slot_valid, fwd_hit_q |-> wbuf_valid_q[fwd_slot_q])
+             meta_op inside {META_POP, META_CLEAN_RD} |-> !wbuf_any && !stage_q && !port_valid_q)
+  `HF_ASSERT(a_stage_forward, rd_req_i && stage_rd_match |=> fwd_hit_q && fwd_data == $past
+                              (stage_data_q))
+  `HF_ASSERT(a_port_forward, rd_req_i && port_only_match |=> fwd_port_q && port_code_q == $past
+                             (port_code_q))
+  `HF_ASSERT(a_fwd_slot_valid, fwd_hit_q && !fwd_port_q |-> wbuf_valid_q[fwd_slot_q])
+  `HF_ASSERT(a_fwd_port_valid, fwd_hit_q && fwd_port_q |-> port_valid_q)
+  `HF_ASSERT(a_port_free_code, !port_valid_q |-> port_code_q == free_code)
   `HF_ASSERT(a_one_internal, $onehot0({pop_gnt_o, clean_rd_gnt_o, clean_wr_gnt_o}))
   `HF_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o)
   /* verilator lint_on SYNCASYNCNET */
