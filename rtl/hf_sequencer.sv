@@ -99,6 +99,7 @@ module hf_sequencer
   hf_cpl_t                          cpl_q        [SLOTS];
   logic    [ SEQ_W-1:0]             next_q;
   logic    [ SEQ_W-1:0]             next_d;
+  logic    [ SLOTS-1:0]             started;
 
   logic    [SLOT_W-1:0]             push_slot;
   logic    [SLOT_W-1:0]             seq_slot;
@@ -143,8 +144,24 @@ module hf_sequencer
   assign cpl_ready = active_q[next_slot] && ended_q[next_slot] && fresh_zero[next_slot] &&
       live_zero[next_slot];
 
+  // A push, commit, abort or end starts its command's slot
   always_comb begin
-    active_d    = active_q;
+    started = active_q;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (any_push && (push_slot == SLOT_W'(s))) begin
+        started[s] = 1'b1;
+      end
+      if ((commit_i || abort_i) && (seq_slot == SLOT_W'(s))) begin
+        started[s] = 1'b1;
+      end
+      if (cmd_end_i && (end_slot == SLOT_W'(s))) begin
+        started[s] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    active_d    = started;
     committed_d = committed_q;
     aborted_d   = aborted_q;
     ended_d     = ended_q;
@@ -154,15 +171,7 @@ module hf_sequencer
       fresh_d[s] = fresh_left[s];
       live_d[s]  = live_left[s];
 
-      // Pushes
-      if (any_push && (push_slot == SLOT_W'(s))) begin
-        active_d[s] = 1'b1;
-      end
-
       // Commit and abort; the queues drop an aborted command's ops
-      if ((commit_i || abort_i) && (seq_slot == SLOT_W'(s))) begin
-        active_d[s] = 1'b1;
-      end
       if (commit_i && (seq_slot == SLOT_W'(s))) begin
         committed_d[s] = 1'b1;
       end
@@ -173,8 +182,7 @@ module hf_sequencer
       end
 
       if (cmd_end_i && (end_slot == SLOT_W'(s))) begin
-        active_d[s] = 1'b1;
-        ended_d[s]  = 1'b1;
+        ended_d[s] = 1'b1;
       end
     end
 
@@ -257,15 +265,18 @@ module hf_sequencer
   assign cpl_o        = cpl_out_q;
   assign done_valid_o = cpl_push_q;
   assign done_seq_o   = done_seq_q;
-  // A completion on its way into the FIFO still holds its room there. The
-  // count is formed from the next state, so the planner reads a register.
+  // A completion on its way into the FIFO still holds its room there, so a
+  // completing slot counts once either way and the count is taken from the
+  // slots before the completion clears one. That keeps the oldest slot's
+  // select on the next pointer out of the count, which the planner reads
+  // from a register.
   logic [INFLIGHT_W-1:0] inflight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= INFLIGHT_W'($countones(active_d)) + INFLIGHT_W'(cpl_ready);
+      inflight_q <= INFLIGHT_W'($countones(started));
     end
   end
 
