@@ -318,6 +318,7 @@ module hf_csr
   logic [COUNTER_W-1:0] cmd_failed_q;
   logic [COUNTER_W-1:0] lookups_q;
   logic [COUNTER_W-1:0] plan_restarts_q;
+  logic                 plan_restart_q;
   logic                 cpl_failed;
 
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
@@ -363,6 +364,40 @@ module hf_csr
     end
   end
 
+  // A restart is registered at the border and counted in the next cycle, as
+  // the lost records are, because the planner sends it from across the block.
+  // The count is split in the same way as ERR_OVFL.
+  localparam int unsigned RESTART_LOW_W = 8;
+  localparam int unsigned RESTART_HIGH_W = COUNTER_W - RESTART_LOW_W;
+
+  logic [   RESTART_LOW_W:0] restart_low;
+  logic [RESTART_HIGH_W-1:0] restart_high;
+  logic [RESTART_HIGH_W-1:0] restart_high_inc;
+  logic [     COUNTER_W-1:0] restart_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_restart_q <= 1'b0;
+    end else begin
+      plan_restart_q <= plan_restart_i;
+    end
+  end
+
+  assign restart_low = (RESTART_LOW_W + 1)'(plan_restarts_q[RESTART_LOW_W-1:0]) +
+      (RESTART_LOW_W + 1)'(plan_restart_q);
+  assign restart_high = plan_restarts_q[COUNTER_W-1:RESTART_LOW_W];
+  assign restart_high_inc = restart_high + 1'b1;
+
+  always_comb begin
+    if (counter_clear) begin
+      restart_next = '0;
+    end else if (restart_low[RESTART_LOW_W]) begin
+      restart_next = {restart_high_inc, restart_low[RESTART_LOW_W-1:0]};
+    end else begin
+      restart_next = {restart_high, restart_low[RESTART_LOW_W-1:0]};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_single_q <= '0;
@@ -379,7 +414,7 @@ module hf_csr
       cmd_done_q   <= count_next(cmd_done_q, counter_clear, cpl_push_i, 1'b0);
       cmd_failed_q <= count_next(cmd_failed_q, counter_clear, cpl_failed, 1'b0);
       lookups_q    <= count_next(lookups_q, counter_clear, lookup_accept_i, 1'b0);
-      plan_restarts_q <= count_next(plan_restarts_q, counter_clear, plan_restart_i, 1'b0);
+      plan_restarts_q <= restart_next;
     end
   end
 

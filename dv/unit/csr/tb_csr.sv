@@ -174,6 +174,7 @@ module tb_csr;
   logic        [          31:0] m_failed;
   logic        [          31:0] m_lookups;
   logic        [          31:0] m_restarts;
+  bit                           m_restart_pend;
   hf_cpl_t                      m_cpl             [         $];
   bit                           m_cpl_pop_pend;
   hf_err_rpt_t                  m_log             [         $];
@@ -219,6 +220,7 @@ module tb_csr;
     m_failed    = '0;
     m_lookups   = '0;
     m_restarts  = '0;
+    m_restart_pend = 1'b0;
     m_init_last = 1'b0;
     m_cpl.delete();
     m_cpl_pop_pend = 1'b0;
@@ -378,6 +380,12 @@ module tb_csr;
     end
     m_ovfl_pend = 0;
 
+    // A restart reaches PLAN_RESTARTS one edge later in the same way
+    if (!counter_clear) begin
+      m_restarts += 32'(m_restart_pend);
+    end
+    m_restart_pend = 1'b0;
+
     if (counter_clear) begin
       m_single  = '0;
       m_double  = '0;
@@ -419,7 +427,7 @@ module tb_csr;
     m_double = saturating(m_double, ev.err_double);
     m_ovfl_pend += ev.err_lost;
     m_lookups += 32'(ev.lookup_accept);
-    m_restarts += 32'(ev.plan_restart);
+    m_restart_pend = ev.plan_restart;
     if (ev.win_err) m_sticky[4] = 1'b1;
     if (ev.init_done && !m_init_last) m_sticky[3] = 1'b1;
     m_init_last = ev.init_done;
