@@ -545,7 +545,7 @@ module hf_ag_walk_formal
     end
     stages_ok &= result_match(ecmp_req, ref_q[AGE_NH+1], 1'b0) &&
                  result_match(u_ecmp.group_q, ref_q[AGE_GROUP], 1'b0) &&
-                 result_match(u_ecmp.product_ctx_q, ref_q[AGE_GROUP+1], 1'b0) &&
+                 result_match(u_ecmp.sum_ctx_d, ref_q[AGE_GROUP+1], 1'b0) &&
                  result_match(u_ecmp.sum_ctx_q, ref_q[AGE_GROUP+2], 1'b0) &&
                  result_match(u_ecmp.index_ctx_q, ref_q[AGE_GROUP+3], 1'b0) &&
                  result_match(u_ecmp.bucket_ctx_q[0], ref_q[AGE_GROUP+4], 1'b0) &&
@@ -554,7 +554,7 @@ module hf_ag_walk_formal
 
 `ifdef HF_WALK_BUCKET
     // Bucket index through the multiplier stages
-    if (u_ecmp.product_ctx_q.ecmp) begin
+    if (u_ecmp.sum_ctx_d.ecmp) begin
       stages_ok &= (ref_q[AGE_GROUP+1].bucket ==
                     bucket_index(u_ecmp.base_q, u_ecmp.count_q, u_ecmp.product_ctx_q.hash));
     end

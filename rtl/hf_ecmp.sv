@@ -71,22 +71,12 @@ module hf_ecmp
 
   assign group = hf_group_t'(group_data);
 
-  hf_res_ctx_t                product_ctx_d;
   hf_res_ctx_t                product_ctx_q;
   logic        [ COUNT_W-1:0] count_q;
   logic        [BUCKET_W-1:0] base_q;
+  logic                       group_double_q;
   hf_err_rpt_t                err_group_d;
   hf_err_rpt_t                err_group_q;
-
-  // An empty group or an uncorrectable descriptor ends the ECMP walk here
-  always_comb begin
-    product_ctx_d = group_q;
-    if (group_q.ecmp && (group_double || group.count == '0)) begin
-      product_ctx_d.action = ACT_ERROR;
-      product_ctx_d.ecmp   = 1'b0;
-      product_ctx_d.length = '0;
-    end
-  end
 
   always_comb begin
     err_group_d          = '0;
@@ -101,15 +91,17 @@ module hf_ecmp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_ctx_q <= '0;
-      count_q       <= '0;
-      base_q        <= '0;
-      err_group_q   <= '0;
+      product_ctx_q  <= '0;
+      count_q        <= '0;
+      base_q         <= '0;
+      group_double_q <= 1'b0;
+      err_group_q    <= '0;
     end else begin
-      product_ctx_q <= product_ctx_d;
-      count_q       <= group.count;
-      base_q        <= group.base;
-      err_group_q   <= err_group_d;
+      product_ctx_q  <= group_q;
+      count_q        <= group.count;
+      base_q         <= group.base;
+      group_double_q <= group_double;
+      err_group_q    <= err_group_d;
     end
   end
 
@@ -177,9 +169,22 @@ module hf_ecmp
     end
   end
 
+  hf_res_ctx_t                sum_ctx_d;
   hf_res_ctx_t                sum_ctx_q;
   logic        [PADDED_W-1:0] block_sum_q;
   logic        [  BLOCKS-1:0] block_carry_q;
+
+  // An empty group or an uncorrectable descriptor ends the ECMP walk. The
+  // check is made a cycle after the group's correction, from registers, to
+  // keep the decoder off the context's select.
+  always_comb begin
+    sum_ctx_d = product_ctx_q;
+    if (product_ctx_q.ecmp && (group_double_q || count_q == '0)) begin
+      sum_ctx_d.action = ACT_ERROR;
+      sum_ctx_d.ecmp   = 1'b0;
+      sum_ctx_d.length = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +192,7 @@ module hf_ecmp
       block_sum_q   <= '0;
       block_carry_q <= '0;
     end else begin
-      sum_ctx_q     <= product_ctx_q;
+      sum_ctx_q     <= sum_ctx_d;
       block_sum_q   <= block_sum_d;
       block_carry_q <= block_carry_d;
     end
