@@ -190,7 +190,8 @@ Cycle    Module             Work
 24       ``hf_ecmp``        group access
 25       ``hf_ecmp``        group mux and correction
 26       ``hf_ecmp``        partial products of hash and count, with the base
-                            as an extra carry-save row
+                            as an extra carry-save row, and the empty or
+                            uncorrectable group check from registers
 27       ``hf_ecmp``        final add, bucket address register
 28-30    ``hf_ecmp``        bucket access, mux register, correction
 31       ``hf_resolver``    result formation into the result register
@@ -670,12 +671,18 @@ The metadata port (``hf_chunk_meta``) gives planner reads the port first, so
 their answer always comes two cycles after the request. The back sends its
 record reads from a register, one cycle after it decides them, and holds its
 copy of the record unit's ready flag low while the read is in that register.
-A record write is first taken into a register and then written in the next
-cycle that has no read, or held in a four-entry buffer, one entry per chunk,
-while reads take the port. Reads are answered from the register and the
-buffer, so a read sees every write of the cycles before it. The write data of both RAMs comes from
-registers, and the requests of the current cycle only choose between encoded
-words.
+A record write is first taken into a stage register, then into a port
+register, where it is encoded, and is written from there in the next cycle
+that has no read. A write that finds the port register taken waits in a
+four-entry buffer, one entry per chunk. The port register holds the code of
+a free record while it is empty, which the initialization and cleaning
+writes use, so the RAM's write data pins are driven from flops and a write's
+address and enable come from flops chosen only by the reads of the cycle.
+Reads are answered from the stage register, the buffer and the port
+register, newest first, so a read sees every write of the cycles before it.
+The allocator's own reads wait until every write has reached the RAM. The
+free list's write data also comes from registers, and its requests only
+choose between encoded words.
 
 The allocator also keeps a free map, one flop per chunk (19,456 in the full
 configuration and 1,216 in the reduced one), set while the chunk is in the
@@ -760,7 +767,9 @@ applied to the counts in the next cycle, because a count that took them at
 once put the push or the grant, the slot match and two adders on one path.
 A count is read as zero when no push is pending and it equals its pending
 pops, so head eligibility and completion see every push and pop in the cycle
-after it, as before.
+after it, as before. The in-flight count sent to the planner is the number
+of slots started by the end of the cycle, taken before the completion clears
+the oldest one, because a completion on its way to the FIFO still counts.
 
 For ordering rule 7 the sequencer keeps, per array rank (levels, next hop,
 group, bucket), the age of the newest LIVE write, its writer's sequence
@@ -797,6 +806,9 @@ an exception.
 
 Signals that cannot leave a register on their way to the next unit are
 listed below, with the share of the 1,667 ps cycle that each side may use.
+The last three rows are paths that were cut by a register or by moving
+logic off them, and a side whose logic the path no longer enters is marked
+none.
 
 .. _boundary-exceptions:
 
@@ -893,6 +905,18 @@ sweep start                     sequencer's drained,  700 ps     967 ps     of t
                                 through the back, to                        200 ps, because the sweep starts in
                                 the level-16 array                          the cycle the last queued write is
                                                                             performed
+record write to the metadata    chunk allocator's     1,667 ps   none       the buffer head or the staged write is
+RAM                             buffer, through its                         encoded into the port register a cycle
+                                port register, to the                       ahead, so only a read of the same
+                                RAM macro                                   cycle chooses the macro's address and
+                                                                            enable
+in-flight count                 sequencer's slots,    1,667 ps   none       the count is taken from the started
+(``inflight_o``)                through its count                           slots before the completion clears
+                                register, to the                            one, so the next pointer's select
+                                planner front                               stays out of it
+plan restart (``restart_o``)    planner plan to the   none       none       registered at the border and counted
+                                register block's                            in the next cycle, which software
+                                restart count                               cannot see
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
