@@ -341,9 +341,11 @@ module hf_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ovfl_add_q <= '0;
+      ovfl_add_q     <= '0;
+      plan_restart_q <= 1'b0;
     end else begin
-      ovfl_add_q <= OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
+      ovfl_add_q     <= OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
+      plan_restart_q <= plan_restart_i;
     end
   end
 
@@ -364,9 +366,9 @@ module hf_csr
     end
   end
 
-  // A restart is registered at the border and counted in the next cycle, as
-  // the lost records are, because the planner sends it from across the block.
-  // The count is split in the same way as ERR_OVFL.
+  // A restart is registered at the border beside the lost records above and
+  // counted in the next cycle, because the planner sends it from across the
+  // block. The count is split in the same way as ERR_OVFL.
   localparam int unsigned RESTART_LOW_W = 8;
   localparam int unsigned RESTART_HIGH_W = COUNTER_W - RESTART_LOW_W;
 
@@ -374,14 +376,6 @@ module hf_csr
   logic [RESTART_HIGH_W-1:0] restart_high;
   logic [RESTART_HIGH_W-1:0] restart_high_inc;
   logic [     COUNTER_W-1:0] restart_next;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_restart_q <= 1'b0;
-    end else begin
-      plan_restart_q <= plan_restart_i;
-    end
-  end
 
   assign restart_low = (RESTART_LOW_W + 1)'(plan_restarts_q[RESTART_LOW_W-1:0]) +
       (RESTART_LOW_W + 1)'(plan_restart_q);
