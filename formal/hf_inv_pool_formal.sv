@@ -43,6 +43,7 @@ module hf_inv_pool_formal
   localparam int unsigned SLOTS = 8;
   localparam int unsigned WBUF_SLOTS = 4;
   localparam int unsigned META_W = $bits(hf_meta_t);
+  localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] DRAIN = AGE_W'(LOOKUP_LATENCY);
 
@@ -199,6 +200,17 @@ module hf_inv_pool_formal
     assign list_clean[i] = !list_single && !list_double;
     assign meta_clean[i] = !meta_single && !meta_double;
   end
+
+  // The metadata port register holds an encoded word, which must be a
+  // codeword, because the RAM takes it as it is
+  logic [META_CODE_W-1:0] port_code_check;
+
+  hf_secded_enc #(
+      .DATA_W(META_W)
+  ) u_port_enc (
+      .data_i(u_alloc.u_meta.port_code_q[META_W-1:0]),
+      .code_o(port_code_check)
+  );
 
   assign list_read_id    = u_alloc.list_rid;
   assign list_read_clean = !u_alloc.list_single && !u_alloc.list_double;
@@ -404,6 +416,7 @@ module hf_inv_pool_formal
 
   always_comb begin
     meta_ok = (!init_done_o || (&meta_clean)) &&
+        (u_alloc.u_meta.port_code_q == port_code_check) &&
         (u_alloc.u_meta.port_valid_q || (u_alloc.u_meta.port_code_q == u_alloc.u_meta.free_code));
     for (int c = 0; c < POOL; c++) begin
       logic pending;
