@@ -43,6 +43,7 @@ module hf_inv_pool_formal
   localparam int unsigned SLOTS = 8;
   localparam int unsigned WBUF_SLOTS = 4;
   localparam int unsigned META_W = $bits(hf_meta_t);
+  localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] DRAIN = AGE_W'(LOOKUP_LATENCY);
 
@@ -199,6 +200,17 @@ module hf_inv_pool_formal
     assign list_clean[i] = !list_single && !list_double;
     assign meta_clean[i] = !meta_single && !meta_double;
   end
+
+  // The metadata port register holds an encoded word, which must be a
+  // codeword, because the RAM takes it as it is
+  logic [META_CODE_W-1:0] port_code_check;
+
+  hf_secded_enc #(
+      .DATA_W(META_W)
+  ) u_port_enc (
+      .data_i(u_alloc.u_meta.port_code_q[META_W-1:0]),
+      .code_o(port_code_check)
+  );
 
   assign list_read_id    = u_alloc.list_rid;
   assign list_read_clean = !u_alloc.list_single && !u_alloc.list_double;
@@ -403,10 +415,13 @@ module hf_inv_pool_formal
   logic meta_ok;
 
   always_comb begin
-    meta_ok = !init_done_o || (&meta_clean);
+    meta_ok = (!init_done_o || (&meta_clean)) &&
+        (u_alloc.u_meta.port_code_q == port_code_check) &&
+        (u_alloc.u_meta.port_valid_q || (u_alloc.u_meta.port_code_q == u_alloc.u_meta.free_code));
     for (int c = 0; c < POOL; c++) begin
       logic pending;
       pending = u_alloc.u_meta.stage_q && (u_alloc.u_meta.stage_id_q == ID_W'(c));
+      pending |= u_alloc.u_meta.port_valid_q && (u_alloc.u_meta.port_id_q == ID_W'(c));
       for (int i = 0; i < WBUF_SLOTS; i++) begin
         pending |= u_alloc.u_meta.wbuf_valid_q[i] && (u_alloc.u_meta.wbuf_id_q[i] == ID_W'(c));
       end
@@ -474,6 +489,7 @@ module hf_inv_pool_formal
                                 (rtail == '0) && (state_q == {POOL{CHUNK_FREE}}) &&
                                 (written_q == '0) && !u_alloc.u_meta.stage_q &&
                                 (u_alloc.u_meta.wbuf_valid_q == '0) &&
+                                !u_alloc.u_meta.port_valid_q &&
                                 (32'(u_alloc.init_idx_q) < POOL))) &&
       (u_alloc.head_prev_q == head - ID_W'(1)) &&
       (ready_count == cleaning_chunks) &&
