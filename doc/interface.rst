@@ -838,7 +838,10 @@ Updates then reach a hammered bank only in its idle slot. A /0 change reads
 the 2,048 rows of its table in the hammered level-16 bank one per idle slot,
 so it takes about 2,048 × 128 = 262,144 cycles, and a change of a route of
 length 1 to 15 takes about 3 × 128 cycles for each word of its range in the
-hammered bank. The table of limits above does not apply to this pattern.
+hammered bank. Of the table of limits above, only the hammered /24 insert
+applies to this pattern, because its 1,200 cycles already allow one idle slot
+in 128 for each of its accesses in a hammered bank. The other limits hold for
+uniformly random lookups only.
 
 The update path still makes progress. While a command is in flight, or waits
 in the command FIFO with room for its completion in the completion FIFO, the
