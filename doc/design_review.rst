@@ -43,7 +43,10 @@ cases, and a longer wait in the head register was argued from the records
 and not traced. The last three rows are faults found after that change: the
 first by tracing a stall of ``random_hammer``, the second by the unbounded
 proof of the bank scheduler's contract, and the third by reading the
-scrubber. Their fixes are in the architecture and the specification.
+scrubber. Their fixes are in the architecture and the specification. The
+last two rows were found by reasoning, and each now has a test that failed
+before its fix (132,096 cycles against the 1,200 allowed, and 264 cycles
+against 64) and passes after it.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -265,10 +268,8 @@ A hammered queue head lost every  medium   a queue head whose bank the     the t
 idle slot of its bank to a read            last two lookups took goes      ``hammer_*_reads_before_slot``
 of another bank of its array               first in a lookup-free cycle    tests, ``array`` unit test,
 offered just before it, so one             (architecture, Bank scheduler)  scheduler ``hammer`` proof
-write waited for each later                                                (``p_sched_slot``); reads of
-command's read                                                             the head's own bank in
-                                                                           ``hammer_insert24_behind_range``,
-                                                                           which fails (known issues)
+write waited for each later                                                (``p_sched_slot``)
+command's read
 The planner's own report of a     medium   a planner report of a word that ``unit_scrubber`` and
 word that the update port had              lookups read is dropped on      ``unit_scrubber.open``
 already reported could arrive              arrival (interface              (``test_planner_late``)
@@ -279,4 +280,17 @@ level-16 sweep started could               repair's bank until its write
 write its word back after a sweep          is performed (architecture,
 read, and the sweep reported the           Bank scheduler)
 upset again
+A hammered queue head lost every  high     a head that loses an idle slot  ``hammer_insert24_behind_range``,
+idle slot of its own bank to a             of its bank to a planner read   ``array`` unit test, scheduler
+younger command's planner reads            ranks above planner reads       ``hammer`` and ``reads`` proofs,
+of that bank, so a /24 insert              until it is performed           progress ``head`` proof
+behind the range read of a /1              (architecture, Bank scheduler)
+waited 132,096 cycles
+A level-16 sweep word with an     medium   the sweep reports a failing     ``sweep_report_bound``,
+error was reported only when the           word three cycles after its     ``sweep_upsets_together``
+planner took it, which waits on            read, through a holding
+write-queue room, so with the              register of its own (interface
+header arrays hammered the                 specification, Repeated
+report came up to 264 cycles               reports)
+after the read
 ================================= ======== =============================== ===============================
