@@ -56,8 +56,17 @@ read_rtl -top $top -include $root/rtl {*}$options {*}$files
 # Registers hold their own polarity, so that the equivalence check pairs them
 set_design_rules -same_polarity
 
-# Buffer trees are built into the netlist, so that it can be timed as written
-set_layout_estimate -figures {pin_trees 4 hand_over 0}
+# Buffer trees are built into the netlist, so that it can be timed as written.
+# The full-size netlist is timed with the fan-out load estimate, which gives
+# each further reader of a net 2 um of wire (0.35 fF), so synthesis charges
+# the same. With its lighter default it stopped short of the clock that the
+# written netlist then missed. The reduced netlists go to layout, which times
+# placed wires.
+set figures {pin_trees 4 hand_over 0}
+if {$config eq "full"} {
+  lappend figures wire_per_sink 0.35
+}
+set_layout_estimate -figures $figures
 
 # A run for the area of each unit keeps every module border, with logic
 # still optimised across them, and its netlist is not timed
