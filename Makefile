@@ -162,6 +162,7 @@ pnr-%:
 	  || { tail -20 $(BUILD)/syn-reduced-$*.log; exit 1; }
 	$(HF_PNR_ENV) $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk HF_UNIT=$* HF_MODULE=$(call hf_module,$*) \
+	  HF_NETLIST=$(abspath $(BUILD))/syn/reduced-$*/$(call hf_module,$*).v \
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -30 $(PNR_WORK)/$*/flow.log; exit 1; }
 	python3 pnr/check_pnr.py $(PNR_WORK)/$*/reports/asap7/$*/base
 	$(MAKE) eqcheck-$*
