@@ -55,15 +55,33 @@ module hf_planner_emit
   logic       [        LANES-1:0][CHUNK_W-1:0] hdr_chunk_q;
   logic       [      LEVEL_W-1:0]              hdr_level_q;
   logic       [    ROOT_BITS-1:0]              hdr_index_q;
+  hf_rd_req_t                                  hdr_addr_q;
+  hf_rd_req_t                                  hdr_addr_d;
+  logic       [       NUM_WQ-1:0]              push_sel_q;
+  logic       [       NUM_WQ-1:0]              push_sel_d;
   logic       [        LANES-1:0]              hdr_first;
-  hf_rd_req_t                                  hdr_addr;
+  logic       [        LANES-1:0]              hdr_rest;
+  logic       [        LANES-1:0]              next_first;
+  logic       [        LANES-1:0]              load_first;
   logic       [       LANE_W-1:0]              hdr_lane;
+  logic       [      LEVEL_W-1:0]              load_level;
+  logic       [      CHUNK_W-1:0]              load_chunk;
+  logic       [      CHUNK_W-1:0]              next_chunk;
   logic                                        push_valid;
   hf_wq_op_t                                   push_op;
   logic       [     WQ_IDX_W-1:0]              push_queue;
-  logic                                        push_full;
+  logic                                        push_room;
   logic       [(1<<WQ_IDX_W)-1:0]              wq_full_padded;
   logic                                        push_fire;
+
+  function automatic logic [NUM_WQ-1:0] onehot_queue(logic [WQ_IDX_W-1:0] queue);
+    logic [NUM_WQ-1:0] sel;
+    sel = '0;
+    for (int q = 0; q < NUM_WQ; q++) begin
+      sel[q] = (32'(queue) == q);
+    end
+    return sel;
+  endfunction
 
   // ===========================================================================
   // Push selection
@@ -71,33 +89,31 @@ module hf_planner_emit
 
   // The op goes first, then the child headers in lane order
   assign hdr_first = hdr_pend_q & ~(hdr_pend_q - 1'b1);
+  assign hdr_rest  = hdr_pend_q & ~hdr_first;
 
   always_comb begin
-    hdr_addr = header_addr(hdr_level_q, hdr_chunk_q[0]);
     hdr_lane = '0;
     for (int lane = LANES - 1; lane > 0; lane--) begin
       if (hdr_first[lane]) begin
-        hdr_addr = header_addr(hdr_level_q, hdr_chunk_q[lane]);
         hdr_lane = LANE_W'(lane);
       end
     end
   end
 
-  always_comb begin
-    push_valid = op_valid_q || (hdr_pend_q != '0);
-    push_op    = op_q;
-    push_queue = op_queue_q;
-    if (!op_valid_q) begin
-      push_op    = make_op(seq_i, WQ_LIVE, hdr_addr, '1, WORD_DATA_W'(header_i));
-      push_queue = WQ_IDX_W'(hdr_level_q);
-    end
-  end
+  // The head op, its queue and the next header address are held in
+  // registers, so that the push leaves with one gate of selection and the
+  // write queues and hazard checks see it early in the cycle
+  assign push_valid = op_valid_q || (hdr_pend_q != '0);
+  assign push_op = op_valid_q ? op_q : make_op(
+      seq_i, WQ_LIVE, hdr_addr_q, '1, WORD_DATA_W'(header_i)
+  );
+  assign push_queue = op_valid_q ? op_queue_q : WQ_IDX_W'(hdr_level_q);
+  assign push_room = (push_sel_q & ~wq_full_i) != '0;
+  assign push_fire = push_valid && push_room && (op_valid_q || (seed_free_i != '0));
 
   // A child header write also hands its chunk to the push engine
   // Queue numbers past the last queue read as full
   assign wq_full_padded = {{((1 << WQ_IDX_W) - NUM_WQ) {1'b1}}, wq_full_i};
-  assign push_full = wq_full_padded[push_queue];
-  assign push_fire = push_valid && !push_full && (op_valid_q || (seed_free_i != '0));
   assign seed_push_o = push_fire && !op_valid_q;
   assign seed_chunk_o = hdr_chunk_q[hdr_lane];
   assign seed_index_o = hdr_index_q | ROOT_BITS'(hdr_lane);
@@ -107,7 +123,7 @@ module hf_planner_emit
   always_comb begin
     wq_push_o = '0;
     if (push_fire) begin
-      wq_push_o[push_queue] = 1'b1;
+      wq_push_o = push_sel_q;
     end else if (engine_op_valid_i && engine_op_ready_o) begin
       wq_push_o[engine_op_queue_i] = 1'b1;
     end
@@ -115,12 +131,69 @@ module hf_planner_emit
 
   // A new load is taken once the last pending op leaves
   assign idle_o = !push_valid;
-  assign free_o = !push_valid ||
-      (push_fire && (op_valid_q ? (hdr_pend_q == '0) : (hdr_first == hdr_pend_q)));
+  assign free_o = !push_valid || (push_fire && (op_valid_q ? (hdr_pend_q == '0) : (hdr_rest == '0)));
+
+  // ===========================================================================
+  // Next head
+  // ===========================================================================
+
+  // First header lane of a range load
+  assign load_first = header_lanes_i & ~(header_lanes_i - 1'b1);
+  assign next_first = hdr_rest & ~(hdr_rest - 1'b1);
+  assign load_level = target_i + 1'b1;
+
+  always_comb begin
+    load_chunk = word_i[0].payload;
+    next_chunk = hdr_chunk_q[0];
+    for (int lane = LANES - 1; lane > 0; lane--) begin
+      if (load_first[lane]) begin
+        load_chunk = word_i[lane].payload;
+      end
+      if (next_first[lane]) begin
+        next_chunk = hdr_chunk_q[lane];
+      end
+    end
+  end
+
+  // Queue of the head op, one-hot and empty for a queue past the last, and
+  // the address of the first pending header
+  always_comb begin
+    push_sel_d = push_sel_q;
+    hdr_addr_d = hdr_addr_q;
+    if (load_i && load_range_i) begin
+      push_sel_d = '0;
+      hdr_addr_d = header_addr(load_level, load_chunk);
+      if (write_lanes_i != '0) begin
+        push_sel_d = onehot_queue(WQ_IDX_W'(target_i));
+      end else if (header_lanes_i != '0) begin
+        push_sel_d = onehot_queue(WQ_IDX_W'(load_level));
+      end
+    end else if (load_i) begin
+      push_sel_d = load_op_i ? onehot_queue(load_queue_i) : '0;
+      hdr_addr_d = '0;
+    end else if (push_fire) begin
+      if (op_valid_q) begin
+        push_sel_d = (hdr_pend_q != '0) ? onehot_queue(WQ_IDX_W'(hdr_level_q)) : '0;
+      end else begin
+        push_sel_d = (hdr_rest != '0) ? push_sel_q : '0;
+        hdr_addr_d = header_addr(hdr_level_q, next_chunk);
+      end
+    end
+  end
 
   // ===========================================================================
   // Registers
   // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_sel_q <= '0;
+      hdr_addr_q <= '0;
+    end else begin
+      push_sel_q <= push_sel_d;
+      hdr_addr_q <= hdr_addr_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +209,7 @@ module hf_planner_emit
       op_q        <= make_op(seq_i, WQ_LIVE, addr_i, write_lanes_i, WORD_DATA_W'(word_i));
       op_queue_q  <= WQ_IDX_W'(target_i);
       hdr_pend_q  <= header_lanes_i;
-      hdr_level_q <= target_i + 1'b1;
+      hdr_level_q <= load_level;
       hdr_index_q <= index_i;
       for (int lane = 0; lane < LANES; lane++) begin
         hdr_chunk_q[lane] <= word_i[lane].payload;
@@ -153,7 +226,7 @@ module hf_planner_emit
       if (op_valid_q) begin
         op_valid_q <= 1'b0;
       end else begin
-        hdr_pend_q <= hdr_pend_q & ~hdr_first;
+        hdr_pend_q <= hdr_rest;
       end
     end
   end
@@ -173,6 +246,9 @@ module hf_planner_emit
   `HF_ASSERT(a_seed_room, seed_push_o |-> (seed_free_i != '0))
   `HF_ASSERT(a_engine_held, (engine_op_valid_i && !engine_op_ready_o) |=> engine_op_valid_i)
   `HF_ASSERT(a_op_held, (push_valid && !push_fire) |=> (push_valid && $stable(push_op)))
+  `HF_ASSERT(a_push_sel, push_valid |-> (push_sel_q == onehot_queue(push_queue)))
+  `HF_ASSERT(a_hdr_addr, (!op_valid_q && hdr_pend_q != '0) |-> (hdr_addr_q == header_addr(
+                         hdr_level_q, hdr_chunk_q[hdr_lane])))
   `HF_ASSERT_KNOWN(a_known_push, wq_push_o)
 
 endmodule
