@@ -96,9 +96,12 @@ module hf_planner_walk
   logic       [LEVEL_W-1:0] walk_level_q;
   logic       [CHUNK_W-1:0] chunk_q;
   logic       [WORDS_W-1:0] issue_count_q;
+  logic       [WORDS_W-1:0] issue_count_inc;
   logic       [WORDS_W-1:0] eval_count_q;
   logic       [WORDS_W-1:0] words_out_q;
   logic       [WORDS_W-1:0] words_out_d;
+  logic       [WORDS_W-1:0] words_out_inc;
+  logic       [WORDS_W-1:0] words_out_dec;
   logic       [ NEED_W-1:0] room_need_q;
   logic       [ NEED_W-1:0] room_need_d;
   logic                     issue_stop_q;
@@ -139,15 +142,21 @@ module hf_planner_walk
     return (need > NEED_MAX) ? NEED_W'(NEED_MAX) : NEED_W'(need);
   endfunction
 
-  // The room for one word more or less is worked out from the count's
-  // register, and the late issue and pop only select it.
+  // The counts and the room for one word more or less are worked out from
+  // the registers, and the late issue and pop only select them.
+  assign issue_count_inc = issue_count_q + 1'b1;
+  assign words_out_inc   = words_out_q + 1'b1;
+  assign words_out_dec   = words_out_q - 1'b1;
+
   always_comb begin
-    words_out_d = words_out_q + WORDS_W'(issue_taken) - WORDS_W'(eval_pop_i);
+    words_out_d = words_out_q;
     room_need_d = seed_need(words_out_q);
     if (issue_taken && !eval_pop_i) begin
-      room_need_d = seed_need(words_out_q + 1'b1);
+      words_out_d = words_out_inc;
+      room_need_d = seed_need(words_out_inc);
     end else if (!issue_taken && eval_pop_i) begin
-      room_need_d = seed_need(words_out_q - 1'b1);
+      words_out_d = words_out_dec;
+      room_need_d = seed_need(words_out_dec);
     end
     if (range_start_i || scan_start_i || write_start_i) begin
       words_out_d = '0;
@@ -258,7 +267,7 @@ module hf_planner_walk
         issue_count_q <= '0;
         eval_count_q  <= '0;
       end else begin
-        issue_count_q <= issue_count_q + WORDS_W'(issue_taken);
+        issue_count_q <= issue_taken ? issue_count_inc : issue_count_q;
         eval_count_q  <= eval_count_q + WORDS_W'(eval_pop_i);
       end
 
