@@ -56,7 +56,7 @@ module hf_planner_emit
   logic       [      LEVEL_W-1:0]              hdr_level_q;
   logic       [    ROOT_BITS-1:0]              hdr_index_q;
   hf_rd_req_t                                  hdr_addr_q;
-  hf_rd_req_t                                  hdr_addr_d;
+  logic                                        hdr_advance;
   logic       [       NUM_WQ-1:0]              push_sel_q;
   logic       [       NUM_WQ-1:0]              push_sel_d;
   logic       [        LANES-1:0]              hdr_first;
@@ -155,14 +155,11 @@ module hf_planner_emit
     end
   end
 
-  // Queue of the head op, one-hot and empty for a queue past the last, and
-  // the address of the first pending header
+  // Queue of the head op, one-hot and empty for a queue past the last
   always_comb begin
     push_sel_d = push_sel_q;
-    hdr_addr_d = hdr_addr_q;
     if (load_i && load_range_i) begin
       push_sel_d = '0;
-      hdr_addr_d = header_addr(load_level, load_chunk);
       if (write_lanes_i != '0) begin
         push_sel_d = onehot_queue(WQ_IDX_W'(target_i));
       end else if (header_lanes_i != '0) begin
@@ -170,16 +167,19 @@ module hf_planner_emit
       end
     end else if (load_i) begin
       push_sel_d = load_op_i ? onehot_queue(load_queue_i) : '0;
-      hdr_addr_d = '0;
     end else if (push_fire) begin
       if (op_valid_q) begin
         push_sel_d = (hdr_pend_q != '0) ? onehot_queue(WQ_IDX_W'(hdr_level_q)) : '0;
       end else begin
         push_sel_d = (hdr_rest != '0) ? push_sel_q : '0;
-        hdr_addr_d = header_addr(hdr_level_q, next_chunk);
       end
     end
   end
+
+  // The header address is chosen from registers alone. While a further header
+  // waits behind the one being pushed no load can be taken, so the late push
+  // and load only enable the register.
+  assign hdr_advance = !op_valid_q && (hdr_rest != '0);
 
   // ===========================================================================
   // Registers
@@ -191,7 +191,10 @@ module hf_planner_emit
       hdr_addr_q <= '0;
     end else begin
       push_sel_q <= push_sel_d;
-      hdr_addr_q <= hdr_addr_d;
+      if (hdr_advance ? push_fire : (load_i && load_range_i)) begin
+        hdr_addr_q <= hdr_advance ? header_addr(hdr_level_q, next_chunk) :
+            header_addr(load_level, load_chunk);
+      end
     end
   end
 
@@ -246,6 +249,7 @@ module hf_planner_emit
   `HF_ASSERT(a_seed_room, seed_push_o |-> (seed_free_i != '0))
   `HF_ASSERT(a_engine_held, (engine_op_valid_i && !engine_op_ready_o) |=> engine_op_valid_i)
   `HF_ASSERT(a_op_held, (push_valid && !push_fire) |=> (push_valid && $stable(push_op)))
+  `HF_ASSERT(a_no_load_on_advance, hdr_advance |-> !load_i)
   `HF_ASSERT(a_push_sel, push_valid |-> (push_sel_q == onehot_queue(push_queue)))
   `HF_ASSERT(a_hdr_addr, (!op_valid_q && hdr_pend_q != '0) |-> (hdr_addr_q == header_addr(
                          hdr_level_q, hdr_chunk_q[hdr_lane])))
