@@ -377,6 +377,10 @@ module hf_planner_back
   // waits here while the emitter is still busy. The walk registers its
   // evaluated word in every cycle that this slot can take a load, so the
   // word stays in place for a load that waits.
+  //
+  // The op fields are taken in every cycle the slot is free, because each
+  // phase sets them whether or not it loads. The load decision, which waits
+  // on the response and the evaluated word, then drives the flag alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       emit_load_q    <= 1'b0;
@@ -388,9 +392,7 @@ module hf_planner_back
     end else begin
       range_update_q <= step.range_update;
       if (emit_ready) begin
-        emit_load_q <= step.emit_load;
-      end
-      if (step.emit_load) begin
+        emit_load_q    <= step.emit_load;
         emit_op_q      <= step.emit_op;
         emit_op_data_q <= step.emit_op_data;
         emit_queue_q   <= WQ_IDX_W'(step.emit_queue);
@@ -482,7 +484,13 @@ module hf_planner_back
   `HF_ASSERT(a_commit_once, step.commit |=> (state_q != BACK_IDLE))
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
   `HF_ASSERT(a_emit_load_ready, step.emit_load |-> emit_ready)
+  `HF_ASSERT(a_emit_op_outside_range, (step.emit_load && !range_emit) |-> step.emit_op)
   `HF_ASSERT(a_record_read_apart, step.rec_read |=> !step.rec_read)
   `HF_ASSERT(a_fail_with_status, step.fail |-> (step.fail_status != ST_OK))
+
+  // A waiting load keeps its fields
+  logic [$bits(hf_wq_op_t)+WQ_IDX_W+1:0] emit_fields;
+  assign emit_fields = {emit_op_q, emit_op_data_q, emit_queue_q, emit_range_q};
+  `HF_ASSERT(a_emit_fields_held, (emit_load_q && !emit_free_i) |=> $stable(emit_fields))
 
 endmodule

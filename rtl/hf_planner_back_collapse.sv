@@ -87,12 +87,12 @@ module hf_planner_back_collapse
 
       // Unlink once the allocator has a wait slot for the chunk
       BACK_COLLAPSE: begin
+        step_o.emit_op      = 1'b1;
+        step_o.emit_op_data = unlink_op_i;
+        step_o.emit_queue   = BACK_QUEUE_W'(parent_level_i);
         if (emit_ready_i && reclaim_room_i) begin
-          step_o.emit_load    = 1'b1;
-          step_o.emit_op      = 1'b1;
-          step_o.emit_op_data = unlink_op_i;
-          step_o.emit_queue   = BACK_QUEUE_W'(parent_level_i);
-          step_o.state        = BACK_RECLAIM;
+          step_o.emit_load = 1'b1;
+          step_o.state     = BACK_RECLAIM;
         end
       end
 

@@ -66,7 +66,12 @@ module hf_planner_back_command
         end
       end
 
+      // The shared-array op is offered for every command and loaded only
+      // for a shared-array write
       BACK_DECODE: begin
+        step_o.emit_op      = 1'b1;
+        step_o.emit_op_data = shared_op_i;
+        step_o.emit_queue   = BACK_QUEUE_W'(WQ_SHARED);
         if (bad_opcode_i) begin
           step_o.fail        = 1'b1;
           step_o.fail_status = ST_BAD_OPCODE;
@@ -74,12 +79,9 @@ module hf_planner_back_command
           step_o.fail        = 1'b1;
           step_o.fail_status = ST_BAD_ARG;
         end else if (opcode_i inside {8'(OP_NH_WRITE), 8'(OP_GROUP_WRITE), 8'(OP_BUCKET_WRITE)}) begin
-          step_o.commit       = 1'b1;
-          step_o.emit_load    = 1'b1;
-          step_o.emit_op      = 1'b1;
-          step_o.emit_op_data = shared_op_i;
-          step_o.emit_queue   = BACK_QUEUE_W'(WQ_SHARED);
-          step_o.state        = BACK_END;
+          step_o.commit    = 1'b1;
+          step_o.emit_load = 1'b1;
+          step_o.state     = BACK_END;
         end else if (opcode_i == 8'(OP_READBACK)) begin
           step_o.one_now = 1'b1;
           step_o.one_req = rb_req_i;

@@ -129,6 +129,14 @@ module hf_planner_back_range
 
       // Default route: the root header alone decides the status
       BACK_ROOT: begin
+        step_o.emit_op = 1'b1;
+        step_o.emit_op_data = make_op(
+          seq_i,
+          WQ_LIVE,
+          '{array: ARR_HDR_ROOT, bank: '0, row: ROW_W'(tbl_i)},
+          '1,
+          WORD_DATA_W'(new_header_i)
+        );
         if (rsp_valid_i && emit_ready_i) begin
           step_o.rsp_pop = 1'b1;
           if (add_i && rsp_header.valid) begin
@@ -138,18 +146,10 @@ module hf_planner_back_range
             step_o.fail        = 1'b1;
             step_o.fail_status = ST_NOT_FOUND;
           end else begin
-            step_o.commit = 1'b1;
-            step_o.emit_load = 1'b1;
-            step_o.emit_op = 1'b1;
-            step_o.emit_op_data = make_op(
-              seq_i,
-              WQ_LIVE,
-              '{array: ARR_HDR_ROOT, bank: '0, row: ROW_W'(tbl_i)},
-              '1,
-              WORD_DATA_W'(new_header_i)
-            );
+            step_o.commit     = 1'b1;
+            step_o.emit_load  = 1'b1;
             step_o.scan_start = 1'b1;
-            step_o.state = BACK_DRAIN;
+            step_o.state      = BACK_DRAIN;
           end
         end
       end

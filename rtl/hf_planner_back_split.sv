@@ -85,16 +85,19 @@ module hf_planner_back_split
 
       // Fresh chunks top down, then the link
       BACK_SPLIT_EMIT: begin
+        step_o.emit_op = 1'b1;
+        if (emit_done_i) begin
+          step_o.emit_op_data = link_op_i;
+          step_o.emit_queue   = BACK_QUEUE_W'(leaf_level_i);
+        end else begin
+          step_o.emit_op_data = split_op_i;
+          step_o.emit_queue   = split_queue_i;
+        end
         if (emit_ready_i) begin
           step_o.emit_load = 1'b1;
-          step_o.emit_op   = 1'b1;
           if (emit_done_i) begin
-            step_o.emit_op_data = link_op_i;
-            step_o.emit_queue   = BACK_QUEUE_W'(leaf_level_i);
-            step_o.state        = BACK_END;
+            step_o.state = BACK_END;
           end else begin
-            step_o.emit_op_data = split_op_i;
-            step_o.emit_queue   = split_queue_i;
             step_o.emit_advance = 1'b1;
           end
         end
