@@ -164,6 +164,8 @@ module hf_planner_back
 
   hf_back_state_e                state_q;
   hf_back_state_e                state_d;
+  logic                          sweeping_q;
+  logic                          sweep_next;
   hf_back_step_t                 step;
   hf_back_step_t                 command_step;
   hf_back_step_t                 range_step;
@@ -190,7 +192,7 @@ module hf_planner_back
   assign is_add         = (cmd_i.opcode == 8'(OP_ADD));
   assign is_delete      = (cmd_i.opcode == 8'(OP_DELETE));
   assign range_active_o = (state_q inside {BACK_RANGE_ONE, BACK_CHECK, BACK_WRITE});
-  assign sweeping_o     = (state_q == BACK_SWEEP);
+  assign sweeping_o     = sweeping_q;
   assign range_emit     = range_active_o || sweeping_o;
   assign throttle_o     = (state_q inside {BACK_RANGE_ONE, BACK_WRITE});
   assign walk_capture_o = (state_q == BACK_WALK) && rsp_valid_i;
@@ -269,6 +271,7 @@ module hf_planner_back
       .change_i          (change_i),
       .ecc_i             (ecc_i),
       .drained_i         (drained_i),
+      .sweep_next_o      (sweep_next),
       .sw_start_o        (sw_start_o),
       .sw_busy_i         (sw_busy_i),
       .sw_valid_i        (sw_valid_i),
@@ -365,11 +368,15 @@ module hf_planner_back
   // Registers
   // ===========================================================================
 
+  // The sweep flag selects the walk's word source, so it has a register of
+  // its own instead of a decode of the phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= BACK_IDLE;
+      state_q    <= BACK_IDLE;
+      sweeping_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q    <= state_d;
+      sweeping_q <= sweep_next;
     end
   end
 
@@ -485,6 +492,7 @@ module hf_planner_back
   `HF_ASSERT(a_rsp_pop_valid, rsp_pop_o |-> rsp_valid_i)
   `HF_ASSERT(a_emit_load_ready, step.emit_load |-> emit_ready)
   `HF_ASSERT(a_emit_op_outside_range, (step.emit_load && !range_emit) |-> step.emit_op)
+  `HF_ASSERT(a_sweep_flag, sweeping_q == (state_q == BACK_SWEEP))
   `HF_ASSERT(a_record_read_apart, step.rec_read |=> !step.rec_read)
   `HF_ASSERT(a_fail_with_status, step.fail |-> (step.fail_status != ST_OK))
 

@@ -36,6 +36,7 @@ module hf_planner_back_range
 
     // Level-16 sweep
     input  logic drained_i,
+    output logic sweep_next_o,
     output logic sw_start_o,
     input  logic sw_busy_i,
     input  logic sw_valid_i,
@@ -179,8 +180,10 @@ module hf_planner_back_range
     endcase
   end
 
-  assign sw_start_o = (state_i == BACK_DRAIN) && drained_i;
-  assign sw_pop_o   = (state_i == BACK_SWEEP) && sw_valid_i && emit_ready_i;
+  // Sweep start and pop, and the sweep phase of the next cycle
+  assign sw_start_o   = (state_i == BACK_DRAIN) && drained_i;
+  assign sw_pop_o     = (state_i == BACK_SWEEP) && sw_valid_i && emit_ready_i;
+  assign sweep_next_o = sw_start_o || ((state_i == BACK_SWEEP) && (sw_busy_i || sw_valid_i));
 
   // ===========================================================================
   // Assertions
@@ -192,6 +195,7 @@ module hf_planner_back_range
   `HF_ASSERT(a_update_with_load, step_o.range_update |-> step_o.emit_load)
   `HF_ASSERT(a_update_on_record, (step_o.range_update && rec_want_i) |-> rec_ready_i)
   `HF_ASSERT(a_sweep_pop_valid, sw_pop_o |-> sw_valid_i)
+  `HF_ASSERT(a_sweep_next, sweep_next_o == (step_o.state == BACK_SWEEP))
 
   // Of the root header only its valid flag decides
   logic unused;
