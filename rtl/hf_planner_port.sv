@@ -83,8 +83,16 @@ module hf_planner_port
   logic                      back_port_pop;
   logic       [REPLAY_W-1:0] replay_left_q;
   logic       [REPLAY_W-1:0] replay_pend_q;
+  logic                      replay_busy_q;
+  logic                      replay_busy_d;
   logic       [ LEVEL_W-1:0] replay_index_q;
   hf_rd_rsp_t                replay_rsp_q;
+  hf_rd_rsp_t                replay_rsp_d;
+  logic                      back_rsp_valid_q;
+  hf_rd_rsp_t                back_rsp_q;
+  logic                      next_any;
+  hf_rd_rsp_t                next_rsp;
+  logic       [RD_TAG_W-1:0] next_tag;
   logic                      take_q;
   logic                      replay_issue;
   logic                      replay_pop;
@@ -128,9 +136,9 @@ module hf_planner_port
   assign front_rsp_tag_o   = rsp_tag[FRONT_TAG_W-1:0];
   assign front_pass_o      = pass && !pass_tag[RD_TAG_W-1] && pass_tag[FRONT_TAG_W];
   assign front_pass_tag_o  = pass_tag[FRONT_TAG_W-1:0];
-  assign back_rsp_valid_o  = (replay_pend_q != '0) || (rsp_any && !rsp_push && !rsp_front);
-  assign back_rsp_o        = (replay_pend_q != '0) ? replay_rsp_q : rsp_o;
-  assign back_port_pop     = back_pop_i && (replay_pend_q == '0);
+  assign back_rsp_valid_o  = back_rsp_valid_q;
+  assign back_rsp_o        = back_rsp_q;
+  assign back_port_pop     = back_pop_i && !replay_busy_q;
   assign back_idle_o       = (back_reads_q == '0);
 
   // ===========================================================================
@@ -138,31 +146,52 @@ module hf_planner_port
   // ===========================================================================
 
   assign replay_issue      = back_valid_i && (replay_left_q != '0);
-  assign replay_pop        = back_pop_i && (replay_pend_q != '0);
-  assign replaying_o       = (replay_left_q != '0) || (replay_pend_q != '0);
+  assign replay_pop        = back_pop_i && replay_busy_q;
+  assign replaying_o       = (replay_left_q != '0) || replay_busy_q;
 
   // The replayed word waits in a register, so the front's word select stays
   // off the back's response path. The front is asked for the word after the
   // one held, and for word 0 in the cycle after a take, which is before the
   // back can issue its first read.
   assign replay_index_o    = replay_index_q + LEVEL_W'(!take_q);
+  assign replay_rsp_d      = (take_q || replay_pop) ? replay_rsp_i : replay_rsp_q;
 
-  always_ff @(posedge clk_i) begin
-    if (take_q || replay_pop) begin
-      replay_rsp_q <= replay_rsp_i;
+  // Pending replay flag for the next cycle, formed from the count for each
+  // outcome of the issue and the pop
+  always_comb begin
+    replay_busy_d = replay_busy_q;
+    if (take_i) begin
+      replay_busy_d = 1'b0;
+    end else if (replay_issue && !replay_pop) begin
+      replay_busy_d = 1'b1;
+    end else if (!replay_issue && replay_pop) begin
+      replay_busy_d = (replay_pend_q > REPLAY_W'(1));
     end
+  end
+
+  // The back's response is registered for the next cycle, from the replay
+  // word or the next head of the read port. The replay flag and the live
+  // response then reach the back's decisions from flops alone.
+  always_ff @(posedge clk_i) begin
+    replay_rsp_q <= replay_rsp_d;
+    back_rsp_q   <= replay_busy_d ? replay_rsp_d : next_rsp;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      replay_left_q  <= '0;
-      replay_pend_q  <= '0;
-      replay_index_q <= '0;
-      back_reads_q   <= '0;
-      take_q         <= 1'b0;
+      replay_left_q    <= '0;
+      replay_pend_q    <= '0;
+      replay_busy_q    <= 1'b0;
+      replay_index_q   <= '0;
+      back_reads_q     <= '0;
+      back_rsp_valid_q <= 1'b0;
+      take_q           <= 1'b0;
     end else begin
       back_reads_q <= back_reads_q + 4'(back_port_fire) - 4'(back_port_pop);
-      take_q       <= take_i;
+      take_q <= take_i;
+      replay_busy_q <= replay_busy_d;
+      back_rsp_valid_q <= replay_busy_d ||
+          (next_any && !next_tag[RD_TAG_W-1] && !next_tag[FRONT_TAG_W]);
       if (take_i) begin
         replay_left_q  <= replay_i ? replay_words_i : '0;
         replay_pend_q  <= '0;
@@ -179,29 +208,32 @@ module hf_planner_port
       .DEPTH   (8),
       .RD_TAG_W(RD_TAG_W)
   ) u_read (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (read_valid),
-      .req_i          (read_req),
-      .req_tag_i      (read_tag),
-      .req_ready_o    (read_ready),
-      .rsp_valid_o    (rsp_any),
-      .rsp_o          (rsp_o),
-      .rsp_tag_o      (rsp_tag),
-      .rsp_pop_i      (back_port_pop || push_pop_i || front_rsp_valid_o),
-      .idle_o         (read_idle),
-      .rd_valid_o     (rd_valid_o),
-      .rd_req_o       (rd_req_o),
-      .rd_next_valid_o(rd_next_valid_o),
-      .rd_next_req_o  (rd_next_req_o),
-      .rd_gnt_i       (rd_gnt_i),
-      .rd_rsp_valid_i (rd_rsp_valid_i),
-      .rd_rsp_i       (rd_rsp_i),
-      .root_hdr_i     (root_hdr_i),
-      .hz_req_o       (hz_req_o),
-      .hz_hit_i       (hz_hit_i),
-      .pass_o         (pass),
-      .pass_tag_o     (pass_tag)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (read_valid),
+      .req_i           (read_req),
+      .req_tag_i       (read_tag),
+      .req_ready_o     (read_ready),
+      .rsp_valid_o     (rsp_any),
+      .rsp_o           (rsp_o),
+      .rsp_tag_o       (rsp_tag),
+      .rsp_pop_i       (back_port_pop || push_pop_i || front_rsp_valid_o),
+      .rsp_next_valid_o(next_any),
+      .rsp_next_o      (next_rsp),
+      .rsp_next_tag_o  (next_tag),
+      .idle_o          (read_idle),
+      .rd_valid_o      (rd_valid_o),
+      .rd_req_o        (rd_req_o),
+      .rd_next_valid_o (rd_next_valid_o),
+      .rd_next_req_o   (rd_next_req_o),
+      .rd_gnt_i        (rd_gnt_i),
+      .rd_rsp_valid_i  (rd_rsp_valid_i),
+      .rd_rsp_i        (rd_rsp_i),
+      .root_hdr_i      (root_hdr_i),
+      .hz_req_o        (hz_req_o),
+      .hz_hit_i        (hz_hit_i),
+      .pass_o          (pass),
+      .pass_tag_o      (pass_tag)
   );
 
   // ===========================================================================
@@ -220,5 +252,10 @@ module hf_planner_port
   `HF_ASSERT(a_back_pop_valid, back_pop_i |-> back_rsp_valid_o)
   `HF_ASSERT(a_front_rsp_taken, front_rsp_valid_o |-> !back_port_pop && !push_pop_i)
   `HF_ASSERT(a_idle_counts, read_idle |-> (back_reads_q == '0))
+  `HF_ASSERT(a_replay_busy, replay_busy_q == (replay_pend_q != '0))
+  `HF_ASSERT(a_back_rsp_valid,
+             back_rsp_valid_o == (replay_busy_q || (rsp_any && !rsp_push && !rsp_front)))
+  `HF_ASSERT(a_back_rsp_replay, replay_busy_q |-> (back_rsp_o == replay_rsp_q))
+  `HF_ASSERT(a_back_rsp_live, (back_rsp_valid_o && !replay_busy_q) |-> (back_rsp_o == rsp_o))
 
 endmodule

@@ -22,6 +22,9 @@ module hf_planner_read
     output hf_rd_rsp_t                rsp_o,
     output logic       [RD_TAG_W-1:0] rsp_tag_o,
     input  logic                      rsp_pop_i,
+    output logic                      rsp_next_valid_o,
+    output hf_rd_rsp_t                rsp_next_o,
+    output logic       [RD_TAG_W-1:0] rsp_next_tag_o,
     output logic                      idle_o,
 
     // Arrays, write-queue hazard and root headers
@@ -255,17 +258,35 @@ module hf_planner_read
   logic                      fifo_push;
   logic                      fifo_pop;
   logic                      rsp_done;
+  logic                      head_valid_d;
+  hf_rd_rsp_t                head_rsp_d;
+  logic       [RD_TAG_W-1:0] head_tag_d;
 
-  assign fifo_empty  = (fill_q == '0);
-  assign head_load   = !head_valid_q || rsp_pop_i;
-  assign head_direct = head_load && fifo_empty && arrive;
-  assign fifo_push   = arrive && !head_direct;
-  assign fifo_pop    = head_load && !fifo_empty;
-  assign rsp_done    = rsp_pop_i && head_valid_q;
-  assign rsp_valid_o = head_valid_q;
-  assign rsp_o       = head_rsp_q;
-  assign rsp_tag_o   = head_tag_q;
-  assign idle_o      = (pending_q == '0);
+  assign fifo_empty       = (fill_q == '0);
+  assign head_load        = !head_valid_q || rsp_pop_i;
+  assign head_direct      = head_load && fifo_empty && arrive;
+  assign fifo_push        = arrive && !head_direct;
+  assign fifo_pop         = head_load && !fifo_empty;
+  assign rsp_done         = rsp_pop_i && head_valid_q;
+  assign rsp_valid_o      = head_valid_q;
+  assign rsp_o            = head_rsp_q;
+  assign rsp_tag_o        = head_tag_q;
+  assign rsp_next_valid_o = head_valid_d;
+  assign rsp_next_o       = head_rsp_d;
+  assign rsp_next_tag_o   = head_tag_d;
+  assign idle_o           = (pending_q == '0);
+
+  // Next head, also given to a consumer that keeps its own copy
+  always_comb begin
+    head_valid_d = head_valid_q;
+    head_rsp_d   = head_rsp_q;
+    head_tag_d   = head_tag_q;
+    if (head_load) begin
+      head_valid_d = !fifo_empty || arrive;
+      head_rsp_d   = fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
+      head_tag_d   = fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
+    end
+  end
 
   // Data only, qualified by head_valid_q and fill_q. An arriving word is
   // written at the write pointer even when it goes straight to the head, into
@@ -275,9 +296,7 @@ module hf_planner_read
       fifo_q[wr_ptr_q]     <= arrive_rsp;
       tag_fifo_q[wr_ptr_q] <= track_tag_q[RSP_LATENCY-1];
     end
-    if (head_load) begin
-      head_rsp_q <= fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
-    end
+    head_rsp_q <= head_rsp_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,10 +314,8 @@ module hf_planner_read
       if (fifo_pop) begin
         rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
-      if (head_load) begin
-        head_valid_q <= !fifo_empty || arrive;
-        head_tag_q   <= fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
-      end
+      head_valid_q <= head_valid_d;
+      head_tag_q   <= head_tag_d;
       fill_q    <= fill_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
       pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_done);
     end
