@@ -86,10 +86,11 @@ module hf_planner_read
 
   slot_t                slot_q     [SLOTS];
   slot_t                slot_d     [SLOTS];
+  slot_t                slot_next  [    2] [SLOTS];
   slot_t                slot_stay  [SLOTS];
   slot_t                slot_shift [SLOTS];
   slot_t                slot_new;
-  logic  [   SLOTS-1:0] slot_clear;
+  logic  [   SLOTS-1:0] slot_clear [    2];
   logic  [  SLOT_W-1:0] count_q;
   logic  [  SLOT_W-1:0] count_left;
   logic  [   OCC_W-1:0] pending_q;
@@ -121,10 +122,13 @@ module hf_planner_read
 
   assign check_pass = check_any && !hz_hit_i;
 
+  // Index 0 holds the slots after a hit and index 1 after a pass
   always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_clear[i] = slot_q[i].valid &&
-          (slot_q[i].clear || (check_pass && (check_sel == SLOT_W'(i))));
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_clear[p][i] = slot_q[i].valid &&
+            (slot_q[i].clear || ((p == 1) && check_any && (check_sel == SLOT_W'(i))));
+      end
     end
   end
 
@@ -140,32 +144,37 @@ module hf_planner_read
   assign rd_next_valid_o = slot_q[0].offer && slot_q[1].offer;
   assign rd_next_req_o   = slot_q[1].req;
 
-  // Both outcomes of the grant are formed from flops and the grant selects
-  // between them last, because it arrives late in the cycle.
+  // Both outcomes of the grant and of the hazard hit are formed from flops.
+  // The grant and the hit arrive late in the cycle, so they select last.
   always_comb begin
     slot_new       = '0;
     slot_new.valid = 1'b1;
     slot_new.root  = (req_i.array == ARR_HDR_ROOT);
     slot_new.req   = req_i;
     slot_new.tag   = req_tag_i;
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_stay[i]       = slot_q[i];
-      slot_stay[i].clear = slot_clear[i];
-    end
-    for (int i = 0; i < SLOTS - 1; i++) begin
-      slot_shift[i] = slot_stay[i+1];
-    end
-    slot_shift[SLOTS-1] = '0;
-    if (req_fire) begin
-      slot_stay[count_q] = slot_new;
-      if (count_q != '0) begin
-        slot_shift[count_q-1'b1] = slot_new;
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_stay[i]       = slot_q[i];
+        slot_stay[i].clear = slot_clear[p][i];
+      end
+      for (int i = 0; i < SLOTS - 1; i++) begin
+        slot_shift[i] = slot_stay[i+1];
+      end
+      slot_shift[SLOTS-1] = '0;
+      if (req_fire) begin
+        slot_stay[count_q] = slot_new;
+        if (count_q != '0) begin
+          slot_shift[count_q-1'b1] = slot_new;
+        end
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_stay[i].offer  = slot_stay[i].valid && slot_stay[i].clear && !slot_stay[i].root;
+        slot_shift[i].offer = slot_shift[i].valid && slot_shift[i].clear && !slot_shift[i].root;
+        slot_next[p][i]     = issue_done ? slot_shift[i] : slot_stay[i];
       end
     end
     for (int i = 0; i < SLOTS; i++) begin
-      slot_stay[i].offer  = slot_stay[i].valid && slot_stay[i].clear && !slot_stay[i].root;
-      slot_shift[i].offer = slot_shift[i].valid && slot_shift[i].clear && !slot_shift[i].root;
-      slot_d[i]           = issue_done ? slot_shift[i] : slot_stay[i];
+      slot_d[i] = hz_hit_i ? slot_next[0][i] : slot_next[1][i];
     end
   end
 
