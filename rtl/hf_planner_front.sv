@@ -169,6 +169,9 @@ module hf_planner_front
   hf_rd_req_t                                                pass_req;
   logic                                                      push_any;
   hf_rd_req_t                                                push_addr;
+  logic       [         WORDS-1:0]                           head_rec_hit;
+  logic                                                      head_younger;
+  logic                                                      head_push_stale;
 
   // ===========================================================================
   // Intake and sequence numbers
@@ -547,9 +550,28 @@ module hf_planner_front
       !(walk_q[head_slot] inside {W_ISSUE, W_WAIT});
   assign next_cmd_o = cmd_q[head_slot];
   assign next_seq_o = head_q;
-  // A finished walk has no read that can pass, so only its records can be hit
-  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || stale_rec[head_slot]);
-  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !(stale_q[head_slot] || stale_rec[head_slot]);
+
+  // The head's records and the sequence numbers older than the head are
+  // selected from registers, so that the push of the cycle only compares with
+  // them. A finished walk has no read that can pass, so only its records can
+  // be hit.
+  always_comb begin
+    logic [SEQ_W-1:0] head_seq;
+    head_seq     = seq_q[head_slot];
+    head_younger = 1'b0;
+    for (int k = 1; k < SLOTS; k++) begin
+      head_younger = head_younger || (wq_op_i.seq == SEQ_W'(head_seq - SEQ_W'(k)));
+    end
+    head_younger = head_younger && valid_q[head_slot];
+    for (int w = 0; w < WORDS; w++) begin
+      head_rec_hit[w] = rec_valid_q[head_slot][w] && (rec_q[head_slot][w] == push_addr) &&
+          ((rec_lanes_q[head_slot][w] & push_lanes) != '0);
+    end
+  end
+
+  assign head_push_stale = push_any && head_younger && (head_rec_hit != '0);
+  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || head_push_stale);
+  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !stale_q[head_slot] && !head_push_stale;
   assign next_words_o = words_q[head_slot];
 
   // Words of the command in the back, which holds the slot after the head
@@ -593,6 +615,7 @@ module hf_planner_front
       a_rsp_for_walk,
       (rsp_valid_i && valid_q[rsp_slot] && (gen_q[rsp_slot] == rsp_tag_i[0])) |-> (walk_q[rsp_slot] == W_WAIT))
   `HF_ASSERT(a_take_free, take |-> !valid_q[tail_slot])
+  `HF_ASSERT(a_head_push_stale, head_push_stale == stale_rec[head_slot])
   `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))
   logic unused;
   assign unused = ^{pass_req_i, cmd_end_seq_i[SEQ_W-1:SLOT_W], dec_root_level, dec_rb_lane, dec_shared_op, dec_level_length, dec_new_header,
