@@ -84,41 +84,71 @@ module hf_planner_read
     logic [RD_TAG_W-1:0] tag;
   } slot_t;
 
-  slot_t                slot_q     [SLOTS];
-  slot_t                slot_d     [SLOTS];
-  slot_t                slot_next  [    2] [SLOTS];
-  slot_t                slot_stay  [SLOTS];
-  slot_t                slot_shift [SLOTS];
-  slot_t                slot_new;
-  logic  [   SLOTS-1:0] slot_clear [    2];
-  logic  [  SLOT_W-1:0] count_q;
-  logic  [  SLOT_W-1:0] count_left;
-  logic  [   OCC_W-1:0] pending_q;
-  logic                 check_any;
-  logic  [  SLOT_W-1:0] check_sel;
-  logic  [RD_TAG_W-1:0] check_tag;
-  logic                 check_pass;
-  logic                 pass_q;
-  logic  [RD_TAG_W-1:0] pass_tag_q;
-  logic                 head_ready;
-  logic                 issue_root;
-  logic                 issue_done;
-  logic                 req_fire;
+  slot_t                     slot_q      [SLOTS];
+  slot_t                     slot_d      [SLOTS];
+  slot_t                     slot_next   [    2] [SLOTS];
+  slot_t                     slot_stay   [SLOTS];
+  slot_t                     slot_shift  [SLOTS];
+  slot_t                     slot_new;
+  logic       [   SLOTS-1:0] slot_clear  [    2];
+  logic       [  SLOT_W-1:0] count_q;
+  logic       [  SLOT_W-1:0] count_left;
+  logic       [   OCC_W-1:0] pending_q;
+  logic                      check_any;
+  logic       [  SLOT_W-1:0] check_sel;
+  logic       [RD_TAG_W-1:0] check_tag;
+  hf_rd_req_t                check_req;
+  logic       [  SLOT_W-1:0] next_hit;
+  logic       [  SLOT_W-1:0] next_pass;
+  hf_rd_req_t                hz_req_hit;
+  hf_rd_req_t                hz_req_pass;
+  hf_rd_req_t                hz_req_q;
+  logic                      check_pass;
+  logic                      pass_q;
+  logic       [RD_TAG_W-1:0] pass_tag_q;
+  logic                      head_ready;
+  logic                      issue_root;
+  logic                      issue_done;
+  logic                      req_fire;
 
   always_comb begin
     check_any = 1'b0;
     check_sel = '0;
-    hz_req_o  = slot_q[0].req;
+    check_req = slot_q[0].req;
     check_tag = slot_q[0].tag;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_q[i].valid && !slot_q[i].clear) begin
         check_any = 1'b1;
         check_sel = SLOT_W'(i);
-        hz_req_o  = slot_q[i].req;
+        check_req = slot_q[i].req;
         check_tag = slot_q[i].tag;
       end
     end
   end
+
+  // The request under check leaves a register. Cleared slots are a prefix
+  // of the queue, so the next check is on the same slot after a hit and on
+  // the one behind it after a pass, or on the request taken in this cycle
+  // when no older slot is left.
+  assign next_hit  = check_any ? check_sel : count_q;
+  assign next_pass = next_hit + SLOT_W'(check_any);
+
+  always_comb begin
+    hz_req_hit  = req_i;
+    hz_req_pass = req_i;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (SLOT_W'(i) < count_q) begin
+        if (next_hit == SLOT_W'(i)) begin
+          hz_req_hit = slot_q[i].req;
+        end
+        if (next_pass == SLOT_W'(i)) begin
+          hz_req_pass = slot_q[i].req;
+        end
+      end
+    end
+  end
+
+  assign hz_req_o   = hz_req_q;
 
   assign check_pass = check_any && !hz_hit_i;
 
@@ -188,6 +218,7 @@ module hf_planner_read
       count_q    <= '0;
       pass_q     <= 1'b0;
       pass_tag_q <= '0;
+      hz_req_q   <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         slot_q[i] <= slot_d[i];
@@ -195,6 +226,7 @@ module hf_planner_read
       count_q    <= count_left + SLOT_W'(req_fire);
       pass_q     <= check_pass;
       pass_tag_q <= check_tag;
+      hz_req_q   <= hz_hit_i ? hz_req_hit : hz_req_pass;
     end
   end
 
@@ -354,6 +386,9 @@ module hf_planner_read
   `HF_ASSERT(a_slots_packed, !slot_q[0].valid |-> (count_q == '0))
   `HF_ASSERT(a_offer_cleared,
              rd_valid_o |-> (slot_q[0].valid && slot_q[0].clear && !slot_q[0].root))
+  `HF_ASSERT(a_hz_req_held, check_any |-> (hz_req_o == check_req))
+  `HF_ASSERT(a_clear_prefix,
+             (!slot_q[1].clear || slot_q[0].clear) && (!slot_q[2].clear || slot_q[1].clear))
   `HF_ASSERT(a_offer_after_check, (req_fire && !issue_done && (count_q == '0)) |=> !rd_valid_o)
 
 endmodule
