@@ -111,6 +111,10 @@ module hf_planner_front
   logic                                                      take_q;
   logic       [        SLOT_W-1:0]                           take_slot_q;
   logic       [         OCC_W-1:0]                           unseen;
+  logic       [         OCC_W-1:0]                           unseen_q;
+  logic       [         OCC_W-1:0]                           unseen_kept;
+  logic       [         OCC_W-1:0]                           unseen_count;
+  logic                                                      tail_ended;
   logic       [    RESERVED_W-1:0]                           reserved;
   logic                                                      walkable;
   hf_rd_req_t                                                first_req;
@@ -178,13 +182,24 @@ module hf_planner_front
   // ===========================================================================
 
   // A command counts against the sequencer's slots and the completion FIFO
-  // until its first commit or abort makes the sequencer see it
+  // until its first commit or abort makes the sequencer see it. The count is
+  // a register, formed for the next cycle from the slots that stay unseen, so
+  // that the take only adds one and the count is off the take's path.
   always_comb begin
-    unseen = '0;
+    unseen_kept  = '0;
+    unseen_count = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      unseen = unseen + OCC_W'(valid_q[s] && !seen_q[s]);
+      logic started;
+      logic ended;
+      started      = seq_start_i && (seq_id_i == seq_q[s]) && valid_q[s];
+      ended        = cmd_end_i && (cmd_end_seq_i[SLOT_W-1:0] == SLOT_W'(s));
+      unseen_kept  = unseen_kept + OCC_W'(valid_q[s] && !seen_q[s] && !started && !ended);
+      unseen_count = unseen_count + OCC_W'(valid_q[s] && !seen_q[s]);
     end
   end
+
+  assign tail_ended = cmd_end_i && (cmd_end_seq_i[SLOT_W-1:0] == tail_slot);
+  assign unseen = unseen_q;
 
   assign tail_slot = tail_q[SLOT_W-1:0];
   assign head_slot = head_q[SLOT_W-1:0];
@@ -444,6 +459,7 @@ module hf_planner_front
       head_q        <= '0;
       take_q        <= 1'b0;
       take_slot_q   <= '0;
+      unseen_q      <= '0;
       from_head_q   <= '1;
       last_array_q  <= ARR_ENT_L16;
       for (int s = 0; s < SLOTS; s++) begin
@@ -455,6 +471,7 @@ module hf_planner_front
     end else begin
       take_q      <= take;
       take_slot_q <= tail_slot;
+      unseen_q    <= unseen_kept + OCC_W'(take && !tail_ended);
       if (rd_valid_o && rd_ready_i) begin
         last_array_q <= rd_req_o.array;
       end
@@ -615,6 +632,7 @@ module hf_planner_front
       a_rsp_for_walk,
       (rsp_valid_i && valid_q[rsp_slot] && (gen_q[rsp_slot] == rsp_tag_i[0])) |-> (walk_q[rsp_slot] == W_WAIT))
   `HF_ASSERT(a_take_free, take |-> !valid_q[tail_slot])
+  `HF_ASSERT(a_unseen_count, unseen_q == unseen_count)
   `HF_ASSERT(a_head_push_stale, head_push_stale == stale_rec[head_slot])
   `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))
   logic unused;
