@@ -22,6 +22,9 @@ module hf_planner_read
     output hf_rd_rsp_t                rsp_o,
     output logic       [RD_TAG_W-1:0] rsp_tag_o,
     input  logic                      rsp_pop_i,
+    output logic                      rsp_next_valid_o,
+    output hf_rd_rsp_t                rsp_next_o,
+    output logic       [RD_TAG_W-1:0] rsp_next_tag_o,
     output logic                      idle_o,
 
     // Arrays, write-queue hazard and root headers
@@ -81,47 +84,81 @@ module hf_planner_read
     logic [RD_TAG_W-1:0] tag;
   } slot_t;
 
-  slot_t                slot_q     [SLOTS];
-  slot_t                slot_d     [SLOTS];
-  slot_t                slot_stay  [SLOTS];
-  slot_t                slot_shift [SLOTS];
-  slot_t                slot_new;
-  logic  [   SLOTS-1:0] slot_clear;
-  logic  [  SLOT_W-1:0] count_q;
-  logic  [  SLOT_W-1:0] count_left;
-  logic  [   OCC_W-1:0] pending_q;
-  logic                 check_any;
-  logic  [  SLOT_W-1:0] check_sel;
-  logic  [RD_TAG_W-1:0] check_tag;
-  logic                 check_pass;
-  logic                 pass_q;
-  logic  [RD_TAG_W-1:0] pass_tag_q;
-  logic                 head_ready;
-  logic                 issue_root;
-  logic                 issue_done;
-  logic                 req_fire;
+  slot_t                     slot_q      [SLOTS];
+  slot_t                     slot_d      [SLOTS];
+  slot_t                     slot_next   [    2] [SLOTS];
+  slot_t                     slot_stay   [SLOTS];
+  slot_t                     slot_shift  [SLOTS];
+  slot_t                     slot_new;
+  logic       [   SLOTS-1:0] slot_clear  [    2];
+  logic       [  SLOT_W-1:0] count_q;
+  logic       [  SLOT_W-1:0] count_left;
+  logic       [   OCC_W-1:0] pending_q;
+  logic                      check_any;
+  logic       [  SLOT_W-1:0] check_sel;
+  logic       [RD_TAG_W-1:0] check_tag;
+  hf_rd_req_t                check_req;
+  logic       [  SLOT_W-1:0] next_hit;
+  logic       [  SLOT_W-1:0] next_pass;
+  hf_rd_req_t                hz_req_hit;
+  hf_rd_req_t                hz_req_pass;
+  hf_rd_req_t                hz_req_q;
+  logic                      check_pass;
+  logic                      pass_q;
+  logic       [RD_TAG_W-1:0] pass_tag_q;
+  logic                      head_ready;
+  logic                      issue_root;
+  logic                      issue_done;
+  logic                      req_fire;
 
   always_comb begin
     check_any = 1'b0;
     check_sel = '0;
-    hz_req_o  = slot_q[0].req;
+    check_req = slot_q[0].req;
     check_tag = slot_q[0].tag;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_q[i].valid && !slot_q[i].clear) begin
         check_any = 1'b1;
         check_sel = SLOT_W'(i);
-        hz_req_o  = slot_q[i].req;
+        check_req = slot_q[i].req;
         check_tag = slot_q[i].tag;
       end
     end
   end
 
-  assign check_pass = check_any && !hz_hit_i;
+  // The request under check leaves a register. Cleared slots are a prefix
+  // of the queue, so the next check is on the same slot after a hit and on
+  // the one behind it after a pass, or on the request taken in this cycle
+  // when no older slot is left.
+  assign next_hit  = check_any ? check_sel : count_q;
+  assign next_pass = next_hit + SLOT_W'(check_any);
 
   always_comb begin
+    hz_req_hit  = req_i;
+    hz_req_pass = req_i;
     for (int i = 0; i < SLOTS; i++) begin
-      slot_clear[i] = slot_q[i].valid &&
-          (slot_q[i].clear || (check_pass && (check_sel == SLOT_W'(i))));
+      if (SLOT_W'(i) < count_q) begin
+        if (next_hit == SLOT_W'(i)) begin
+          hz_req_hit = slot_q[i].req;
+        end
+        if (next_pass == SLOT_W'(i)) begin
+          hz_req_pass = slot_q[i].req;
+        end
+      end
+    end
+  end
+
+  assign hz_req_o   = hz_req_q;
+
+  assign check_pass = check_any && !hz_hit_i;
+
+  // Index 0 holds the slots after a hit and index 1 after a pass
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_clear[p][i] = slot_q[i].valid &&
+            (slot_q[i].clear || ((p == 1) && check_any && (check_sel == SLOT_W'(i))));
+      end
     end
   end
 
@@ -137,32 +174,37 @@ module hf_planner_read
   assign rd_next_valid_o = slot_q[0].offer && slot_q[1].offer;
   assign rd_next_req_o   = slot_q[1].req;
 
-  // Both outcomes of the grant are formed from flops and the grant selects
-  // between them last, because it arrives late in the cycle.
+  // Both outcomes of the grant and of the hazard hit are formed from flops.
+  // The grant and the hit arrive late in the cycle, so they select last.
   always_comb begin
     slot_new       = '0;
     slot_new.valid = 1'b1;
     slot_new.root  = (req_i.array == ARR_HDR_ROOT);
     slot_new.req   = req_i;
     slot_new.tag   = req_tag_i;
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_stay[i]       = slot_q[i];
-      slot_stay[i].clear = slot_clear[i];
-    end
-    for (int i = 0; i < SLOTS - 1; i++) begin
-      slot_shift[i] = slot_stay[i+1];
-    end
-    slot_shift[SLOTS-1] = '0;
-    if (req_fire) begin
-      slot_stay[count_q] = slot_new;
-      if (count_q != '0) begin
-        slot_shift[count_q-1'b1] = slot_new;
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_stay[i]       = slot_q[i];
+        slot_stay[i].clear = slot_clear[p][i];
+      end
+      for (int i = 0; i < SLOTS - 1; i++) begin
+        slot_shift[i] = slot_stay[i+1];
+      end
+      slot_shift[SLOTS-1] = '0;
+      if (req_fire) begin
+        slot_stay[count_q] = slot_new;
+        if (count_q != '0) begin
+          slot_shift[count_q-1'b1] = slot_new;
+        end
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_stay[i].offer  = slot_stay[i].valid && slot_stay[i].clear && !slot_stay[i].root;
+        slot_shift[i].offer = slot_shift[i].valid && slot_shift[i].clear && !slot_shift[i].root;
+        slot_next[p][i]     = issue_done ? slot_shift[i] : slot_stay[i];
       end
     end
     for (int i = 0; i < SLOTS; i++) begin
-      slot_stay[i].offer  = slot_stay[i].valid && slot_stay[i].clear && !slot_stay[i].root;
-      slot_shift[i].offer = slot_shift[i].valid && slot_shift[i].clear && !slot_shift[i].root;
-      slot_d[i]           = issue_done ? slot_shift[i] : slot_stay[i];
+      slot_d[i] = hz_hit_i ? slot_next[0][i] : slot_next[1][i];
     end
   end
 
@@ -176,6 +218,7 @@ module hf_planner_read
       count_q    <= '0;
       pass_q     <= 1'b0;
       pass_tag_q <= '0;
+      hz_req_q   <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         slot_q[i] <= slot_d[i];
@@ -183,6 +226,7 @@ module hf_planner_read
       count_q    <= count_left + SLOT_W'(req_fire);
       pass_q     <= check_pass;
       pass_tag_q <= check_tag;
+      hz_req_q   <= hz_hit_i ? hz_req_hit : hz_req_pass;
     end
   end
 
@@ -255,17 +299,35 @@ module hf_planner_read
   logic                      fifo_push;
   logic                      fifo_pop;
   logic                      rsp_done;
+  logic                      head_valid_d;
+  hf_rd_rsp_t                head_rsp_d;
+  logic       [RD_TAG_W-1:0] head_tag_d;
 
-  assign fifo_empty  = (fill_q == '0);
-  assign head_load   = !head_valid_q || rsp_pop_i;
-  assign head_direct = head_load && fifo_empty && arrive;
-  assign fifo_push   = arrive && !head_direct;
-  assign fifo_pop    = head_load && !fifo_empty;
-  assign rsp_done    = rsp_pop_i && head_valid_q;
-  assign rsp_valid_o = head_valid_q;
-  assign rsp_o       = head_rsp_q;
-  assign rsp_tag_o   = head_tag_q;
-  assign idle_o      = (pending_q == '0);
+  assign fifo_empty       = (fill_q == '0);
+  assign head_load        = !head_valid_q || rsp_pop_i;
+  assign head_direct      = head_load && fifo_empty && arrive;
+  assign fifo_push        = arrive && !head_direct;
+  assign fifo_pop         = head_load && !fifo_empty;
+  assign rsp_done         = rsp_pop_i && head_valid_q;
+  assign rsp_valid_o      = head_valid_q;
+  assign rsp_o            = head_rsp_q;
+  assign rsp_tag_o        = head_tag_q;
+  assign rsp_next_valid_o = head_valid_d;
+  assign rsp_next_o       = head_rsp_d;
+  assign rsp_next_tag_o   = head_tag_d;
+  assign idle_o           = (pending_q == '0);
+
+  // Next head, also given to a consumer that keeps its own copy
+  always_comb begin
+    head_valid_d = head_valid_q;
+    head_rsp_d   = head_rsp_q;
+    head_tag_d   = head_tag_q;
+    if (head_load) begin
+      head_valid_d = !fifo_empty || arrive;
+      head_rsp_d   = fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
+      head_tag_d   = fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
+    end
+  end
 
   // Data only, qualified by head_valid_q and fill_q. An arriving word is
   // written at the write pointer even when it goes straight to the head, into
@@ -275,9 +337,7 @@ module hf_planner_read
       fifo_q[wr_ptr_q]     <= arrive_rsp;
       tag_fifo_q[wr_ptr_q] <= track_tag_q[RSP_LATENCY-1];
     end
-    if (head_load) begin
-      head_rsp_q <= fifo_empty ? arrive_rsp : fifo_q[rd_ptr_q];
-    end
+    head_rsp_q <= head_rsp_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,10 +355,8 @@ module hf_planner_read
       if (fifo_pop) begin
         rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
-      if (head_load) begin
-        head_valid_q <= !fifo_empty || arrive;
-        head_tag_q   <= fifo_empty ? track_tag_q[RSP_LATENCY-1] : tag_fifo_q[rd_ptr_q];
-      end
+      head_valid_q <= head_valid_d;
+      head_tag_q   <= head_tag_d;
       fill_q    <= fill_q + OCC_W'(fifo_push) - OCC_W'(fifo_pop);
       pending_q <= pending_q + OCC_W'(req_fire) - OCC_W'(rsp_done);
     end
@@ -328,6 +386,9 @@ module hf_planner_read
   `HF_ASSERT(a_slots_packed, !slot_q[0].valid |-> (count_q == '0))
   `HF_ASSERT(a_offer_cleared,
              rd_valid_o |-> (slot_q[0].valid && slot_q[0].clear && !slot_q[0].root))
+  `HF_ASSERT(a_hz_req_held, check_any |-> (hz_req_o == check_req))
+  `HF_ASSERT(a_clear_prefix,
+             (!slot_q[1].clear || slot_q[0].clear) && (!slot_q[2].clear || slot_q[1].clear))
   `HF_ASSERT(a_offer_after_check, (req_fire && !issue_done && (count_q == '0)) |=> !rd_valid_o)
 
 endmodule
