@@ -250,6 +250,7 @@ module hf_array
     logic        [  TABLE_W-1:0]             tbl_q;
     logic        [NUM_BANKS-1:0]             done_q;
     logic        [NUM_BANKS-1:0]             retry_q;
+    logic        [NUM_BANKS-1:0]             quiet_q;
     logic        [NUM_BANKS-1:0]             stage1_q;
     logic        [NUM_BANKS-1:0]             stage2_q;
     logic        [NUM_BANKS-1:0][ PTR_W-1:0] ptr_q;
@@ -263,12 +264,17 @@ module hf_array
     logic        [NUM_BANKS-1:0]             uncorrectable;
     logic        [NUM_BANKS-1:0][SYND_W-1:0] syndrome;
     logic        [NUM_BANKS-1:0]             rewind;
+    logic        [NUM_BANKS-1:0][ ROW_W-1:0] read_row;
     logic                                    report_any;
-    logic        [   BANK_W-1:0]             report_bank;
+    logic        [NUM_BANKS-1:0]             report_hot;
     logic                                    report_open;
     logic                                    report_load;
     logic        [    GAP_W-1:0]             gap_q;
     hf_err_rpt_t                             report_q;
+    logic                                    pick_double;
+    logic        [   BANK_W-1:0]             pick_bank;
+    logic        [    ROW_W-1:0]             pick_row;
+    logic        [   SYND_W-1:0]             pick_syndrome;
     logic                                    any;
     logic        [   BANK_W-1:0]             sel;
     logic                                    fill;
@@ -311,8 +317,9 @@ module hf_array
       // A scrub repair still in flight when the sweep starts would write its
       // word back after a sweep read of it, and the sweep would report the
       // upset again, so the bank waits for the repair's write. A bank that
-      // must read a failing word again waits for the report to be free.
-      assign sw_req[b] = active_q && !done_q[b] && !(retry_q[b] && !report_open) &&
+      // must read a failing word again waits for the report to be free,
+      // unless its report has already been taken.
+      assign sw_req[b] = active_q && !done_q[b] && !(retry_q[b] && !quiet_q[b] && !report_open) &&
           !(scrub_rmw_o.req && (scrub_rmw_o.bank == BANK_W'(b))) &&
           (32'(cnt_q[b]) + 32'(stage1_q[b]) + 32'(stage2_q[b]) < FIFO_DEPTH);
       assign sw_row[b] = sweep_row(tbl_q, ptr_q[b], BANK_W'(b));
@@ -331,6 +338,7 @@ module hf_array
       );
 
       assign kept[b].ptr = ptr2_q[b];
+      assign read_row[b] = sweep_row(tbl_q, ptr2_q[b], BANK_W'(b));
       assign word = hf_word_t'(WORD_DATA_W'(kept[b].data));
 
       always_comb begin
@@ -339,8 +347,9 @@ module hf_array
         end
       end
 
-      // An uncorrectable word is reported and skipped
-      assign word_error[b] = stage2_q[b] && (single || uncorrectable[b]);
+      // Failing words are dropped and read again. The read after the report
+      // keeps a corrected word and skips an uncorrectable one.
+      assign word_error[b] = stage2_q[b] && !quiet_q[b] && (single || uncorrectable[b]);
       assign push = stage2_q[b] && !rewind[b] && !uncorrectable[b] && (pass_on != '0);
       assign head[b] = fifo_q[rd_q];
 
@@ -379,6 +388,7 @@ module hf_array
         tbl_q    <= '0;
         done_q   <= '0;
         retry_q  <= '0;
+        quiet_q  <= '0;
         stage1_q <= '0;
         stage2_q <= '0;
         ptr_q    <= '0;
@@ -389,11 +399,13 @@ module hf_array
         stage2_q <= stage1_q & ~rewind;
         ptr1_q   <= ptr_q;
         ptr2_q   <= ptr1_q;
+        quiet_q  <= report_hot | (quiet_q & ~stage2_q);
         if (sw_start_i) begin
           active_q <= 1'b1;
           tbl_q    <= sw_tbl_i;
           done_q   <= unused_banks;
           retry_q  <= '0;
+          quiet_q  <= '0;
           ptr_q    <= '0;
         end else begin
           if (finished) begin
@@ -419,25 +431,34 @@ module hf_array
     // A failing word is reported three cycles after its read, like an update
     // port read, so that the scrubber's write and repair windows place the
     // read correctly. The lowest failing bank takes a free report. Every
-    // other failing bank drops the words it has read since and reads its
-    // failing word again, so no report waits and none is lost.
+    // failing bank drops the words it has read since and reads its failing
+    // word again, so the choice of the reporting bank reaches only the report
+    // and the quiet flag that marks its next read, and no report is lost.
+    assign report_open = (gap_q == '0);
+    assign report_any  = (word_error != '0);
+    assign report_load = report_any && report_open;
+    assign rewind      = word_error;
+
     always_comb begin
-      report_any  = 1'b0;
-      report_bank = '0;
-      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-        if (word_error[b]) begin
-          report_any  = 1'b1;
-          report_bank = BANK_W'(b);
-        end
+      logic [NUM_BANKS-1:0] lower;
+      lower = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        report_hot[b] = report_open && word_error[b] && (lower == '0);
+        lower[b]      = word_error[b];
       end
     end
 
-    assign report_open = (gap_q == '0);
-    assign report_load = report_any && report_open;
-
+    // One-hot AND-OR, so the late choice only gates each bank's fields
     always_comb begin
+      pick_double   = 1'b0;
+      pick_bank     = '0;
+      pick_row      = '0;
+      pick_syndrome = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rewind[b] = word_error[b] && !(report_load && (report_bank == BANK_W'(b)));
+        pick_double   = pick_double | (report_hot[b] && uncorrectable[b]);
+        pick_bank     = pick_bank | (report_hot[b] ? BANK_W'(b) : '0);
+        pick_row      = pick_row | (report_hot[b] ? read_row[b] : '0);
+        pick_syndrome = pick_syndrome | (report_hot[b] ? syndrome[b] : '0);
       end
     end
 
@@ -450,11 +471,11 @@ module hf_array
         if (report_load) begin
           report_q.valid    <= 1'b1;
           report_q.source   <= SRC_PLANNER;
-          report_q.double   <= uncorrectable[report_bank];
           report_q.array    <= ARRAY;
-          report_q.bank     <= report_bank;
-          report_q.row      <= sweep_row(tbl_q, ptr2_q[report_bank], report_bank);
-          report_q.syndrome <= syndrome[report_bank];
+          report_q.double   <= pick_double;
+          report_q.bank     <= pick_bank;
+          report_q.row      <= pick_row;
+          report_q.syndrome <= pick_syndrome;
           gap_q             <= GAP_W'(REPORT_GAP - 1);
         end else if (gap_q != '0) begin
           gap_q <= gap_q - 1'b1;
@@ -527,6 +548,7 @@ module hf_array
     `HF_ASSERT(a_sweep_report_gap, report_q.valid |-> (gap_q == GAP_W'(REPORT_GAP - 1)))
     `HF_ASSERT(a_sweep_report_busy, report_q.valid |-> active_q)
     `HF_ASSERT(a_sweep_retry_done, (retry_q & done_q) == '0)
+    `HF_ASSERT(a_sweep_report_onehot, $onehot0(report_hot))
     `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_table_pow2, (1 << TABLE_WORD_BITS) == TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_gap_fits, REPORT_GAP < (1 << GAP_W))
