@@ -415,7 +415,6 @@ module hf_bank_sched
   logic                             op_full;
   logic                             op_next_mine;
   logic                             op_next_full;
-  logic                             rmw_ends;
   logic [REQ_CODES-1:0]             req_base;
   logic [REQ_CODES-1:0][BANK_W-1:0] req_bank;
   logic [REQ_CODES-1:0][ ROW_W-1:0] req_row;
@@ -426,7 +425,6 @@ module hf_bank_sched
   assign op_full = (LANES == 1) || (&op_i.lanes);
   assign op_next_mine = op_mine && op_next_valid_i;
   assign op_next_full = (LANES == 1) || (&op_next_i.lanes);
-  assign rmw_ends = scrub_clean;
 
   // A head that loses a cycle in which its bank is free to a planner read
   // ranks above planner reads until it is performed. Without this, reads of
@@ -508,47 +506,58 @@ module hf_bank_sched
   // the cycle it is used, and the second candidate is then the best other
   // request in any bank, so a head that stays put costs no other request its
   // cycle.
+  //
+  // Each outcome is also worked out for both values of the allocator's free
+  // flag (scrub_free_i), which decides whether a scrub read returning this
+  // cycle ends its read-modify-write. The flag arrives late, so it drives
+  // only the last select.
   localparam int unsigned NUM_HYP = 3;
 
-  logic                                 next_mine;
-  logic                                 next_spec;
-  logic [NUM_HYP-1:0][1:0][NUM_REQ-1:0] hyp_pick;
-  logic [NUM_HYP-1:0]                   hyp_read_next;
-  logic [NUM_HYP-1:0]                   hyp_op_next;
-  logic [NUM_HYP-1:0][1:0]              hyp_rmw_read;
+  logic                                      next_mine;
+  logic                                      next_spec;
+  logic [NUM_HYP-1:0][1:0][1:0][NUM_REQ-1:0] hyp_pick;
+  logic [NUM_HYP-1:0]                        hyp_read_next;
+  logic [NUM_HYP-1:0]                        hyp_op_next;
+  logic [NUM_HYP-1:0][1:0][1:0]              hyp_rmw_read;
+  logic [        1:0]                        ends_if_free;
 
-  logic                                 head_at_rmw;
-  logic                                 next_at_rmw;
-  logic                                 clean_at_slot;
+  logic                                      head_at_rmw;
+  logic                                      next_at_rmw;
+  logic                                      clean_at_slot;
 
   // Word compares against the read-modify-write slot as it stands
   assign head_at_rmw = (op_i.bank == rmw_q.bank) && (op_i.row == rmw_q.row);
   assign next_at_rmw = (op_next_i.bank == rmw_q.bank) && (op_next_i.row == rmw_q.row);
   assign clean_at_slot = (clean_i.bank == rmw_q.bank) && (clean_i.row == rmw_q.row);
 
+  // Scrub end for each value of the free flag, as scrub_clean forms it
+  assign ends_if_free[0] = rmw_read_done && (tag3_q.kind == KIND_SCRUB) && !single3_q;
+  assign ends_if_free[1] = ends_if_free[0] && !double3_q;
+
   assign next_mine = init_done_q && rd_next_valid_i && (rd_next_req_i.array == ARRAY);
   assign next_spec = next_mine && rd_valid_i && !rd_mine;
 
   for (genvar h = 0; h < NUM_HYP; h++) begin : g_hyp
-    logic                             taken_valid;
-    logic [  NUM_REQ-1:0]             taken_hot;
-    logic                             taken_we;
-    logic [   BANK_W-1:0]             taken_bank;
-    logic [    ROW_W-1:0]             taken_row;
-    logic                             rmw_busy;
-    logic                             rmw_taken;
-    logic                             op_whole;
-    logic                             op_at_rmw;
-    logic                             clean_at_rmw;
-    logic [REQ_CODES-1:0]             avail;
-    logic [  NUM_REQ-1:0]             first_avail;
-    logic                             head_aged;
-    logic [REQ_CODES-1:0][BANK_W-1:0] bank;
-    logic [   BANK_W-1:0]             first_bank;
-    logic                             first_spec;
-    logic [  NUM_REQ-1:0]             second;
-    logic [  NUM_REQ-1:0]             ahead;
-    logic [  NUM_REQ-1:0]             pick_we;
+    logic                              taken_valid;
+    logic [  NUM_REQ-1:0]              taken_hot;
+    logic                              taken_we;
+    logic [   BANK_W-1:0]              taken_bank;
+    logic [    ROW_W-1:0]              taken_row;
+    logic [          1:0]              rmw_busy;
+    logic                              rmw_taken;
+    logic                              op_whole;
+    logic                              op_at_rmw;
+    logic                              clean_at_rmw;
+    logic [  NUM_REQ-1:0]              avail;
+    logic [          1:0][NUM_REQ-1:0] held;
+    logic [          1:0][NUM_REQ-1:0] first_avail;
+    logic                              head_aged;
+    logic [REQ_CODES-1:0][ BANK_W-1:0] bank;
+    logic [          1:0][ BANK_W-1:0] first_bank;
+    logic [          1:0]              first_spec;
+    logic [          1:0][NUM_REQ-1:0] second;
+    logic [  NUM_REQ-1:0]              ahead;
+    logic [  NUM_REQ-1:0]              pick_we;
 
     always_comb begin
       taken_valid = 1'b0;
@@ -568,18 +577,17 @@ module hf_bank_sched
       // against both possible slots and selected afterwards, so that the
       // taken candidate does not reach the compares.
       rmw_taken = taken_valid && !taken_we && !taken_hot[REQ_READ];
-      rmw_busy  = rmw_taken || (rmw_q.busy && !rmw_ends && !(taken_valid && taken_hot[REQ_RMW_WRITE]));
 
       // A granted request still shows on its inputs this cycle. A head
       // performed in this cycle leaves its queue, and the entry behind it
       // takes its place.
-      avail = req_base;
+      avail = req_base[NUM_REQ-1:0];
       bank = req_bank;
       hyp_read_next[h] = 1'b0;
       hyp_op_next[h] = taken_valid &&
           ((taken_hot[REQ_OP] && taken_we) || (taken_hot[REQ_RMW_WRITE] && rmw_q.is_op));
       if (taken_valid) begin
-        avail[NUM_REQ-1:0] = avail[NUM_REQ-1:0] & ~taken_hot;
+        avail = avail & ~taken_hot;
         if (taken_hot[REQ_READ]) begin
           avail[REQ_READ]  = next_mine;
           bank[REQ_READ]   = rd_next_req_i.bank;
@@ -605,54 +613,62 @@ module hf_bank_sched
         hyp_read_next[h] = 1'b1;
       end
 
-      // Hold writes to the word under read-modify-write, and further RMW reads
-      if (rmw_busy) begin
-        if (!op_whole || op_at_rmw) begin
-          avail[REQ_OP] = 1'b0;
-        end
-        if (clean_at_rmw) begin
-          avail[REQ_CLEAN] = 1'b0;
-        end
-        avail[REQ_SCRUB] = 1'b0;
-      end
-
-      // An aged head passes the read for the first pick only
-      head_aged   = op_mine && !hyp_op_next[h] && head_aged_q;
-      first_avail = avail[NUM_REQ-1:0];
-      if (head_aged && avail[REQ_OP]) begin
-        first_avail[REQ_READ] = 1'b0;
-      end
-
-      // First: highest priority. Second: highest priority in another bank,
-      // or in any bank behind a speculative read. Both are one-hot picks, so
-      // no request table is read by index. The first pick is left out of the
-      // second by its bank, or as the read, to keep the first pick off this
-      // path.
-      hyp_pick[h] = '0;
-      first_bank = '0;
-      ahead = '0;
-      for (int r = 0; r < NUM_REQ; r++) begin
-        hyp_pick[h][0][r] = first_avail[r] && (ahead == '0);
-        ahead[r] = first_avail[r];
-        if (hyp_pick[h][0][r]) begin
-          first_bank = bank[r];
-        end
-      end
-      first_spec = next_spec && hyp_pick[h][0][REQ_READ];
-      ahead = '0;
-      for (int r = 0; r < NUM_REQ; r++) begin
-        second[r] = avail[r] && ((first_spec && (r != int'(REQ_READ))) || (bank[r] != first_bank));
-        hyp_pick[h][1][r] = second[r] && (ahead == '0);
-        ahead[r] = second[r];
-      end
-
-      // Whether each pick starts a read-modify-write, worked out here so that
-      // the outcome select drives only the final mux of the flag
+      head_aged = op_mine && !hyp_op_next[h] && head_aged_q;
       pick_we = req_we[NUM_REQ-1:0];
       pick_we[REQ_OP] = op_whole;
-      for (int k = 0; k < 2; k++) begin
-        hyp_rmw_read[h][k] = (hyp_pick[h][k] != '0) && !hyp_pick[h][k][REQ_READ] &&
-            ((hyp_pick[h][k] & pick_we) == '0);
+
+      for (int f = 0; f < 2; f++) begin
+        rmw_busy[f] = rmw_taken ||
+            (rmw_q.busy && !ends_if_free[f] && !(taken_valid && taken_hot[REQ_RMW_WRITE]));
+
+        // Hold writes to the word under read-modify-write, and further RMW reads
+        held[f] = avail;
+        if (rmw_busy[f]) begin
+          if (!op_whole || op_at_rmw) begin
+            held[f][REQ_OP] = 1'b0;
+          end
+          if (clean_at_rmw) begin
+            held[f][REQ_CLEAN] = 1'b0;
+          end
+          held[f][REQ_SCRUB] = 1'b0;
+        end
+
+        // An aged head passes the read for the first pick only
+        first_avail[f] = held[f];
+        if (head_aged && held[f][REQ_OP]) begin
+          first_avail[f][REQ_READ] = 1'b0;
+        end
+
+        // First: highest priority. Second: highest priority in another bank,
+        // or in any bank behind a speculative read. Both are one-hot picks, so
+        // no request table is read by index. The first pick is left out of the
+        // second by its bank, or as the read, to keep the first pick off this
+        // path.
+        hyp_pick[h][f] = '0;
+        first_bank[f] = '0;
+        ahead = '0;
+        for (int r = 0; r < NUM_REQ; r++) begin
+          hyp_pick[h][f][0][r] = first_avail[f][r] && (ahead == '0);
+          ahead[r] = first_avail[f][r];
+          if (hyp_pick[h][f][0][r]) begin
+            first_bank[f] = bank[r];
+          end
+        end
+        first_spec[f] = next_spec && hyp_pick[h][f][0][REQ_READ];
+        ahead = '0;
+        for (int r = 0; r < NUM_REQ; r++) begin
+          second[f][r] = held[f][r] &&
+              ((first_spec[f] && (r != int'(REQ_READ))) || (bank[r] != first_bank[f]));
+          hyp_pick[h][f][1][r] = second[f][r] && (ahead == '0);
+          ahead[r] = second[f][r];
+        end
+
+        // Whether each pick starts a read-modify-write, worked out here so that
+        // the outcome select drives only the final mux of the flag
+        for (int k = 0; k < 2; k++) begin
+          hyp_rmw_read[h][f][k] = (hyp_pick[h][f][k] != '0) && !hyp_pick[h][f][k][REQ_READ] &&
+              ((hyp_pick[h][f][k] & pick_we) == '0);
+        end
       end
     end
   end
@@ -662,25 +678,29 @@ module hf_bank_sched
   // The outcome picks its set last, and each candidate is an AND-OR of the
   // requests under its one-hot pick
   always_comb begin
-    logic [1:0][NUM_REQ-1:0] pick;
-    logic                    read_next;
-    logic                    op_next;
-    logic [1:0]              starts_rmw;
-    pick       = hyp_pick[0];
-    read_next  = hyp_read_next[0];
-    op_next    = hyp_op_next[0];
-    starts_rmw = hyp_rmw_read[0];
+    logic [1:0][        1:0][NUM_REQ-1:0] pick_free;
+    logic [1:0][        1:0]              starts_free;
+    logic [1:0][NUM_REQ-1:0]              pick;
+    logic                                 read_next;
+    logic                                 op_next;
+    logic [1:0]                           starts_rmw;
+    pick_free   = hyp_pick[0];
+    read_next   = hyp_read_next[0];
+    op_next     = hyp_op_next[0];
+    starts_free = hyp_rmw_read[0];
     if (use0) begin
-      pick       = hyp_pick[1];
-      read_next  = hyp_read_next[1];
-      op_next    = hyp_op_next[1];
-      starts_rmw = hyp_rmw_read[1];
+      pick_free   = hyp_pick[1];
+      read_next   = hyp_read_next[1];
+      op_next     = hyp_op_next[1];
+      starts_free = hyp_rmw_read[1];
     end else if (use1) begin
-      pick       = hyp_pick[2];
-      read_next  = hyp_read_next[2];
-      op_next    = hyp_op_next[2];
-      starts_rmw = hyp_rmw_read[2];
+      pick_free   = hyp_pick[2];
+      read_next   = hyp_read_next[2];
+      op_next     = hyp_op_next[2];
+      starts_free = hyp_rmw_read[2];
     end
+    pick       = pick_free[scrub_free_i];
+    starts_rmw = starts_free[scrub_free_i];
     for (int k = 0; k < 2; k++) begin
       logic [       2:0] src;
       logic [BANK_W-1:0] bank;
@@ -772,13 +792,16 @@ module hf_bank_sched
   `HF_ASSERT(
       a_rmw_word_held,
       (rmw_q.busy && up_we_o && grant.src != REQ_RMW_WRITE) |-> !(up_acc_o.bank == rmw_q.bank && up_acc_o.row == rmw_q.row))
-  `HF_ASSERT(a_picks_onehot, $onehot0(hyp_pick[0][0]) && $onehot0(hyp_pick[0][1]) && $onehot0
-             (hyp_pick[1][0]) && $onehot0(hyp_pick[1][1]) && $onehot0(hyp_pick[2][0]) && $onehot0
-             (hyp_pick[2][1]))
+  for (genvar h = 0; h < NUM_HYP; h++) begin : g_pick_sva
+    for (genvar f = 0; f < 2; f++) begin : g_free
+      `HF_ASSERT(a_picks_onehot, $onehot0(hyp_pick[h][f][0]) && $onehot0(hyp_pick[h][f][1]))
+    end
+  end
   `HF_ASSERT(a_hot0_src, cand_q[0].valid |-> (cand_q[0].hot == (NUM_REQ'(1) << cand_q[0].src)))
   `HF_ASSERT(a_hot1_src, cand_q[1].valid |-> (cand_q[1].hot == (NUM_REQ'(1) << cand_q[1].src)))
   `HF_ASSERT(a_src0_range, cand_q[0].valid |-> cand_q[0].src <= REQ_SCRUB)
   `HF_ASSERT(a_src1_range, cand_q[1].valid |-> cand_q[1].src <= REQ_SCRUB)
+  `HF_ASSERT(a_ends_if_free, ends_if_free[scrub_free_i] == scrub_clean)
   `HF_ASSERT(a_rewrite_scrub, scrub_rewrite |-> scrub_rmw_o.req && !rmw_q.ready)
   `HF_ASSERT(a_rewrite_free, scrub_rewrite |=> rmw_q.wdata == clean_code_i)
   `HF_ASSERT(
