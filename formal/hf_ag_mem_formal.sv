@@ -42,6 +42,15 @@ module hf_ag_mem_formal
   logic [NUM_BANKS-1:0]            sw_gnt;
   logic [NUM_BANKS-1:0][WIDTH-1:0] sw_rdata;
 
+  // Bank hits as the scheduler forms them
+  logic [NUM_BANKS-1:0]            up_hit;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      up_hit[b] = up_acc_i.req && (up_all_i || (up_acc_i.bank == BANK_W'(b)));
+    end
+  end
+
   hf_banked_ram #(
       .ARRAY     (ARR_ENT_L16),
       .WIDTH     (WIDTH),
@@ -54,6 +63,7 @@ module hf_ag_mem_formal
       .lk_acc_i  (lk_acc_i),
       .lk_rdata_o(lk_rdata),
       .up_acc_i  (up_acc_i),
+      .up_hit_i  (up_hit),
       .up_we_i   (up_we_i),
       .up_all_i  (up_all_i),
       .up_wdata_i(up_wdata_i),

@@ -126,11 +126,12 @@ module hf_array
   // Scheduler
   // ===========================================================================
 
-  hf_bank_acc_t              up_acc;
-  hf_err_rpt_t               sched_err;
-  logic                      up_we;
-  logic                      up_all;
-  logic         [CODE_W-1:0] up_wdata;
+  hf_bank_acc_t                 up_acc;
+  hf_err_rpt_t                  sched_err;
+  logic                         up_we;
+  logic                         up_all;
+  logic         [NUM_BANKS-1:0] up_hit;
+  logic         [   CODE_W-1:0] up_wdata;
 
   hf_bank_sched #(
       .ARRAY (ARRAY),
@@ -170,6 +171,7 @@ module hf_array
       .up_we_o        (up_we),
       .up_all_o       (up_all),
       .up_wdata_o     (up_wdata),
+      .up_hit_o       (up_hit),
       .up_data_i      (up_data),
       .up_syndrome_i  (up_syndrome),
       .up_single_i    (up_single),
@@ -201,6 +203,7 @@ module hf_array
       .lk_acc_i  (lk_acc_i),
       .lk_rdata_o(lk_rdata_o),
       .up_acc_i  (up_acc),
+      .up_hit_i  (up_hit),
       .up_we_i   (up_we),
       .up_all_i  (up_all),
       .up_wdata_i(up_wdata),

@@ -63,10 +63,11 @@ module hf_bank_sched
     input  logic         scrub_free_i,
 
     // Update port of the banked RAM
-    output hf_bank_acc_t              up_acc_o,
-    output logic                      up_we_o,
-    output logic                      up_all_o,
-    output logic         [CODE_W-1:0] up_wdata_o,
+    output hf_bank_acc_t                 up_acc_o,
+    output logic                         up_we_o,
+    output logic                         up_all_o,
+    output logic         [   CODE_W-1:0] up_wdata_o,
+    output logic         [NUM_BANKS-1:0] up_hit_o,
 
     // Decoded update read data, two cycles after the read
     input logic [DATA_W-1:0] up_data_i,
@@ -252,6 +253,16 @@ module hf_bank_sched
       up_acc_o.bank = grant.bank;
       up_acc_o.row  = grant.row;
       up_we_o       = grant.valid && grant.we;
+    end
+  end
+
+  // Bank hits per candidate, so that the grant only selects between
+  // compares made from registers
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      up_hit_o[b] = init_done_q ?
+          ((use0 && (cand_q[0].bank == BANK_W'(b))) || (use1 && (cand_q[1].bank == BANK_W'(b)))) :
+          init_fire;
     end
   end
 
@@ -759,6 +770,8 @@ module hf_bank_sched
   `HF_ASSERT_STATIC(a_rows_fit, ROW_BITS <= ROW_W)
 
   `HF_ASSERT(a_bank_free, (up_acc_o.req && lk_req_i) |-> (up_acc_o.bank != lk_bank_i))
+  `HF_ASSERT(a_hit_matches,
+             up_hit_o == (up_acc_o.req ? (up_all_o ? '1 : (NUM_BANKS'(1) << up_acc_o.bank)) : '0))
   `HF_ASSERT(
       a_cands_apart,
       (cand_q[0].valid && cand_q[1].valid && !cand_q[0].spec) |-> (cand_q[0].bank != cand_q[1].bank))

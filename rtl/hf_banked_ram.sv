@@ -13,15 +13,16 @@ module hf_banked_ram
     parameter bit          LK_OUT_REG = 1'b1,
     parameter bit          SWEEP      = 1'b0
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  hf_bank_acc_t             lk_acc_i,
-    output logic         [WIDTH-1:0] lk_rdata_o,
-    input  hf_bank_acc_t             up_acc_i,
-    input  logic                     up_we_i,
-    input  logic                     up_all_i,
-    input  logic         [WIDTH-1:0] up_wdata_i,
-    output logic         [WIDTH-1:0] up_rdata_o,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  hf_bank_acc_t                 lk_acc_i,
+    output logic         [    WIDTH-1:0] lk_rdata_o,
+    input  hf_bank_acc_t                 up_acc_i,
+    input  logic         [NUM_BANKS-1:0] up_hit_i,
+    input  logic                         up_we_i,
+    input  logic                         up_all_i,
+    input  logic         [    WIDTH-1:0] up_wdata_i,
+    output logic         [    WIDTH-1:0] up_rdata_o,
 
     // Sweep reads, one per idle bank, data two cycles after the grant
     input  logic [NUM_BANKS-1:0]            sw_req_i,
@@ -48,7 +49,7 @@ module hf_banked_ram
     logic up_hit;
 
     assign lk_hit = lk_acc_i.req && (lk_acc_i.bank == BANK_W'(b));
-    assign up_hit = up_acc_i.req && (up_all_i || (up_acc_i.bank == BANK_W'(b)));
+    assign up_hit = up_hit_i[b];
     assign sw_gnt_o[b] = SWEEP && sw_req_i[b] && !lk_hit && !up_hit;
     assign bank_req[b] = lk_hit || up_hit || sw_gnt_o[b];
     assign bank_we[b] = !lk_hit && up_hit && up_we_i;
@@ -165,6 +166,8 @@ module hf_banked_ram
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HF_ASSERT(a_broadcast_write, up_all_i |-> up_we_i && !lk_acc_i.req)
+  `HF_ASSERT(a_up_hit,
+             up_hit_i == (up_acc_i.req ? (up_all_i ? '1 : (NUM_BANKS'(1) << up_acc_i.bank)) : '0))
   `HF_ASSERT(a_no_bank_conflict,
              !(lk_acc_i.req && up_acc_i.req && (lk_acc_i.bank == up_acc_i.bank)))
   `HF_ASSERT(a_lk_row_range, lk_acc_i.req |-> (32'(lk_acc_i.row) < ROWS))

@@ -48,6 +48,14 @@ module tb_ram;
     logic [NUM_BANKS-1:0] sw_gnt;
     logic [NUM_BANKS-1:0][WIDTH-1:0] sw_rdata;
 
+    logic [NUM_BANKS-1:0] up_hit;
+
+    always_comb begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        up_hit[b] = up_acc.req && (up_acc.bank == BANK_W'(b));
+      end
+    end
+
     hf_banked_ram #(
         .ARRAY     (ARRAY),
         .WIDTH     (WIDTH),
@@ -60,6 +68,7 @@ module tb_ram;
         .lk_acc_i  (lk_acc),
         .lk_rdata_o(lk_rdata),
         .up_acc_i  (up_acc),
+        .up_hit_i  (up_hit),
         .up_we_i   (up_we),
         .up_all_i  (1'b0),
         .up_wdata_i(up_wdata),
