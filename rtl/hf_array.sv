@@ -312,10 +312,12 @@ module hf_array
       hf_word_t              word;
       logic     [ LANES-1:0] pass_on;
       logic                  single;
-      kept_t                 fifo_q  [FIFO_DEPTH];
+      kept_t                 fifo_q     [FIFO_DEPTH];
       logic     [FPTR_W-1:0] wr_q;
       logic     [FPTR_W-1:0] rd_q;
       logic                  push;
+      logic     [FILL_W-1:0] count_keep;
+      logic     [FILL_W-1:0] count_push;
 
       // A scrub repair still in flight when the sweep starts would write its
       // word back after a sweep read of it, and the sweep would report the
@@ -351,16 +353,25 @@ module hf_array
       end
 
       // Failing words are dropped and read again. The read after the report
-      // keeps a corrected word and skips an uncorrectable one.
-      assign word_error[b] = stage2_q[b] && !quiet_q[b] && (single || uncorrectable[b]);
+      // keeps a corrected word and skips an uncorrectable one. The word
+      // fails when its syndrome is not zero, which is known well before the
+      // decoder's single and double flags.
+      assign word_error[b] = stage2_q[b] && !quiet_q[b] && (syndrome[b] != '0);
       assign push = stage2_q[b] && !rewind[b] && !uncorrectable[b] && (pass_on != '0);
       assign head[b] = fifo_q[rd_q];
 
+      // Every returning word is written to the free entry at the write
+      // pointer, and only a push moves the pointer, so the late push decision
+      // does not reach the entries' enables. The request rule keeps that
+      // entry free.
       always_ff @(posedge clk_i) begin
-        if (push) begin
+        if (stage2_q[b]) begin
           fifo_q[wr_q] <= kept[b];
         end
       end
+
+      assign count_keep = cnt_q[b] - FILL_W'(bank_pop[b]);
+      assign count_push = count_keep + 1'b1;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -374,11 +385,13 @@ module hf_array
           if (bank_pop[b]) begin
             rd_q <= rd_q + 1'b1;
           end
-          cnt_q[b] <= cnt_q[b] + FILL_W'(push) - FILL_W'(bank_pop[b]);
+          cnt_q[b] <= push ? count_push : count_keep;
         end
       end
 
-      `HF_ASSERT(a_sweep_fifo_room, push |-> (cnt_q[b] < FILL_W'(FIFO_DEPTH)))
+      `HF_ASSERT(a_sweep_fifo_room, stage2_q[b] |-> (cnt_q[b] < FILL_W'(FIFO_DEPTH)))
+      `HF_ASSERT(a_sweep_error_flags,
+                 stage2_q[b] |-> ((syndrome[b] != '0) == (single || uncorrectable[b])))
     end
 
     // Row walk
@@ -555,6 +568,7 @@ module hf_array
     `HF_ASSERT_STATIC(a_sweep_rows, TABLE_ROWS * NUM_BANKS >= TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_table_pow2, (1 << TABLE_WORD_BITS) == TABLE_WORDS)
     `HF_ASSERT_STATIC(a_sweep_gap_fits, REPORT_GAP < (1 << GAP_W))
+    `HF_ASSERT_STATIC(a_sweep_syndrome_whole, CODE_W - DATA_W <= SYND_W)
   end else begin : g_no_sweep
     // Sweep controls are unused outside the level-16 entry array
     logic unused_sweep;
