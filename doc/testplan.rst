@@ -53,6 +53,11 @@ Hammer and train tests  ``hf_tests_hammer.svh``  Idle slots of a hammered bank a
 Bound tests             ``hf_tests_bounds.svh``  A hammered head behind a range's reads, sweep
                                                  reports and repairs in flight, timed from the
                                                  memory models' access monitor
+Update path tests       ``hf_tests_update.svh``  Walks through chunks that the previous
+                                                 command created, chunks reused as soon as they
+                                                 are reclaimed, a full command FIFO behind a
+                                                 hammered range change, level-16 upsets swept
+                                                 and rewritten together
 ======================= ======================== ===============================================
 
 Running
@@ -545,6 +550,61 @@ Test                                  Commands                                  
                                       128.0.0.0/1, whose range holds 1,024 rows of paths read back
                                       that bank, in one burst
 ===================================== ============================================ ===============================
+
+Update path
+===========
+
+The tests below stress the update side of the block where its stages hand
+work to each other in back-to-back cycles: the child header rewrites of one
+command against the walk of the next, the reclaim of collapsed chunks against
+the adds that pop them, the window's writes into a full command FIFO, and the
+level-16 sweep against commands that write the words it reports. Every status,
+readback and lookup is checked against the model as in the other tests. Each
+test takes ``+ROUNDS=n`` to shorten or lengthen its random part, and the
+hammered phases use one random bank of every level. They are kept in
+``hf_tests_update.svh``.
+
+================================ ============================================ ===============================
+Test                             Commands                                     Checks
+================================ ============================================ ===============================
+``chain_split_walks``            24 rounds. An IPv6 /64 that builds a chain   Entries and headers along every
+                                 of new chunks to level 64, then in the same  path against the model, pool
+                                 burst a sibling /64, a /60 range, a modify,  counts every fourth round and
+                                 a /56, a /48 and a /44 over the chain, and a at the end
+                                 /64 under another /48 entry. An IPv4 /32
+                                 under a /16 leaf that splits two levels,
+                                 with a /28, a second /32, a /24 and a /16
+                                 modify behind it. Every route then deleted
+                                 in one burst, deepest first, and in two
+                                 rounds of three a new chain built at once
+                                 in the chunks just freed. Odd rounds
+                                 hammered
+``collapse_refill_tight``        Level-56 pool filled with /56 and /64 routes Status of each add against the
+                                 until one chunk is free, then 40 bursts of   model (OK when a chunk is being
+                                 one to six deletes, each followed at once by reclaimed, NO_SPACE when the add
+                                 an add (one in eight placed ahead of it) and goes first), paths and pool
+                                 a modify of the new route. Every fourth      counts every fifth burst, more
+                                 burst starts with two adds that take the     adds on reclaimed chunks than
+                                 last chunk and find the pool empty, and      bursts, NO_SPACE at least once
+                                 every third burst is hammered
+``fifo_fill_hammer``             Two batches of a /6 add, modify or delete    CMD_FIFO_FULL with a level of
+                                 followed by 600 commands on one /16 in the   512, ``cmd_wready_o`` low in
+                                 hammered level-16 bank (route commands of    every batch, every completion
+                                 /17 to /32, /16 modifies, readbacks,         in order, path and pool counts
+                                 next-hop writes, barriers), in bursts of 1   read back
+                                 to 256 beats with write responses taken
+                                 late. The hammer is lifted about 3,000
+                                 cycles after the FIFO is seen full
+``sweep_upset_rewrite``          Eight rounds on their own /8. Single-bit     Statuses (ECC_ERROR for a /8
+                                 upsets in two level-16 words that hot keys   change or a command on a
+                                 read, and in odd rounds a double-bit upset   double-bit word), ERROR results
+                                 in a third word, then a /8 change or a /0    of that word, every record
+                                 modify, delete or add, followed in the same  naming an upset word, each
+                                 burst by modifies, adds, a split, a delete   single-bit upset logged or lost
+                                 and a readback in each upset word            and counted at most once, and a
+                                                                              final /0 sweep that logs no
+                                                                              single-bit error
+================================ ============================================ ===============================
 
 Coverage
 ========

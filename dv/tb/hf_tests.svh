@@ -15,6 +15,7 @@ typedef class hf_tests_progress;
 typedef class hf_tests_errors;
 typedef class hf_tests_hammer;
 typedef class hf_tests_bounds;
+typedef class hf_tests_update;
 
 class hf_tests;
 
@@ -97,6 +98,7 @@ class hf_tests;
         hf_tests_errors errors;
         hf_tests_hammer hammer;
         hf_tests_bounds bounds;
+        hf_tests_update update;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
@@ -115,6 +117,10 @@ class hf_tests;
         if (!found) begin
           bounds = new(env);
           bounds.run_bounds(name, found);
+        end
+        if (!found) begin
+          update = new(env);
+          update.run_update(name, found);
         end
         if (!found) $fatal(1, "unknown test %s", name);
       end
