@@ -464,6 +464,8 @@ module hf_inv_pool_formal
            (u_alloc.u_wait.done_q[i] ? ((age >= DRAIN) ? (u_alloc.u_wait.timer_q[i] == '0) :
                                         (AGE_W'(u_alloc.u_wait.timer_q[i]) == DRAIN - age)) :
                                        (u_alloc.u_wait.timer_q[i] == '1)));
+      slot_ok[i] &= u_alloc.u_wait.ready_q[i] == (u_alloc.u_wait.valid_q[i] &&
+          u_alloc.u_wait.done_q[i] && (u_alloc.u_wait.timer_q[i] == '0));
     end
     wait_ok = (done_count_q <= 3'(WINDOW)) &&
         (u_alloc.u_wait.done_seen_q == (done_count_q != '0)) &&

@@ -192,6 +192,8 @@ module hf_reclaim_wait_formal
       end
       for (int i = 0; i < SLOTS; i++) begin
         assert (!u_wait.valid_q[i] || slot_ok[i]);
+        assert (u_wait.ready_q[i] == (u_wait.valid_q[i] && u_wait.done_q[i] &&
+                                      (u_wait.timer_q[i] == '0)));
       end
 
       c_take_first : cover (take_i && (age_q[ready_id_o] == DRAIN));

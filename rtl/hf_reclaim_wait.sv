@@ -47,7 +47,8 @@ module hf_reclaim_wait
   logic [   ID_W-1:0] id_q        [SLOTS];
   logic [  SEQ_W-1:0] seq_q       [SLOTS];
   logic [TIMER_W-1:0] timer_q     [SLOTS];
-  logic [  SLOTS-1:0] ready;
+  logic [  SLOTS-1:0] ready_q;
+  logic [  SLOTS-1:0] ready_d;
   logic [  IDX_W-1:0] ready_idx;
   logic               free_any;
   logic [  IDX_W-1:0] free_idx;
@@ -84,14 +85,15 @@ module hf_reclaim_wait
   // Slots
   // ===========================================================================
 
+  // Ready flags are registers, so the pick and the list operation behind it
+  // start from flops. A flag is set in the cycle before its timer runs out.
   always_comb begin
     ready_o   = 1'b0;
     ready_idx = '0;
     free_any  = 1'b0;
     free_idx  = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
-      ready[i] = valid_q[i] && done_q[i] && (timer_q[i] == '0);
-      if (ready[i]) begin
+      if (ready_q[i]) begin
         ready_o   = 1'b1;
         ready_idx = IDX_W'(i);
       end
@@ -99,6 +101,13 @@ module hf_reclaim_wait
         free_any = 1'b1;
         free_idx = IDX_W'(i);
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      ready_d[i] = valid_q[i] && done_q[i] && (timer_q[i] <= TIMER_W'(1)) &&
+          !(take_i && ready_idx == IDX_W'(i));
     end
   end
 
@@ -111,12 +120,14 @@ module hf_reclaim_wait
     if (!rst_ni) begin
       valid_q <= '0;
       done_q  <= '0;
+      ready_q <= '0;
       for (int i = 0; i < SLOTS; i++) begin
         id_q[i]    <= '0;
         seq_q[i]   <= '0;
         timer_q[i] <= '0;
       end
     end else begin
+      ready_q <= ready_d;
       for (int i = 0; i < SLOTS; i++) begin
         if (valid_q[i] && !done_q[i]) begin
           if (done_valid_i && seq_reached(done_seq_i, seq_q[i])) begin
@@ -149,12 +160,14 @@ module hf_reclaim_wait
   `HF_ASSERT_STATIC(a_slots_power_of_two, SLOTS >= 2 && (SLOTS & (SLOTS - 1)) == 0)
   `HF_ASSERT_STATIC(a_timer_fits, (1 << TIMER_W) >= LOOKUP_LATENCY)
 
-  logic id_waiting;
+  logic             id_waiting;
+  logic [SLOTS-1:0] ready_now;
 
   always_comb begin
     id_waiting = 1'b0;
     for (int i = 0; i < SLOTS; i++) begin
-      id_waiting = id_waiting || (valid_q[i] && id_q[i] == reclaim_id_i);
+      id_waiting   = id_waiting || (valid_q[i] && id_q[i] == reclaim_id_i);
+      ready_now[i] = valid_q[i] && done_q[i] && (timer_q[i] == '0);
     end
   end
 
@@ -163,6 +176,7 @@ module hf_reclaim_wait
   `HF_ASSERT(a_no_overflow, reclaim_i |-> free_any)
   `HF_ASSERT(a_take_ready, take_i |-> ready_o)
   `HF_ASSERT(a_no_duplicate, reclaim_i |-> !id_waiting)
+  `HF_ASSERT(a_ready_timer, ready_q == ready_now)
   `HF_ASSERT_KNOWN(a_ready_known, ready_o)
   /* verilator lint_on SYNCASYNCNET */
 
