@@ -117,10 +117,10 @@ module hf_chunk_alloc
   logic         [      OCC_W-1:0] ready_count_q;
   logic         [      OCC_W-1:0] allocated_q;
   logic         [      OCC_W-1:0] reclaiming_q;
-  logic         [      OCC_W-1:0] free_kept;
-  logic         [      OCC_W-1:0] ready_kept;
-  logic         [      OCC_W-1:0] allocated_kept;
-  logic         [      OCC_W-1:0] reclaiming_kept;
+  logic         [            1:0] free_step;
+  logic         [            1:0] ready_step;
+  logic         [            1:0] allocated_step;
+  logic         [            1:0] reclaiming_step;
 
   // List port
   list_op_e                       list_op;
@@ -331,12 +331,23 @@ module hf_chunk_alloc
   // Pointers and counts
   // ===========================================================================
 
-  // A release can follow from the list word read in the same cycle, so the
-  // counts are formed without it and the release only selects the step
-  assign free_kept = free_count_q + OCC_W'(list_op == LIST_PUSH) - OCC_W'(list_op == LIST_POP);
-  assign ready_kept = ready_count_q + OCC_W'(list_op == LIST_APPEND);
-  assign allocated_kept = allocated_q + OCC_W'(list_op == LIST_POP) - OCC_W'(list_op == LIST_PUSH);
-  assign reclaiming_kept = reclaiming_q + OCC_W'(reclaim_i);
+  // Each count is formed for every step from its register alone, and this
+  // cycle's list operation and release only pick one. The release can follow
+  // from the list word read in the same cycle, and the append from the drain
+  // wait's flags.
+  function automatic logic [OCC_W-1:0] count_step(logic [OCC_W-1:0] count, logic [1:0] step,
+                                                  logic [1:0] low);
+    logic [3:0][OCC_W-1:0] choice;
+    for (int k = 0; k < 4; k++) begin
+      choice[k] = count + OCC_W'(k) - OCC_W'(low);
+    end
+    return choice[step];
+  endfunction
+
+  assign free_step = 2'(list_op == LIST_PUSH) + 2'(release_chunk) + 2'(list_op != LIST_POP);
+  assign ready_step = 2'(list_op == LIST_APPEND) + 2'(!release_chunk);
+  assign allocated_step = 2'(list_op == LIST_POP) + 2'(list_op != LIST_PUSH) + 2'(!release_chunk);
+  assign reclaiming_step = 2'(reclaim_i) + 2'(!release_chunk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,11 +379,11 @@ module hf_chunk_alloc
       if (init_last) begin
         free_count_q <= OCC_W'(POOL);
       end else begin
-        free_count_q <= release_chunk ? free_kept + OCC_W'(1) : free_kept;
+        free_count_q <= count_step(free_count_q, free_step, 2'd1);
       end
-      ready_count_q <= release_chunk ? ready_kept - OCC_W'(1) : ready_kept;
-      allocated_q   <= release_chunk ? allocated_kept - OCC_W'(1) : allocated_kept;
-      reclaiming_q  <= release_chunk ? reclaiming_kept - OCC_W'(1) : reclaiming_kept;
+      ready_count_q <= count_step(ready_count_q, ready_step, 2'd1);
+      allocated_q   <= count_step(allocated_q, allocated_step, 2'd2);
+      reclaiming_q  <= count_step(reclaiming_q, reclaiming_step, 2'd1);
     end
   end
 
