@@ -170,6 +170,10 @@ module hf_chunk_alloc
   logic         [WORD_ADDR_W-1:0] clean_addr;
   logic                           clean_hdr_req_q;
   logic         [ WORD_IDX_W-1:0] clean_next_word;
+  logic         [CHUNK_WORDS-1:0] clean_lowest;
+  logic         [CHUNK_WORDS-1:0] clean_pick_q;
+  logic                           clean_pick_fresh_q;
+  logic                           clean_take;
   logic                           release_chunk;
 
   // Free map and scrub fence
@@ -601,14 +605,28 @@ module hf_chunk_alloc
   // Cleaning
   // ===========================================================================
 
+  // The lowest dirty word is picked into a register from the mask alone, and
+  // a word is taken only while that pick is fresh, so the search and the clear
+  // fall in different cycles. The bank scheduler grants a request two cycles
+  // after it rises at the earliest, by when the next pick is fresh again. A
+  // grant in a stale cycle only drops the request.
   always_comb begin
-    clean_next_word = '0;
+    clean_lowest = '0;
     for (int i = CHUNK_WORDS - 1; i >= 0; i--) begin
       if (clean_mask_q[i]) begin
-        clean_next_word = WORD_IDX_W'(i);
+        clean_lowest = CHUNK_WORDS'(1) << i;
+      end
+    end
+    clean_next_word = '0;
+    for (int i = 0; i < CHUNK_WORDS; i++) begin
+      if (clean_pick_q[i]) begin
+        clean_next_word = clean_next_word | WORD_IDX_W'(i);
       end
     end
   end
+
+  assign clean_take = clean_state_q == CLEAN_WRITE && clean_pick_fresh_q &&
+      (!clean_ent_req_q || clean_ent_gnt_i);
 
   // A drained chunk whose list word is uncorrectable cannot be named, so its
   // slot is released uncleaned; the bad word then fails its pop.
@@ -616,13 +634,18 @@ module hf_chunk_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_state_q   <= CLEAN_IDLE;
-      clean_id_q      <= '0;
-      clean_mask_q    <= '0;
-      clean_ent_req_q <= 1'b0;
-      clean_word_q    <= '0;
-      clean_hdr_req_q <= 1'b0;
+      clean_state_q      <= CLEAN_IDLE;
+      clean_id_q         <= '0;
+      clean_mask_q       <= '0;
+      clean_ent_req_q    <= 1'b0;
+      clean_word_q       <= '0;
+      clean_hdr_req_q    <= 1'b0;
+      clean_pick_q       <= '0;
+      clean_pick_fresh_q <= 1'b0;
     end else begin
+      clean_pick_q       <= clean_lowest;
+      clean_pick_fresh_q <= clean_state_q != CLEAN_META_WAIT && !clean_take;
+
       case (clean_state_q)
         CLEAN_IDLE: begin
           if (list_op == LIST_FETCH) begin
@@ -662,10 +685,12 @@ module hf_chunk_alloc
         clean_mask_q    <= meta_double ? '1 : meta_rdata.dirty_mask;
         clean_hdr_req_q <= 1'b1;
       end
-      if (clean_state_q == CLEAN_WRITE && (!clean_ent_req_q || clean_ent_gnt_i)) begin
+      if (clean_take) begin
         clean_ent_req_q <= |clean_mask_q;
         clean_word_q    <= clean_next_word;
-        clean_mask_q    <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
+        clean_mask_q    <= clean_mask_q & ~clean_pick_q;
+      end else if (clean_state_q == CLEAN_WRITE && clean_ent_gnt_i) begin
+        clean_ent_req_q <= 1'b0;
       end
       if (clean_state_q == CLEAN_WRITE && clean_hdr_gnt_i) begin
         clean_hdr_req_q <= 1'b0;
@@ -778,6 +803,7 @@ module hf_chunk_alloc
   `HF_ASSERT(a_hdr_hold, clean_hdr_o.req && !clean_hdr_gnt_i |=> clean_hdr_o.req && $stable
                          (clean_hdr_o))
   `HF_ASSERT_KNOWN(a_clean_known, {clean_ent_o.req, clean_hdr_o.req})
+  `HF_ASSERT(a_clean_pick, clean_pick_fresh_q |-> clean_pick_q == (clean_mask_q & -clean_mask_q))
 
   // Free map and scrub fence
   `HF_ASSERT(a_pop_not_fenced, meta_pop_gnt |-> !pop_fenced)
