@@ -85,6 +85,7 @@ module hf_chunk_meta
   logic                          wbuf_drain;
   logic        [ WBUF_SLOTS-1:0] wbuf_wr_match;
   logic        [ WBUF_SLOTS-1:0] wbuf_rd_match;
+  logic        [ WBUF_SLOTS-1:0] wbuf_load;
   logic                          wbuf_free_any;
   logic        [ WBUF_IDX_W-1:0] wbuf_free;
   logic                          fwd_hit;
@@ -204,6 +205,16 @@ module hf_chunk_meta
 
   assign wbuf_drain = port_load && wbuf_any;
 
+  // The staged write is copied into its slot whether or not the port takes
+  // it, so a planner read of this cycle steers only the valid flags. A full
+  // buffer with no matching slot is written only in a drain cycle (see
+  // a_wbuf_no_overflow), which frees its head.
+  always_comb begin
+    for (int i = 0; i < WBUF_SLOTS; i++) begin
+      wbuf_load[i] = stage_q && (stage_slot == WBUF_IDX_W'(i));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wbuf_valid_q <= '0;
@@ -219,21 +230,12 @@ module hf_chunk_meta
       // A write to the slot that drains now keeps the slot, because the
       // drain takes the old data to the port register in this cycle
       if (stage_q && !stage_to_port) begin
-        if (|wbuf_wr_match) begin
-          for (int i = 0; i < WBUF_SLOTS; i++) begin
-            if (wbuf_wr_match[i]) begin
-              wbuf_valid_q[i] <= 1'b1;
-              wbuf_data_q[i]  <= stage_data_q;
-            end
-          end
-        end else if (wbuf_free_any) begin
-          wbuf_valid_q[wbuf_free] <= 1'b1;
-          wbuf_id_q[wbuf_free]    <= stage_id_q;
-          wbuf_data_q[wbuf_free]  <= stage_data_q;
-        end else if (wbuf_drain) begin
-          wbuf_valid_q[wbuf_head] <= 1'b1;
-          wbuf_id_q[wbuf_head]    <= stage_id_q;
-          wbuf_data_q[wbuf_head]  <= stage_data_q;
+        wbuf_valid_q[stage_slot] <= 1'b1;
+      end
+      for (int i = 0; i < WBUF_SLOTS; i++) begin
+        if (wbuf_load[i]) begin
+          wbuf_id_q[i]   <= stage_id_q;
+          wbuf_data_q[i] <= stage_data_q;
         end
       end
     end
