@@ -211,7 +211,7 @@ module hf_chunk_meta
   // a_wbuf_no_overflow), which frees its head.
   always_comb begin
     for (int i = 0; i < WBUF_SLOTS; i++) begin
-      wbuf_load[i] = stage_q && (stage_slot == WBUF_IDX_W'(i));
+      wbuf_load[i] = stage_q && ((|wbuf_wr_match) ? wbuf_wr_match[i] : (stage_slot == WBUF_IDX_W'(i)));
     end
   end
 
@@ -229,10 +229,10 @@ module hf_chunk_meta
 
       // A write to the slot that drains now keeps the slot, because the
       // drain takes the old data to the port register in this cycle
-      if (stage_q && !stage_to_port) begin
-        wbuf_valid_q[stage_slot] <= 1'b1;
-      end
       for (int i = 0; i < WBUF_SLOTS; i++) begin
+        if (wbuf_load[i] && !stage_to_port) begin
+          wbuf_valid_q[i] <= 1'b1;
+        end
         if (wbuf_load[i]) begin
           wbuf_id_q[i]   <= stage_id_q;
           wbuf_data_q[i] <= stage_data_q;
