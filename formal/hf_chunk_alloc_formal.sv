@@ -387,6 +387,7 @@ module hf_chunk_alloc_formal
                                 (3'(u_alloc.list_rd_op_q) == LIST_NONE))) &&
       ((CNT_W + 1)'(u_alloc.reclaiming_q) == waiting_chunks + (CNT_W + 1)'(u_alloc.ready_count_q)) &&
       ((u_alloc.u_wait.ready_q & ~u_alloc.u_wait.valid_q) == '0) &&
+      (u_alloc.ready_any_q == (u_alloc.ready_count_q != '0)) &&
       ((3'(u_alloc.clean_state_q) == '0) || (u_alloc.ready_count_q != '0)) &&
       (pop_pending_q == ((3'(u_alloc.pop_state_q) != '0) || pop_valid_o)) &&
       (32'(owned_chunks) + 32'(pop_in_flight) + 32'(u_alloc.reclaiming_q) <=

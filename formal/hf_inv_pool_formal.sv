@@ -495,6 +495,7 @@ module hf_inv_pool_formal
                                 (32'(u_alloc.init_idx_q) < POOL))) &&
       (u_alloc.head_prev_q == head - ID_W'(1)) &&
       (ready_count == cleaning_chunks) &&
+      (u_alloc.ready_any_q == (ready_count != '0)) &&
       (pop_pending_q == ((pop_state != POP_IDLE) || pop_valid_o)) &&
       ((pop_state == POP_IDLE) || (pop_state == 3'd1) || (pop_state == POP_LIST) ||
        (pop_state == POP_CHECK) || (pop_state == POP_META)) &&

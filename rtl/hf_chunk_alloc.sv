@@ -115,6 +115,8 @@ module hf_chunk_alloc
   logic         [       ID_W-1:0] rtail_q;
   logic         [      OCC_W-1:0] free_count_q;
   logic         [      OCC_W-1:0] ready_count_q;
+  logic                           ready_any_q;
+  logic                           ready_any_d;
   logic         [      OCC_W-1:0] allocated_q;
   logic         [      OCC_W-1:0] reclaiming_q;
   logic         [            1:0] free_step;
@@ -239,7 +241,7 @@ module hf_chunk_alloc
       list_op = LIST_POP;
     end else if (wait_ready_any) begin
       list_op = LIST_APPEND;
-    end else if (clean_state_q == CLEAN_IDLE && ready_count_q != '0) begin
+    end else if (clean_state_q == CLEAN_IDLE && ready_any_q) begin
       list_op = LIST_FETCH;
     end else begin
       list_op = LIST_NONE;
@@ -353,6 +355,17 @@ module hf_chunk_alloc
   assign allocated_step = 2'(list_op == LIST_POP) + 2'(list_op != LIST_PUSH) + 2'(!release_chunk);
   assign reclaiming_step = 2'(reclaim_i) + 2'(!release_chunk);
 
+  // The fetch starts from a flag, because the compare of the count for zero
+  // in front of the list operation put it on the count's own path. The count
+  // never reaches its top value, so a rise always leaves it above zero.
+  always_comb begin
+    case (ready_step)
+      2'd0:    ready_any_d = ready_count_q != OCC_W'(1);
+      2'd1:    ready_any_d = ready_count_q != '0;
+      default: ready_any_d = 1'b1;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
@@ -361,6 +374,7 @@ module hf_chunk_alloc
       rtail_q       <= '0;
       free_count_q  <= '0;
       ready_count_q <= '0;
+      ready_any_q   <= 1'b0;
       allocated_q   <= '0;
       reclaiming_q  <= '0;
     end else begin
@@ -386,6 +400,7 @@ module hf_chunk_alloc
         free_count_q <= count_step(free_count_q, free_step, 2'd1);
       end
       ready_count_q <= count_step(ready_count_q, ready_step, 2'd1);
+      ready_any_q   <= ready_any_d;
       allocated_q   <= count_step(allocated_q, allocated_step, 2'd2);
       reclaiming_q  <= count_step(reclaiming_q, reclaiming_step, 2'd1);
     end
@@ -788,6 +803,7 @@ module hf_chunk_alloc
       a_list_no_overflow,
       list_op inside {LIST_PUSH, LIST_APPEND} |-> 32'(free_count_q) + 32'(ready_count_q) < POOL)
   `HF_ASSERT(a_fetch_not_empty, list_op == LIST_FETCH |-> ready_count_q != '0)
+  `HF_ASSERT(a_ready_any, ready_any_q == (ready_count_q != '0))
   `HF_ASSERT(a_head_prev, head_prev_q == head_q - ID_W'(1))
 
   // Pool accounting
