@@ -95,7 +95,8 @@ module hf_chunk_alloc
     CLEAN_META_RD,
     CLEAN_META_WAIT,
     CLEAN_WRITE,
-    CLEAN_FREE
+    CLEAN_FREE,
+    CLEAN_SKIP
   } clean_state_e;
 
   // ===========================================================================
@@ -644,8 +645,10 @@ module hf_chunk_alloc
       (!clean_ent_req_q || clean_ent_gnt_i);
 
   // A drained chunk whose list word is uncorrectable cannot be named, so its
-  // slot is released uncleaned; the bad word then fails its pop.
-  assign release_chunk = (clean_state_q == CLEAN_FETCH && list_double) || meta_clean_wr_gnt;
+  // slot is released uncleaned; the bad word then fails its pop. The release
+  // waits a cycle in a state of its own, so the list RAM's read data does not
+  // reach the counts.
+  assign release_chunk = (clean_state_q == CLEAN_SKIP) || meta_clean_wr_gnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -669,7 +672,10 @@ module hf_chunk_alloc
         end
         CLEAN_FETCH: begin
           clean_id_q    <= list_rid;
-          clean_state_q <= list_double ? CLEAN_IDLE : CLEAN_META_RD;
+          clean_state_q <= list_double ? CLEAN_SKIP : CLEAN_META_RD;
+        end
+        CLEAN_SKIP: begin
+          clean_state_q <= CLEAN_IDLE;
         end
         CLEAN_META_RD: begin
           if (meta_clean_rd_gnt) begin
