@@ -464,6 +464,8 @@ module hf_inv_pool_formal
            (u_alloc.u_wait.done_q[i] ? ((age >= DRAIN) ? (u_alloc.u_wait.timer_q[i] == '0) :
                                         (AGE_W'(u_alloc.u_wait.timer_q[i]) == DRAIN - age)) :
                                        (u_alloc.u_wait.timer_q[i] == '1)));
+      slot_ok[i] &= u_alloc.u_wait.ready_q[i] == (u_alloc.u_wait.valid_q[i] &&
+          u_alloc.u_wait.done_q[i] && (u_alloc.u_wait.timer_q[i] == '0));
     end
     wait_ok = (done_count_q <= 3'(WINDOW)) &&
         (u_alloc.u_wait.done_seen_q == (done_count_q != '0)) &&
@@ -493,6 +495,7 @@ module hf_inv_pool_formal
                                 (32'(u_alloc.init_idx_q) < POOL))) &&
       (u_alloc.head_prev_q == head - ID_W'(1)) &&
       (ready_count == cleaning_chunks) &&
+      (u_alloc.ready_any_q == (ready_count != '0)) &&
       (pop_pending_q == ((pop_state != POP_IDLE) || pop_valid_o)) &&
       ((pop_state == POP_IDLE) || (pop_state == 3'd1) || (pop_state == POP_LIST) ||
        (pop_state == POP_CHECK) || (pop_state == POP_META)) &&

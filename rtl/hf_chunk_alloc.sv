@@ -95,7 +95,8 @@ module hf_chunk_alloc
     CLEAN_META_RD,
     CLEAN_META_WAIT,
     CLEAN_WRITE,
-    CLEAN_FREE
+    CLEAN_FREE,
+    CLEAN_SKIP
   } clean_state_e;
 
   // ===========================================================================
@@ -115,12 +116,14 @@ module hf_chunk_alloc
   logic         [       ID_W-1:0] rtail_q;
   logic         [      OCC_W-1:0] free_count_q;
   logic         [      OCC_W-1:0] ready_count_q;
+  logic                           ready_any_q;
+  logic                           ready_any_d;
   logic         [      OCC_W-1:0] allocated_q;
   logic         [      OCC_W-1:0] reclaiming_q;
-  logic         [      OCC_W-1:0] free_kept;
-  logic         [      OCC_W-1:0] ready_kept;
-  logic         [      OCC_W-1:0] allocated_kept;
-  logic         [      OCC_W-1:0] reclaiming_kept;
+  logic         [            1:0] free_step;
+  logic         [            1:0] ready_step;
+  logic         [            1:0] allocated_step;
+  logic         [            1:0] reclaiming_step;
 
   // List port
   list_op_e                       list_op;
@@ -170,6 +173,10 @@ module hf_chunk_alloc
   logic         [WORD_ADDR_W-1:0] clean_addr;
   logic                           clean_hdr_req_q;
   logic         [ WORD_IDX_W-1:0] clean_next_word;
+  logic         [CHUNK_WORDS-1:0] clean_lowest;
+  logic         [CHUNK_WORDS-1:0] clean_pick_q;
+  logic                           clean_pick_fresh_q;
+  logic                           clean_take;
   logic                           release_chunk;
 
   // Free map and scrub fence
@@ -235,7 +242,7 @@ module hf_chunk_alloc
       list_op = LIST_POP;
     end else if (wait_ready_any) begin
       list_op = LIST_APPEND;
-    end else if (clean_state_q == CLEAN_IDLE && ready_count_q != '0) begin
+    end else if (clean_state_q == CLEAN_IDLE && ready_any_q) begin
       list_op = LIST_FETCH;
     end else begin
       list_op = LIST_NONE;
@@ -331,12 +338,34 @@ module hf_chunk_alloc
   // Pointers and counts
   // ===========================================================================
 
-  // A release can follow from the list word read in the same cycle, so the
-  // counts are formed without it and the release only selects the step
-  assign free_kept = free_count_q + OCC_W'(list_op == LIST_PUSH) - OCC_W'(list_op == LIST_POP);
-  assign ready_kept = ready_count_q + OCC_W'(list_op == LIST_APPEND);
-  assign allocated_kept = allocated_q + OCC_W'(list_op == LIST_POP) - OCC_W'(list_op == LIST_PUSH);
-  assign reclaiming_kept = reclaiming_q + OCC_W'(reclaim_i);
+  // Each count is formed for every step from its register alone, and this
+  // cycle's list operation and release only pick one. The release can follow
+  // from the list word read in the same cycle, and the append from the drain
+  // wait's flags.
+  function automatic logic [OCC_W-1:0] count_step(logic [OCC_W-1:0] count, logic [1:0] step,
+                                                  logic [1:0] low);
+    logic [3:0][OCC_W-1:0] choice;
+    for (int k = 0; k < 4; k++) begin
+      choice[k] = count + OCC_W'(k) - OCC_W'(low);
+    end
+    return choice[step];
+  endfunction
+
+  assign free_step = 2'(list_op == LIST_PUSH) + 2'(release_chunk) + 2'(list_op != LIST_POP);
+  assign ready_step = 2'(list_op == LIST_APPEND) + 2'(!release_chunk);
+  assign allocated_step = 2'(list_op == LIST_POP) + 2'(list_op != LIST_PUSH) + 2'(!release_chunk);
+  assign reclaiming_step = 2'(reclaim_i) + 2'(!release_chunk);
+
+  // The fetch starts from a flag, because the compare of the count for zero
+  // in front of the list operation put it on the count's own path. The count
+  // never reaches its top value, so a rise always leaves it above zero.
+  always_comb begin
+    case (ready_step)
+      2'd0:    ready_any_d = ready_count_q != OCC_W'(1);
+      2'd1:    ready_any_d = ready_count_q != '0;
+      default: ready_any_d = 1'b1;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +375,7 @@ module hf_chunk_alloc
       rtail_q       <= '0;
       free_count_q  <= '0;
       ready_count_q <= '0;
+      ready_any_q   <= 1'b0;
       allocated_q   <= '0;
       reclaiming_q  <= '0;
     end else begin
@@ -368,11 +398,12 @@ module hf_chunk_alloc
       if (init_last) begin
         free_count_q <= OCC_W'(POOL);
       end else begin
-        free_count_q <= release_chunk ? free_kept + OCC_W'(1) : free_kept;
+        free_count_q <= count_step(free_count_q, free_step, 2'd1);
       end
-      ready_count_q <= release_chunk ? ready_kept - OCC_W'(1) : ready_kept;
-      allocated_q   <= release_chunk ? allocated_kept - OCC_W'(1) : allocated_kept;
-      reclaiming_q  <= release_chunk ? reclaiming_kept - OCC_W'(1) : reclaiming_kept;
+      ready_count_q <= count_step(ready_count_q, ready_step, 2'd1);
+      ready_any_q   <= ready_any_d;
+      allocated_q   <= count_step(allocated_q, allocated_step, 2'd2);
+      reclaiming_q  <= count_step(reclaiming_q, reclaiming_step, 2'd1);
     end
   end
 
@@ -590,28 +621,49 @@ module hf_chunk_alloc
   // Cleaning
   // ===========================================================================
 
+  // The lowest dirty word is picked into a register from the mask alone, and
+  // a word is taken only while that pick is fresh, so the search and the clear
+  // fall in different cycles. The bank scheduler grants a request two cycles
+  // after it rises at the earliest, by when the next pick is fresh again. A
+  // grant in a stale cycle only drops the request.
   always_comb begin
-    clean_next_word = '0;
+    clean_lowest = '0;
     for (int i = CHUNK_WORDS - 1; i >= 0; i--) begin
       if (clean_mask_q[i]) begin
-        clean_next_word = WORD_IDX_W'(i);
+        clean_lowest = CHUNK_WORDS'(1) << i;
+      end
+    end
+    clean_next_word = '0;
+    for (int i = 0; i < CHUNK_WORDS; i++) begin
+      if (clean_pick_q[i]) begin
+        clean_next_word = clean_next_word | WORD_IDX_W'(i);
       end
     end
   end
 
+  assign clean_take = clean_state_q == CLEAN_WRITE && clean_pick_fresh_q &&
+      (!clean_ent_req_q || clean_ent_gnt_i);
+
   // A drained chunk whose list word is uncorrectable cannot be named, so its
-  // slot is released uncleaned; the bad word then fails its pop.
-  assign release_chunk = (clean_state_q == CLEAN_FETCH && list_double) || meta_clean_wr_gnt;
+  // slot is released uncleaned; the bad word then fails its pop. The release
+  // waits a cycle in a state of its own, so the list RAM's read data does not
+  // reach the counts.
+  assign release_chunk = (clean_state_q == CLEAN_SKIP) || meta_clean_wr_gnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_state_q   <= CLEAN_IDLE;
-      clean_id_q      <= '0;
-      clean_mask_q    <= '0;
-      clean_ent_req_q <= 1'b0;
-      clean_word_q    <= '0;
-      clean_hdr_req_q <= 1'b0;
+      clean_state_q      <= CLEAN_IDLE;
+      clean_id_q         <= '0;
+      clean_mask_q       <= '0;
+      clean_ent_req_q    <= 1'b0;
+      clean_word_q       <= '0;
+      clean_hdr_req_q    <= 1'b0;
+      clean_pick_q       <= '0;
+      clean_pick_fresh_q <= 1'b0;
     end else begin
+      clean_pick_q       <= clean_lowest;
+      clean_pick_fresh_q <= clean_state_q != CLEAN_META_WAIT && !clean_take;
+
       case (clean_state_q)
         CLEAN_IDLE: begin
           if (list_op == LIST_FETCH) begin
@@ -620,7 +672,10 @@ module hf_chunk_alloc
         end
         CLEAN_FETCH: begin
           clean_id_q    <= list_rid;
-          clean_state_q <= list_double ? CLEAN_IDLE : CLEAN_META_RD;
+          clean_state_q <= list_double ? CLEAN_SKIP : CLEAN_META_RD;
+        end
+        CLEAN_SKIP: begin
+          clean_state_q <= CLEAN_IDLE;
         end
         CLEAN_META_RD: begin
           if (meta_clean_rd_gnt) begin
@@ -651,10 +706,12 @@ module hf_chunk_alloc
         clean_mask_q    <= meta_double ? '1 : meta_rdata.dirty_mask;
         clean_hdr_req_q <= 1'b1;
       end
-      if (clean_state_q == CLEAN_WRITE && (!clean_ent_req_q || clean_ent_gnt_i)) begin
+      if (clean_take) begin
         clean_ent_req_q <= |clean_mask_q;
         clean_word_q    <= clean_next_word;
-        clean_mask_q    <= clean_mask_q & ~(CHUNK_WORDS'(1) << clean_next_word);
+        clean_mask_q    <= clean_mask_q & ~clean_pick_q;
+      end else if (clean_state_q == CLEAN_WRITE && clean_ent_gnt_i) begin
+        clean_ent_req_q <= 1'b0;
       end
       if (clean_state_q == CLEAN_WRITE && clean_hdr_gnt_i) begin
         clean_hdr_req_q <= 1'b0;
@@ -752,6 +809,7 @@ module hf_chunk_alloc
       a_list_no_overflow,
       list_op inside {LIST_PUSH, LIST_APPEND} |-> 32'(free_count_q) + 32'(ready_count_q) < POOL)
   `HF_ASSERT(a_fetch_not_empty, list_op == LIST_FETCH |-> ready_count_q != '0)
+  `HF_ASSERT(a_ready_any, ready_any_q == (ready_count_q != '0))
   `HF_ASSERT(a_head_prev, head_prev_q == head_q - ID_W'(1))
 
   // Pool accounting
@@ -767,6 +825,7 @@ module hf_chunk_alloc
   `HF_ASSERT(a_hdr_hold, clean_hdr_o.req && !clean_hdr_gnt_i |=> clean_hdr_o.req && $stable
                          (clean_hdr_o))
   `HF_ASSERT_KNOWN(a_clean_known, {clean_ent_o.req, clean_hdr_o.req})
+  `HF_ASSERT(a_clean_pick, clean_pick_fresh_q |-> clean_pick_q == (clean_mask_q & -clean_mask_q))
 
   // Free map and scrub fence
   `HF_ASSERT(a_pop_not_fenced, meta_pop_gnt |-> !pop_fenced)
