@@ -314,8 +314,14 @@ uncorrectable word is not kept. The sweep's reports leave at least one round
 of the scrubber's arbiter (48 cycles) apart, so the holding register is always
 free when the next one arrives. When several banks find an error in the same
 cycle, or a bank finds one before the round has passed, the lowest such bank
-reports it. Each other bank discards the words it has read since its failing
-word, and reads that word again once a report can leave. The sweep stays busy
+reports it. Every bank with a failing word, the reporting bank included,
+discards the words it has read since and reads the failing word again, so the
+choice of the reporting bank is registered and reaches neither the FIFOs nor
+the row pointers. The reporting bank's next read is quiet: it keeps a
+corrected word, skips an uncorrectable one and reports nothing. The other
+banks read their word again once a report can leave. A word counts as failing
+when its syndrome is not zero, which is known before the decoder's single and
+double flags. The sweep stays busy
 until its last report has left. It makes no hazard check per word, so it
 starts only once every queued write has been performed. No level-16 entry
 write can be queued by the /0 change itself.
@@ -826,7 +832,7 @@ port or front in the same cycle.
 
 Signals that cannot leave a register on their way to the next unit are
 listed below, with the share of the 1,667 ps cycle that each side may use.
-The last three rows are paths that were cut by a register or by moving
+The last eight rows are paths that were cut by a register or by moving
 logic off them, and a side whose logic the path no longer enters is marked
 none.
 
@@ -843,10 +849,13 @@ grants of the update access     bank scheduler to     1,000 ps   600 ps     a gr
 (``op_done_o``, ``rd_gnt_o``)   write queues and                            its own cycle, and the granted head
                                 planner read port                           must leave its queue or the read port
                                                                             in that cycle, or it is offered again
-hazard request and hit          planner read port to  700 ps     880 ps     the check must see each queue and the
-(``hz_req``, ``hz_hit``)        write queues and                            push of its own cycle, and a registered
-                                back                                        request or hit would leave a cycle in
-                                                                            which a push passes unchecked
+hazard hit (``hz_hit``)         write queues, from    1,267 ps   400 ps     the check must see each queue and the
+                                the read port's                             push of its own cycle, so the hit is
+                                request register,                           used in its own cycle. The request
+                                back to the read                            leaves a register that is loaded a
+                                port and back                               cycle ahead for both outcomes of the
+                                                                            hit, and the hit only selects the
+                                                                            slots' clearance and the next request
 walk read started by a          planner read port's   1,067 ps   600 ps     a walk offers its next read in the
 response (``rsp_o`` to          head register,                              cycle the head register presents its
 ``rd_req_o``)                   through the planner                         word, and a register after the
@@ -857,27 +866,46 @@ the back takes                  push through the                            comm
 (``next_stale_o``, and          planner front to the                        the back decides from the front's
 ``next_replay_o``)              plan back and the                           words only after every older write,
                                 read port's replay                          and the port replays the front's
-                                count                                       words only for a command not stale
+                                count                                       words only for a command not stale.
+                                                                            The front selects the head's records
+                                                                            and older sequence numbers from
+                                                                            registers beforehand and compares
+                                                                            only the push with them
 write-queue push and operation  planner emitter to    600 ps     1,000 ps   the emitter pushes against the full flag
                                 write queues                                of the same cycle, so a queue keeps no
-                                                                            place for an operation in flight
+                                                                            place for an operation in flight. The
+                                                                            head op, its queue as a one-hot
+                                                                            register and the next header address
+                                                                            are registers of the emitter, so the
+                                                                            full flags and the seed room alone
+                                                                            decide the push
 emitter free and idle           planner emitter to    500 ps     1,100 ps   the back takes a word only when the
                                 planner back                                emitter can take it, and the load then
-                                                                            waits in a register of the back
+                                                                            waits in a register of the back, whose
+                                                                            op fields the free flag also enables
 read valid, request and ready   planner walk and      700 ps     900 ps     a read is offered in the cycle its
                                 push engine to read                         address is known and its grant is used
                                 port, and back                              in the same cycle, so a range or a
                                                                             chunk keeps one read per cycle
+read taken and word popped      read port and planner 1,267 ps   400 ps     a read is counted in the cycle it is
+into the walk's counts          back to the planner                         taken, so the walk forms each count one
+(``read_ready_i``,              walk's issue, word                          up and one down from its registers, and
+``eval_pop_i``)                 and room counts                             the ready and pop drive only the final
+                                                                            select
 response pop                    planner back and      600 ps     700 ps     a response is popped in the cycle it is
                                 push engine to read                         offered, so the shared stream moves one
-                                port                                        response per cycle
+                                port                                        response per cycle. The pop also
+                                                                            selects the next replay flag and the
+                                                                            back's response register
 record read and write requests  planner back's read   400 ps     1,200 ps   the record unit only selects which
 of the back                     register and the                            registered request of the back, the
                                 record unit's write                         split or the push engine takes each
                                 register, through the                       level's metadata port, and a second
                                 record unit's port                          register would add a cycle to every
-                                select, to chunk                            record read
-                                allocators
+                                select, to chunk                            record read. In the metadata port the
+                                allocators                                  request steers only the RAM's address
+                                                                            and enable, the port register's load
+                                                                            and the write buffer's valid flags
 seed push, seed room, header    planner emitter and   600 ps     600 ps     a child header rewrite and its seed
 write valid and ready           push engine, both                           leave in the same cycle, and the
                                 ways                                        engine's header writes share the
@@ -913,7 +941,9 @@ replayed walk word              read port's replay    1,000 ps   667 ps     the 
 (``replay_rsp_o``)              index, through the                          one it holds and loads it when that
                                 front's word select,                        one is popped, and a register in the
                                 to the port's replay                        front would have to ask two words
-                                register                                    ahead
+                                register and the                            ahead
+                                back's response
+                                register
 front read ready                planner back's read   700 ps     967 ps     a walk read of the front yields the
                                 valid, through the                          port to a back read of the same cycle
                                 read port, to the
@@ -950,6 +980,29 @@ in-flight count                 sequencer's slots,    1,667 ps   none       the 
 plan restart (``restart_o``)    planner plan to the   none       none       registered at the border and counted
                                 register block's                            in the next cycle, which software
                                 restart count                               cannot see
+level of the pending child      planner emitter, to   1,667 ps   none       the queue one-hot and the next header
+header rewrites                 the push queue select                       address are formed when the word is
+(``hdr_level_q``)               and the push op's                           loaded or the previous header leaves,
+                                header address                              so the level reaches neither the write
+                                                                            queues nor the hazard check
+emitted op of the back          planner back's phase  none       none       each phase offers its op before its
+(``emit_op_data_q``)            parts, through the                          load decision and the register takes it
+                                walk's evaluation, to                       whenever the load slot is free, so the
+                                the back's load                             response and the evaluated word set
+                                register                                    only the load flag
+sweep select (``sweeping_o``)   planner back to the   none       1,667 ps   registered from the range part's next
+                                walk's word select                          sweep phase instead of decoded from
+                                                                            the phase register
+back's response and valid       read port's replay    1,667 ps   none       the port registers the word it offers
+(``back_rsp_o``,                count and head, to                          the back, loaded for each outcome of
+``back_rsp_valid_o``)           the planner back,                           the pop from the replay register or
+                                front and walk                              the next head, and a flag replaces
+                                                                            the compare of the replay count
+drain-wait ready                drain wait's ready    300 ps     1,367 ps   each slot's flag is set in the cycle
+(``ready_o``, ``ready_id_o``)   flags, through the                          before its timer runs out, so the pick
+                                allocator's list                            starts from flops and the drain time is
+                                operation, to the                           unchanged
+                                list RAM and counts
 =============================== ===================== ========== ========== ==========================================
 
 Bank scheduler
@@ -974,7 +1027,11 @@ read offers and the queue head's eligibility arrive from registers of their
 units, so the lookup is the only late input. Next cycle's candidates are
 worked out for each grant outcome of this cycle (none, first, second) as
 one-hot picks of the requests, and the outcome selects one set at the end.
-Each candidate also carries a flag, set when it is chosen, that tells
+Each set is also worked out for both values of the allocator's free flag of
+a scrubbed chunk (``scrub_free_i``), which drives only the last select. The
+scheduler forms each bank's update hit from compares of its two candidates,
+and the banked RAM takes it from there, so the grant selects a bank's
+update row and no longer decodes it. Each candidate also carries a flag, set when it is chosen, that tells
 whether it starts a read-modify-write. The read-modify-write register takes
 its grant outcome from these flags after every other update, so the lookup
 bank drives only the final select of its fields.
