@@ -217,7 +217,7 @@ eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
 
 # The synthesized netlist in the simulator: one top-level test, and reset
 # from an unknown state
-GLS_NETLIST ?= $(CURDIR)/$(SYN_REDUCED)/hf_top.v
+GLS_NETLIST ?= $(abspath $(SYN_REDUCED))/hf_top.v
 GLS_SOURCES  = -D HF_CFG_REDUCED $(HF_GLS_FLAGS) -F $(CURDIR)/dv/gls/gls.f $(HF_GLS_CELLS) $(GLS_NETLIST)
 
 gls: synth-reduced
