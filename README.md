@@ -155,10 +155,11 @@ pattern. Simulator figures are from the regression simulator, and a figure
 from Verilator names it.
 
 `make ci` (lint, elab, test-sim, coverage, formal and mutants) passed on a
-clean clone of the current RTL with an empty home folder in 19 min 3 s on
-eight cores (`.ci/run`). Its steps took 152 s (lint), 6 s (elab), 1,012 s
-(test-sim), 1,143 s (coverage), 382 s (formal) and 526 s (mutants) side by
-side.
+clean clone of the final RTL with an empty home folder in 23 min 6 s on
+eight cores (`.ci/run`), while the proofs of `make formal-deep`, the long list
+and the seed sweep ran beside it. Its steps took 142 s (lint), 8 s (elab),
+817 s (test-sim), 1,377 s (coverage), 420 s (formal) and 472 s (mutants)
+side by side.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
@@ -181,12 +182,12 @@ side.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.20 and 9.22, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 120 of 120 in Verilator (ten seeds each of 12 tests, the longest 236 s) and 36 of 36 in the simulator | the two runs of `make sweep`, side by side |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 679,041 cells (145,802 registers), worst setup slack -90.8 ps, -1,971.0 ps in all, over 43 endpoints in 5 of 23 path groups (table below); the best figure of this round was -50.6 ps over 36 endpoints, on the RTL of the scrubber's timing change before the other changes of the round were merged | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | met: 676,927 cells (144,300 registers), worst setup slack +69.4 ps (register block), every path group at +69.4 ps or more (table below), no failing endpoint | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 382 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 2,661 s with three jobs beside other long runs, among them the sequencer k-induction (2,003 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
-| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 75 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 107 s; read latency 4: safety 1,348,150 states in 68 s, liveness without scrub reads 702,146 states in 95 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 155 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
-| Line and branch coverage of the RTL | 90% each | 98.8% of lines (3,763 of 3,808) and 93.6% of branches (21,950 of 23,452) over 110 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
-| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (681,386 cells) | `make gls` |
+| Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
+| Line and branch coverage of the RTL | 90% each | 99.0% of lines (3,901 of 3,940) and 94.2% of branches (22,748 of 24,151) over 114 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
+| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (685,104 cells) | `make gls` |
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders (`make synth-units`, 677,841 cells
