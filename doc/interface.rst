@@ -699,7 +699,9 @@ the scrubber, and the holding registers are served in turn. The readers are
 the lookup stage and the update port of each array, each free list, each
 metadata array, the two FIFOs, the planner and the level-16 sweep of a /0
 change. The sweep reports a failing word when it reads it, with source 1, and
-the planner does not report that word again. A report that finds its
+the planner does not report that word again. The sweep then reads that word
+once more without a report, so a new upset that reaches it in between is
+reported by the scrubber's walk, not by the sweep. A report that finds its
 reader's register taken by a report that does not match is counted in
 ``ERR_OVFL`` and is not logged. When the new report comes from a scrub read
 or a read-modify-write and the waiting one from a lookup or a command read,
