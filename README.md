@@ -45,7 +45,7 @@ reason in `dv/known_issues.list`.
   `formal.ag_open`). The sequencer's progress bound is proved to depth 68,
   the block harness runs to depth 16 and 20 (`feature.formal_bounds`), and
   the push engine's `p_push_wake` is proved at two levels and checked at
-  three only by its testbench. These runs are in `make formal-deep`.
+  three only by its testbench. The bounded runs are in `make formal-deep`.
 - The whole reduced block is laid out by `make pnr-block` only as a probe of
   the wiring between units. It reached global routing, and its findings
   (planner to level-16 array wires, the level-16 read multiplexer, the
