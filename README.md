@@ -181,7 +181,7 @@ side by side.
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.28, 11.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.20 and 9.22, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 120 of 120 in Verilator (ten seeds each of 12 tests, the longest 236 s) and 36 of 36 in the simulator | the two runs of `make sweep`, side by side |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 171 s) and 48 of 48 in the simulator (the longest 109 s) | the two runs of `make sweep`, side by side, five and three runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | met: 676,927 cells (144,300 registers), worst setup slack +69.4 ps (register block), every path group at +69.4 ps or more (table below), no failing endpoint | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 420 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs, among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
