@@ -231,12 +231,12 @@ timing's load model gives it (`tools/README.rst`). With its lighter default,
 synthesis reported the clock met by 55 ps on a netlist that the timing then
 failed by 90.8 ps, and groups whose RTL did not change moved by up to about
 150 ps between runs, because synthesis stopped sizing as soon as its own
-estimate was met. With that setting alone the RTL before this round's changes
+estimate was met. With that setting alone the RTL before the timing changes
 met the clock with 22.9 ps to spare, and 0.3 ps with another draw of
-synthesis (`synthesize -seed 1`, run by hand), on the named planner and
+synthesis (another seed, run by hand), on the named planner and
 allocator paths that the RTL changes then cut. The final RTL gives the groups
 below (676,927 cells, 144,300 registers). The same RTL with another draw of
-synthesis (`synthesize -seed 1`, run by hand) also met the clock, every
+synthesis (another seed, run by hand) also met the clock, every
 group by 96.0 ps or more but the register block's 32-bit counters, at
 26.6 ps (known issues, `timing.counter_margin`).
 
@@ -277,7 +277,7 @@ and the push engine both as a whole and as one level. Each unit below had
 every net routed and no router DRC violation, met both corners, and had its
 routed netlist proved equal to its RTL by `make eqcheck`, whose reference had
 no unknown value left. Slacks are those of the final report at 1,667 ps,
-measured by `make pnr-UNIT`. The units whose RTL changed in the last round
+measured by `make pnr-UNIT`. The units whose RTL the timing changes touched
 were laid out again on the final RTL (level-56 array, level-16 bank
 scheduler, planner front, read port, walk, emitter, back and plan, level-24
 allocator and its drain wait); the other rows are of earlier RTL that these
