@@ -68,9 +68,10 @@ FORMAL_RUNS      += $(FORMAL_CONTRACT_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_CONTRACT_DEEP_RUNS)
 
 # Update progress of one bank scheduler and its write queue, without a
-# depth bound
-FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove hf_ag_progress.head
-FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.cover
+# depth bound. The head run is in the deep set because its PDR run takes
+# from under two minutes to over twenty with the load of the machine.
+FORMAL_PROGRESS_RUNS      := hf_ag_progress.prove
+FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.head hf_ag_progress.cover
 
 FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_PROGRESS_DEEP_RUNS)
