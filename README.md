@@ -155,11 +155,11 @@ pattern. Simulator figures are from the regression simulator, and a figure
 from Verilator names it.
 
 `make ci` (lint, elab, test-sim, coverage, formal and mutants) passed on a
-clean clone of the final RTL with an empty home folder in 23 min 6 s on
-eight cores (`.ci/run`), while the proofs of `make formal-deep`, the long list
-and the seed sweep ran beside it. Its steps took 142 s (lint), 8 s (elab),
-817 s (test-sim), 1,377 s (coverage), 420 s (formal) and 472 s (mutants)
-side by side.
+clean clone of the final revision with an empty home folder in 17 min 26 s on
+eight cores (`.ci/run`). Its steps took 120 s (lint), 3 s (elab), 596 s
+(test-sim), 1,046 s (coverage), 247 s (formal) and 363 s (mutants) side by
+side. An earlier run on the same RTL, with the progress head proof still in
+`make formal` and the long runs beside it, passed in 23 min 6 s.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
