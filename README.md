@@ -184,7 +184,7 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 171 s) and 48 of 48 in the simulator (the longest 109 s) | the two runs of `make sweep`, side by side, five and three runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | met: 676,927 cells (144,300 registers), worst setup slack +69.4 ps (register block), every path group at +69.4 ps or more (table below), no failing endpoint | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | `make formal` passes in 420 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | `make formal` passes in 247 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 99.0% of lines (3,901 of 3,940) and 94.2% of branches (22,748 of 24,151) over 114 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
 | Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (685,104 cells) | `make gls` |
