@@ -391,6 +391,32 @@ package hf_pkg;
   } hf_meta_t;
 
   // ===========================================================================
+  // Telemetry
+  // ===========================================================================
+
+  localparam int unsigned TEL_W = 32;
+  localparam int unsigned TEL_WRITES_W = 16;
+  localparam int unsigned POOL_COUNT_W = 16;
+
+  // Summary of one command, handed over by the planner with its completion
+  // record. Bit 0 of each mask stands for level 16 and is never set.
+  typedef struct packed {
+    logic [TABLE_W-1:0]    tbl;
+    logic [NUM_LEVELS-1:0] popped;
+    logic [NUM_LEVELS-1:0] unlinked;
+  } hf_cmd_sum_t;
+
+  // What the sequencer releases with a completion: the planner's summary,
+  // the writes the command pushed and the cycle the planner took it
+  typedef struct packed {
+    hf_cmd_sum_t             sum;
+    logic [TEL_WRITES_W-1:0] entry_writes;
+    logic [TEL_WRITES_W-1:0] header_writes;
+    logic [TEL_W-1:0]        stamp;
+    logic                    stamp_over;
+  } hf_tel_rec_t;
+
+  // ===========================================================================
   // Planner
   // ===========================================================================
 
@@ -712,6 +738,45 @@ package hf_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_CMD_FAILED = 12'h044;
   localparam logic [CSR_ADDR_W-1:0] CSR_LOOKUPS = 12'h048;
   localparam logic [CSR_ADDR_W-1:0] CSR_POOL_FREE0 = 12'h050;
+  localparam logic [CSR_ADDR_W-1:0] CSR_SNAPSHOT = 12'h068;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CHURN_INTERVAL = 12'h06c;
+
+  // Telemetry page: one window per table, block-wide figures, then one
+  // window per pooled level
+  localparam logic [CSR_ADDR_W-1:0] CSR_TEL_TABLE0 = 12'h100;
+  localparam int unsigned TEL_TABLE_STRIDE = 'h40;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TEL_BLOCK = 12'h200;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TEL_LEVEL0 = 12'h220;
+  localparam int unsigned TEL_LEVEL_STRIDE = 'h10;
+
+  // Offsets in a table window
+  localparam int unsigned TEL_ROUTES = 'h00;
+  localparam int unsigned TEL_ADDS = 'h04;
+  localparam int unsigned TEL_DELETES = 'h08;
+  localparam int unsigned TEL_MODIFIES = 'h0c;
+  localparam int unsigned TEL_FAILED = 'h10;
+  localparam int unsigned TEL_ENTRY_WRITES = 'h14;
+  localparam int unsigned TEL_HEADER_WRITES = 'h18;
+  localparam int unsigned TEL_LATENCY_MAX = 'h1c;
+  localparam int unsigned TEL_CHURN_LAST = 'h20;
+  localparam int unsigned TEL_CHURN_MAX = 'h24;
+  localparam int unsigned TEL_CHUNKS_L24 = 'h28;
+
+  // Offsets in the block-wide window
+  localparam int unsigned TEL_CMD_DONE = 'h00;
+  localparam int unsigned TEL_CMD_FAILED = 'h04;
+  localparam int unsigned TEL_NH_WRITES = 'h08;
+  localparam int unsigned TEL_GROUP_WRITES = 'h0c;
+  localparam int unsigned TEL_BUCKET_WRITES = 'h10;
+
+  // Offsets in a level window
+  localparam int unsigned TEL_FREE = 'h0;
+  localparam int unsigned TEL_AWAITING = 'h4;
+  localparam int unsigned TEL_RETIRED = 'h8;
+  localparam int unsigned TEL_LOW_WATER = 'hc;
+
+  // Churn intervals are counted in steps of this many cycles
+  localparam int unsigned CHURN_STEP = 1024;
 
   localparam logic [31:0] HF_ID_VALUE = 32'h4846_0100;
 
