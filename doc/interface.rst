@@ -538,11 +538,21 @@ Offset       Name           Access     Fields
 0x05C        POOL_FREE_L48  RO         [15:0] free level-48 chunks
 0x060        POOL_FREE_L56  RO         [15:0] free level-56 chunks
 0x064        POOL_FREE_L64  RO         [15:0] free level-64 chunks
+0x068        SNAPSHOT       WO         [0] SNAPSHOT, acts when written with
+                                       1, reads 0
+0x06C        CHURN_INTERVAL RW         [15:0] churn interval in units of
+                                       1,024 cycles, 0 stops it
+0x100-0x27F  telemetry page RO         shadow copies of the telemetry
+                                       figures (Telemetry)
 ============ ============== ========== =======================================
 
 ``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS,
-ERR_SINGLE, ERR_DOUBLE and ERR_OVFL, and an event in the same cycle is counted after the
-clear. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
+ERR_SINGLE, ERR_DOUBLE and ERR_OVFL and the telemetry figures named in the
+Telemetry section, and an event in the same cycle is counted after the
+clear. Every counter holds a value that it held in one cycle whenever it is
+read or copied. CMD_DONE and CMD_FAILED change at the edge after the one at
+which the completion's record enters the completion FIFO, together with the
+telemetry figures of that completion. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
 same cycle is kept. A record that arrives while the log is full is lost and
 counted in ERR_OVFL, even when a pop happens in the same cycle. ERR_OVFL also
 counts error reports that the scrubber could not take in their cycle.
@@ -579,6 +589,170 @@ Bit   Cause        Kind   Set when
 Level causes follow their condition and ignore writes. Writing 1 to a W1C
 bit clears it. A cause that is set again in the cycle of the clearing write
 stays set.
+
+Telemetry
+=========
+
+The block counts what each table holds and how fast it changes. The figures
+are kept as live counters inside the block. A write of 1 to ``SNAPSHOT``
+copies every figure, of all four tables and of the whole block, into a
+shadow register at one clock edge, and the telemetry page reads only the
+shadows. A set of reads after one snapshot is therefore coherent, however
+long it takes.
+
+Figures
+-------
+
+Each figure of a table changes when a command of that table completes. The
+figures of a completion change at the edge after the one at which its record
+enters the completion FIFO, and so do CMD_DONE and CMD_FAILED. Figures change
+in completion order. The route commands are ADD, DELETE and MODIFY, and a
+command with an undefined opcode counts as a failed route command of the
+table named by its ``table`` field. The effect of each completion is given
+below.
+
+=============================== ==============================================
+Completion                      Effect on the figures
+=============================== ==============================================
+ADD with OK                     ROUTES + 1, ADDS + 1, churn + 1
+DELETE with OK                  ROUTES - 1, DELETES + 1, churn + 1
+MODIFY with OK                  MODIFIES + 1, churn + 1
+Any route command with OK       ENTRY_WRITES and HEADER_WRITES + the command's
+                                writes, CHUNKS_Lx + 1 at each level where it
+                                took a new chunk and - 1 at each level where
+                                it released one, LATENCY_MAX updated
+Route command or undefined      FAILED + 1, nothing else of the table
+opcode, any other status
+NH_WRITE, GROUP_WRITE,          NH_WRITES, GROUP_WRITES or BUCKET_WRITES + 1
+BUCKET_WRITE with OK
+Every completion                CMD_DONE + 1, and CMD_FAILED + 1 when the
+                                status is not OK
+=============================== ==============================================
+
+ROUTES is the net of route commands completed with OK, not a count of
+entries. A prefix whose every entry is held by longer prefixes is in no
+entry, yet its ADD and its DELETE each complete with OK and each count
+(Route commands). ROUTES therefore equals the number of prefixes that the
+control plane holds in the table, as long as software never adds a prefix
+that it already holds.
+
+A table holds one chunk at the level of depth D (24 to 64) for every
+(D - 8)-bit value that begins at least one prefix of the table longer than
+D - 8 bits, counting only prefixes added with OK and not deleted since. An
+ADD that makes such a value new takes one chunk at each level where it is
+new, and a DELETE that removes the last prefix under such a value releases
+its chunk. The chunk figures are exact. A command that fails takes no chunk
+and releases none.
+
+An entry-word write is a write of one 88-bit entry word of any level, and a
+header write is a write of one chunk header or of a table's root route. A
+command's writes are those it queued, whether or not a word's value changed.
+
+The update latency of a command is the number of clock edges from the edge
+at which the command leaves the command FIFO to the edge at which its
+completion record enters the completion FIFO. LATENCY_MAX holds the largest
+latency of the table's route commands completed with OK, and saturates at
+0xFFFF_FFFF.
+
+The figures of each table are listed below, at their offset in the table's
+window. The window of table t starts at 0x100 + 0x40 × t.
+
+====== ================= ======= =============================================
+Offset Name              Bits    Figure
+====== ================= ======= =============================================
+0x00   ROUTES            [31:0]  route count, two's complement, wrapping
+0x04   ADDS              [31:0]  ADDs completed with OK, wrapping
+0x08   DELETES           [31:0]  DELETEs completed with OK, wrapping
+0x0C   MODIFIES          [31:0]  MODIFYs completed with OK, wrapping
+0x10   FAILED            [31:0]  failed route commands, wrapping
+0x14   ENTRY_WRITES      [31:0]  entry-word writes, wrapping
+0x18   HEADER_WRITES     [31:0]  header writes, wrapping
+0x1C   LATENCY_MAX       [31:0]  longest update latency, saturating
+0x20   CHURN_LAST        [31:0]  route changes in the last whole interval
+0x24   CHURN_MAX         [31:0]  most route changes in any interval
+0x28   CHUNKS_L24        [15:0]  chunks held at level 24
+0x2C   CHUNKS_L32        [15:0]  chunks held at level 32
+0x30   CHUNKS_L40        [15:0]  chunks held at level 40
+0x34   CHUNKS_L48        [15:0]  chunks held at level 48
+0x38   CHUNKS_L56        [15:0]  chunks held at level 56
+0x3C   CHUNKS_L64        [15:0]  chunks held at level 64
+====== ================= ======= =============================================
+
+The block-wide figures follow at 0x200, and the figures of each chunk pool
+in a window of 0x10 bytes per level, from 0x220 for level 24 to 0x270 for
+level 64.
+
+====== ================= ======= =============================================
+Offset Name              Bits    Figure
+====== ================= ======= =============================================
+0x200  CMD_DONE          [31:0]  completions posted, wrapping
+0x204  CMD_FAILED        [31:0]  completions with a status other than OK,
+                                 wrapping
+0x208  NH_WRITES         [31:0]  NH_WRITEs completed with OK, wrapping
+0x20C  GROUP_WRITES      [31:0]  GROUP_WRITEs completed with OK, wrapping
+0x210  BUCKET_WRITES     [31:0]  BUCKET_WRITEs completed with OK, wrapping
++0x0   FREE              [15:0]  free chunks of the level
++0x4   AWAITING          [15:0]  chunks released and not yet back in the
+                                 free list
++0x8   RETIRED           [15:0]  chunks whose free-list entry could not be
+                                 corrected (Free-list entries)
++0xC   LOW_WATER         [15:0]  lowest FREE since INIT_DONE or the last
+                                 clear
+====== ================= ======= =============================================
+
+A level window exists only for the levels of the configuration, and a read
+of any other address of the page returns 0 with SLVERR. FREE, AWAITING and
+RETIRED are sampled from the chunk allocators in every cycle, one cycle late,
+and the snapshot copies the sampled values.
+
+Pool identity
+-------------
+
+At every level, FREE + AWAITING + RETIRED + the sum of CHUNKS of the four
+tables equals the pool size whenever no command is between leaving the
+command FIFO and the change of its figures, and no chunk is being taken from
+or returned to a free list. A BARRIER completes only after every released
+chunk is back in its free list, so a snapshot taken after a BARRIER's
+completion, while no later command has left the command FIFO, satisfies the
+identity with every AWAITING at 0.
+
+Churn intervals
+---------------
+
+The churn count of a table counts its route commands completed with OK.
+``CHURN_INTERVAL`` sets the interval length in units of 1,024 cycles. A
+write to it restarts the interval timer and clears every table's running
+count at the edge at which the write takes effect. An interval then ends at
+every multiple of the interval length after that edge. At the end of an
+interval, CHURN_LAST takes the running count, CHURN_MAX takes the larger of
+itself and the running count, and the running count restarts from 0. A route
+change whose figures change at the edge that ends an interval counts in the
+next interval. While ``CHURN_INTERVAL`` is 0 no interval ends, the running
+counts stay at 0, and CHURN_LAST and CHURN_MAX keep their values.
+
+Snapshot, clear and reset
+-------------------------
+
+A snapshot takes effect at the edge at which its write takes effect. Each
+shadow takes the value that its figure held in the cycle before that edge,
+so a completion or clear whose change lands at the same edge is not in the
+snapshot and is in the next one. A read of the page accepted in the cycle
+that ends at that edge returns the shadow before the snapshot.
+
+``COUNTER_CLEAR`` clears every event count of the tables (ADDS, DELETES,
+MODIFIES, FAILED, ENTRY_WRITES, HEADER_WRITES), LATENCY_MAX, CHURN_LAST,
+CHURN_MAX and the running churn counts, and the block-wide counts. Each
+LOW_WATER restarts from its level's sampled FREE. A completion whose figures
+change at the edge of the clear is counted after the clear, as for the other
+counters. The clear does not change ROUTES, CHUNKS, FREE, AWAITING or
+RETIRED, the interval timer or the shadows.
+
+A reset sets every figure and every shadow to 0, except LOW_WATER, which
+holds its level's pool size until ``INIT_DONE`` is set and then follows FREE
+down. A snapshot written in the first cycle that the register port accepts
+after reset therefore returns 0 in every figure but LOW_WATER, and a read of
+the page in that cycle returns 0.
+
 
 Error handling
 ==============
@@ -765,8 +939,8 @@ Free-list entries
 A free-list entry that cannot be corrected names no usable chunk. The
 command that popped it fails with ECC_ERROR, and that chunk stays out of its
 pool until the next reset, so the level's ``POOL_FREE`` reads one lower than
-before the command. This is the one case in which a failed command changes a
-pool count.
+before the command and its RETIRED figure one higher. This is the one case in
+which a failed command changes a pool count.
 
 Concurrency and ordering
 ========================
@@ -797,6 +971,17 @@ A CSR write during traffic                  Takes effect at the edge after
 A lookup during initialization              Returns DROP, length 0
 A command during initialization             Held in the FIFO until
                                             initialization ends
+A snapshot and a completion's figure change The snapshot shows the figures
+at one edge                                 before the completion
+A ``COUNTER_CLEAR`` and a completion's      The completion is counted after
+figure change at one edge                   the clear
+A page read accepted at a snapshot's edge   Returns the shadow before the
+                                            snapshot
+A counter read or copied in the cycle its   Returns a value the counter held
+low bits carry                              in one cycle, never a high part
+                                            without its carry
+A ``CHURN_INTERVAL`` write and a route      The change counts in the new
+change at one edge                          interval
 =========================================== ==================================
 
 Timing budgets
