@@ -409,7 +409,7 @@ package hf_pkg;
   // What the sequencer releases with a completion: the planner's summary,
   // the writes the command pushed and the cycle the planner took it
   typedef struct packed {
-    hf_cmd_sum_t             sum;
+    hf_cmd_sum_t             summary;
     logic [TEL_WRITES_W-1:0] entry_writes;
     logic [TEL_WRITES_W-1:0] header_writes;
     logic [TEL_W-1:0]        stamp;
