@@ -60,6 +60,8 @@ ECC and scrubber                        ``hf_secded_enc``,            encode, co
 Memory wrappers                         ``hf_ram_sp``,                macro tiling, eight banks with a lookup
                                         ``hf_ram_1r1w``,              read path and an update path
                                         ``hf_banked_ram``
+Telemetry                               ``hf_telemetry``,             per-table occupancy and churn figures,
+                                        ``hf_event_counter``          block-wide counts, snapshot shadows
 Reset synchronizer                      ``hf_rst_sync``               two-stage release
 ======================================= ============================= ==========================================
 
@@ -1279,6 +1281,90 @@ Module                      Instances   Function
                             repair
                             entry
 =========================== =========== ==============================================
+
+Telemetry
+=========
+
+The telemetry unit sits beside the register block and keeps the figures of
+the interface specification (Telemetry). It sees no array. Every figure is
+formed from what the update engine already knows when a command completes,
+and from the counts of the chunk allocators.
+
+Command summaries
+-----------------
+
+The planner hands the sequencer a summary with each command's end: the
+table, one bit per level for a chunk popped and kept, and one bit per level
+for a chunk unlinked and handed to reclamation. A split pops at most one
+chunk per level and a collapse unlinks at most one, so one bit each is
+enough. A failed command has returned what it popped and queued nothing, so
+its masks are zero. The planner also marks the cycle in which it takes each
+command, with the sequence number it gives it.
+
+The sequencer keeps, in each of its eight slots, the take stamp, the
+summary, and the numbers of entry-word and header writes of the command.
+These write counts are formed in the sequencer from the pushes themselves,
+and not in the planner as first planned. Every push carries its command's
+sequence number, and the sequencer already counts each slot's pushes by
+class, so the counts are exact whichever engine (emitter, split, collapse or
+push engine) queued the write, and the planner's emit path gains no adder.
+An abort clears them with the slot's op counts. The record of a slot leaves
+the sequencer in the same register stage as the completion record, so it is
+valid exactly when the completion is pushed into the completion FIFO.
+
+Figures
+-------
+
+The telemetry unit registers a completion and its record at the edge that
+puts the completion into the FIFO, decodes the class, table and latency
+there, and changes every figure at the next edge. All figures of one
+completion, CMD_DONE and CMD_FAILED among them, therefore change at one
+edge, and a snapshot or a clear at any edge sees a completion whole or not
+at all. CMD_DONE and CMD_FAILED moved from the register block into the
+telemetry unit for this, so that ``COUNTER_CLEAR`` removes the same
+completions from them and from the table figures.
+
+The take stamp is the value of a free-running 32-bit cycle count in the
+planner's take cycle, and the latency is that count at the completion's push
+minus the stamp. A slot that has been open for 2^32 cycles sets a flag when
+the count comes round to its stamp, and the latency then saturates. Chunks
+held change by the summary masks, ROUTES by one per add or delete with
+``OK``, and the write counts by the registered counts of the record.
+
+Counters
+--------
+
+Every counter that steps by one, new and old, is built from one module,
+``hf_event_counter``. Its high part steps on a registered flag that says the
+low part will be all ones at the next event, formed a cycle ahead from the
+low part and the event. The value is exact in every cycle, so a read or a
+snapshot never meets a high part waiting for its carry, and the take stamp
+needs no correction. Each increment enters the register block or the
+telemetry unit through a register, so the counter's own cycle holds only the
+low step, the flag and the clear. Counts that add a command's writes use a
+full 32-bit adder whose inputs are both registers.
+
+Snapshot and read
+-----------------
+
+Every figure has a shadow, loaded from it at the edge of a ``SNAPSHOT``
+write, and the telemetry page reads only the shadows. The read path is a
+multiplexer tree over the word index of the read address, between the
+register port's address input and the read data register of the register
+block.
+
+Pool identity
+-------------
+
+At every level the free count, the chunks awaiting reclamation, the retired
+chunks and the chunks held by the four tables add up to the pool size while
+nothing is between two of these counts. That is the case when the planner
+holds no command, the sequencer's slots are empty and no completion is on its
+way into the FIFO, the telemetry unit has no record in its pipeline, and no
+allocator has a popped chunk on its way to the planner or a cleaned chunk on
+its way into its free list. ``hf_top`` asserts the identity under exactly
+that condition. A chunk whose free-list entry is uncorrectable leaves the
+free count and enters the retired count of its allocator.
 
 Reset and initialization
 ========================

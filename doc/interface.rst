@@ -694,8 +694,9 @@ Offset Name              Bits    Figure
 +0x0   FREE              [15:0]  free chunks of the level
 +0x4   AWAITING          [15:0]  chunks released and not yet back in the
                                  free list
-+0x8   RETIRED           [15:0]  chunks whose free-list entry could not be
-                                 corrected (Free-list entries)
++0x8   RETIRED           [15:0]  chunks taken out of the pool because their
+                                 free-list entry or metadata could not be
+                                 used (Free-list entries)
 +0xC   LOW_WATER         [15:0]  lowest FREE since INIT_DONE or the last
                                  clear
 ====== ================= ======= =============================================
@@ -939,8 +940,11 @@ Free-list entries
 A free-list entry that cannot be corrected names no usable chunk. The
 command that popped it fails with ECC_ERROR, and that chunk stays out of its
 pool until the next reset, so the level's ``POOL_FREE`` reads one lower than
-before the command and its RETIRED figure one higher. This is the one case in
-which a failed command changes a pool count.
+before the command and its RETIRED figure one higher. The same holds for a
+popped chunk whose metadata record is uncorrectable or does not mark the
+chunk free. This is the one case in which a failed command changes a pool
+count. An uncorrectable entry that has not yet been popped still counts in
+``POOL_FREE`` and FREE.
 
 Concurrency and ordering
 ========================
