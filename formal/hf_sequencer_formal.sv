@@ -65,6 +65,10 @@ module hf_sequencer_formal
   logic      [ SEQ_W-1:0] done_seq;
   logic                   drained;
   logic      [ SEQ_W-1:0] cur_seq_q;
+  logic                   take;
+  hf_cmd_sum_t            end_sum;
+  logic      [ TEL_W-1:0] cycle_q;
+  hf_tel_rec_t            tel_rec;
 
   localparam int unsigned QPTR_W = $clog2(DEPTH);
   localparam int unsigned QCNT_W = QPTR_W + 1;
@@ -151,6 +155,11 @@ module hf_sequencer_formal
       .cmd_end_i      (end_i),
       .cmd_end_seq_i  (cur_seq_q),
       .cmd_end_cpl_i  (end_cpl_i),
+      .take_i         (take),
+      .take_seq_i     (cur_seq_q),
+      .cmd_end_sum_i  (end_sum),
+      .cycle_i        (cycle_q),
+      .tel_rec_o      (tel_rec),
       .cpl_push_o     (cpl_push),
       .cpl_o          (cpl),
       .inflight_o     (inflight),
@@ -307,6 +316,53 @@ module hf_sequencer_formal
         h_ended_q[oldest_slot]       <= 1'b0;
         h_live_pushed_q[oldest_slot] <= 1'b0;
         expect_done_q                <= expect_done_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Telemetry reference
+  // ===========================================================================
+
+  // The planner model takes a command with its first move, and its summary
+  // is drawn from the completion record
+  assign take    = (push_i || commit_i || abort_i || end_i) && !h_started_q[cur_slot];
+  assign end_sum = hf_cmd_sum_t'($bits(hf_cmd_sum_t)'(end_cpl_i.data));
+
+  logic        [TEL_WRITES_W-1:0] h_entry_q [SLOTS];
+  logic        [TEL_WRITES_W-1:0] h_header_q[SLOTS];
+  logic        [       TEL_W-1:0] h_stamp_q [SLOTS];
+  hf_cmd_sum_t                    h_sum_q   [SLOTS];
+  logic                           push_entry;
+  logic                           push_header;
+
+  assign push_entry  = push_i && push_op.array inside {ARR_ENT_L16, ARR_ENT_L24};
+  assign push_header = push_i && push_op.array inside {ARR_HDR_ROOT, ARR_HDR_L24};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        h_entry_q[s]  <= '0;
+        h_header_q[s] <= '0;
+        h_stamp_q[s]  <= '0;
+        h_sum_q[s]    <= '0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (take) begin
+        h_stamp_q[cur_slot]  <= cycle_q;
+        h_entry_q[cur_slot]  <= TEL_WRITES_W'(push_entry);
+        h_header_q[cur_slot] <= TEL_WRITES_W'(push_header);
+      end else if (abort_i) begin
+        h_entry_q[cur_slot]  <= '0;
+        h_header_q[cur_slot] <= '0;
+      end else begin
+        h_entry_q[cur_slot]  <= h_entry_q[cur_slot] + TEL_WRITES_W'(push_entry);
+        h_header_q[cur_slot] <= h_header_q[cur_slot] + TEL_WRITES_W'(push_header);
+      end
+      if (end_i) begin
+        h_sum_q[cur_slot] <= end_sum;
       end
     end
   end
@@ -739,6 +795,10 @@ module hf_sequencer_formal
   `HF_ASSERT(s_no_stall, oldest_busy |-> oldest_moving)
   `HF_ASSERT(s_rule7, &(~head_eligible | r7_clear))
   `HF_ASSERT(s_rule7_ages, &r7_ages_ok)
+  `HF_ASSERT(s_record, done_valid |-> (tel_rec.sum == h_sum_q[oldest_slot]) &&
+             (tel_rec.entry_writes == h_entry_q[oldest_slot]) &&
+             (tel_rec.header_writes == h_header_q[oldest_slot]) &&
+             (tel_rec.stamp == h_stamp_q[oldest_slot]) && !tel_rec.stamp_over)
 
   for (genvar q = 0; q < NUM_WQ; q++) begin : g_rules
     `HF_ASSERT(s_committed, head_eligible[q] |-> head_committed[q])

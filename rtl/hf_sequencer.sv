@@ -23,7 +23,7 @@ module hf_sequencer
 
     // Pushes and queue heads
     input  logic      [NUM_WQ-1:0] wq_push_i,
-    // Only the sequence number and class of a push are used
+    // Only the sequence number, class and array of a push are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  hf_wq_op_t              wq_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +39,13 @@ module hf_sequencer
     input logic                cmd_end_i,
     input logic    [SEQ_W-1:0] cmd_end_seq_i,
     input hf_cpl_t             cmd_end_cpl_i,
+
+    // Telemetry
+    input  logic                    take_i,
+    input  logic        [SEQ_W-1:0] take_seq_i,
+    input  hf_cmd_sum_t             cmd_end_sum_i,
+    input  logic        [TEL_W-1:0] cycle_i,
+    output hf_tel_rec_t             tel_rec_o,
 
     // Completions and status
     output logic                     cpl_push_o,
@@ -283,6 +290,122 @@ module hf_sequencer
   assign inflight_o = inflight_q;
 
   // ===========================================================================
+  // Telemetry
+  // ===========================================================================
+
+  // The over flag is set OVER_LEAD cycles before the stamp comes round, so a
+  // completion posted 2^TEL_W - 2 or more cycles after its take carries it.
+  // The telemetry measures the latency up to two cycles after the completion,
+  // and a later flag would let that latency wrap to a small value.
+  localparam int unsigned OVER_LEAD = 4;
+
+  logic        [       SLOTS-1:0] held_q;
+  logic        [       SLOTS-1:0] held_d;
+  logic        [       TEL_W-1:0] stamp_q        [SLOTS];
+  logic        [       SLOTS-1:0] over_q;
+  logic        [       SLOTS-1:0] over_d;
+  hf_cmd_sum_t                    sum_q          [SLOTS];
+  logic        [TEL_WRITES_W-1:0] entry_writes_q [SLOTS];
+  logic        [TEL_WRITES_W-1:0] header_writes_q[SLOTS];
+  logic        [       SLOTS-1:0] entry_push_q;
+  logic        [       SLOTS-1:0] header_push_q;
+  logic        [       SLOTS-1:0] writes_clear;
+  logic        [       TEL_W-1:0] cycle_ahead_q;
+  logic        [       SLOTS-1:0] take_hit;
+  logic        [      SLOT_W-1:0] take_slot;
+  logic                           push_entry;
+  logic                           push_header;
+  hf_tel_rec_t                    tel_out_q;
+
+  assign take_slot = take_seq_i[SLOT_W-1:0];
+
+  assign push_entry = wq_op_i.array inside {ARR_ENT_L16, ARR_ENT_L24, ARR_ENT_L32, ARR_ENT_L40,
+                                            ARR_ENT_L48, ARR_ENT_L56, ARR_ENT_L64};
+  assign push_header = wq_op_i.array inside {ARR_HDR_ROOT, ARR_HDR_L24, ARR_HDR_L32, ARR_HDR_L40,
+                                             ARR_HDR_L48, ARR_HDR_L56, ARR_HDR_L64};
+
+  // Slot hold from take to completion
+  always_comb begin
+    held_d = held_q;
+    over_d = over_q;
+    for (int s = 0; s < SLOTS; s++) begin
+      take_hit[s]     = take_i && (take_slot == SLOT_W'(s));
+      writes_clear[s] = take_hit[s] || (abort_i && (seq_slot == SLOT_W'(s)));
+      if (held_q[s] && (cycle_ahead_q == stamp_q[s])) begin
+        over_d[s] = 1'b1;
+      end
+    end
+    if (cpl_ready) begin
+      held_d[next_slot] = 1'b0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (take_hit[s]) begin
+        held_d[s] = 1'b1;
+        over_d[s] = 1'b0;
+      end
+    end
+  end
+
+  // Pushes are registered before they reach the write counts, as for the op
+  // counts. A completion waits for the op counts, so it never meets a write
+  // still on its way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= '0;
+      over_q        <= '0;
+      entry_push_q  <= '0;
+      header_push_q <= '0;
+      cycle_ahead_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        stamp_q[s]         <= '0;
+        entry_writes_q[s]  <= '0;
+        header_writes_q[s] <= '0;
+      end
+    end else begin
+      held_q        <= held_d;
+      over_q        <= over_d;
+      cycle_ahead_q <= cycle_i + TEL_W'(OVER_LEAD + 1);
+      for (int s = 0; s < SLOTS; s++) begin
+        entry_push_q[s]  <= any_push && (push_slot == SLOT_W'(s)) && push_entry;
+        header_push_q[s] <= any_push && (push_slot == SLOT_W'(s)) && push_header;
+        if (take_hit[s]) begin
+          stamp_q[s] <= cycle_i;
+        end
+        if (writes_clear[s]) begin
+          entry_writes_q[s]  <= '0;
+          header_writes_q[s] <= '0;
+        end else begin
+          entry_writes_q[s]  <= entry_writes_q[s] + TEL_WRITES_W'(entry_push_q[s]);
+          header_writes_q[s] <= header_writes_q[s] + TEL_WRITES_W'(header_push_q[s]);
+        end
+      end
+    end
+  end
+
+  // Summaries are datapath
+  always_ff @(posedge clk_i) begin
+    if (cmd_end_i) begin
+      sum_q[end_slot] <= cmd_end_sum_i;
+    end
+  end
+
+  // The record register follows the oldest slot in every cycle, so it holds
+  // the completing command in the cycle of cpl_push_o without adding to the
+  // load of cpl_ready. A take into the completing slot writes the slot at the
+  // same edge, so the record keeps the old command.
+  always_ff @(posedge clk_i) begin
+    tel_out_q <= '{
+        sum_q[next_slot],
+        entry_writes_q[next_slot],
+        header_writes_q[next_slot],
+        stamp_q[next_slot],
+        over_q[next_slot]
+    };
+  end
+
+  assign tel_rec_o = tel_out_q;
+
+  // ===========================================================================
   // LIVE write ages
   // ===========================================================================
 
@@ -504,6 +627,43 @@ module hf_sequencer
   `HF_ASSERT(a_inflight_count, inflight_q == inflight_now)
   `HF_ASSERT_KNOWN(a_eligible_known, head_eligible_o)
   `HF_ASSERT_KNOWN(a_done_known, done_valid_o)
+
+  // Telemetry
+  logic [SEQ_W-1:0] take_next_q;
+  logic [TEL_W-1:0] cycle_last_q;
+  logic             cycle_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_next_q  <= '0;
+      cycle_last_q <= '0;
+      cycle_seen_q <= 1'b0;
+    end else begin
+      if (take_i) begin
+        take_next_q <= take_seq_i + 1'b1;
+      end
+      cycle_last_q <= cycle_i;
+      cycle_seen_q <= 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_tel_checks
+    `HF_ASSERT(a_started_held, active_q[s] |-> held_q[s])
+    `HF_ASSERT(a_entry_writes_fit, entry_push_q[s] |-> entry_writes_q[s] != '1)
+    `HF_ASSERT(a_header_writes_fit, header_push_q[s] |-> header_writes_q[s] != '1)
+    `HF_ASSERT(a_aborted_no_writes,
+               aborted_q[s] |-> entry_writes_q[s] == '0 && header_writes_q[s] == '0)
+  end
+
+  `HF_ASSERT(a_take_in_order, take_i |-> take_seq_i == take_next_q)
+  `HF_ASSERT(a_take_window, take_i |-> ((take_seq_i - next_q) < SEQ_W'(SLOTS)))
+  `HF_ASSERT(a_take_free, take_i |-> !held_q[take_slot] || (cpl_ready && take_slot == next_slot))
+  `HF_ASSERT(a_push_taken, any_push |-> held_q[push_slot] || take_hit[push_slot])
+  `HF_ASSERT(a_lifecycle_taken, (commit_i || abort_i) |-> held_q[seq_slot] || take_hit[seq_slot])
+  `HF_ASSERT(a_end_taken, cmd_end_i |-> held_q[end_slot] || take_hit[end_slot])
+  `HF_ASSERT(a_no_push_at_abort, !(any_push && abort_i && push_slot == seq_slot))
+  `HF_ASSERT(a_cycle_steps, cycle_seen_q |-> cycle_i == cycle_last_q + 1'b1)
+  `HF_ASSERT(a_record_known, cpl_push_o |-> !$isunknown(tel_rec_o))
 `endif
 
 endmodule

@@ -114,6 +114,11 @@ module tb_array;
   logic cmd_end;
   logic [SEQ_W-1:0] cmd_end_seq;
   hf_cpl_t cmd_end_cpl;
+  hf_cmd_sum_t cmd_end_sum;
+  logic take;
+  logic [SEQ_W-1:0] take_seq;
+  logic [TEL_W-1:0] tel_cycle;
+  hf_tel_rec_t tel_rec;
   logic cpl_push;
   hf_cpl_t cpl;
   logic [2:0] inflight;
@@ -196,6 +201,23 @@ module tb_array;
     pop[Q_SHARED] = done[2];
   end
 
+  // The testbench planner takes a command with its first push, commit, abort
+  // or end. The cycle count starts near its wrap, so stamps cross it.
+  localparam logic [TEL_W-1:0] CYCLE_START = TEL_W'(32'hffff_f800);
+
+  logic [SEQ_W-1:0] take_next;
+
+  assign take_seq  = take_next;
+  assign tel_cycle = CYCLE_START + TEL_W'(cycle);
+  assign take = rst_n && (((|wq_push) && (wq_op.seq == take_next)) ||
+                          ((seq_commit || seq_abort) && (seq_id == take_next)) ||
+                          (cmd_end && (cmd_end_seq == take_next)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) take_next <= '0;
+    else if (take) take_next <= take_next + 1'b1;
+  end
+
   hf_sequencer u_sequencer (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -211,6 +233,11 @@ module tb_array;
       .cmd_end_i      (cmd_end),
       .cmd_end_seq_i  (cmd_end_seq),
       .cmd_end_cpl_i  (cmd_end_cpl),
+      .take_i         (take),
+      .take_seq_i     (take_seq),
+      .cmd_end_sum_i  (cmd_end_sum),
+      .cycle_i        (tel_cycle),
+      .tel_rec_o      (tel_rec),
       .cpl_push_o     (cpl_push),
       .cpl_o          (cpl),
       .inflight_o     (inflight),
@@ -433,6 +460,13 @@ module tb_array;
 
   int unsigned completions = 0;
   int unsigned expect_done = 0;
+
+  // Telemetry expected per command
+  logic [TEL_W-1:0] tel_stamp[int unsigned];
+  int unsigned tel_entry[int unsigned];
+  int unsigned tel_header[int unsigned];
+  hf_cmd_sum_t tel_sum[int unsigned];
+  int unsigned tel_records = 0;
 
   // ===========================================================================
   // Stimulus state
@@ -818,6 +852,20 @@ module tb_array;
       if (root_done) perform(0, 3);
       if (done[2]) perform(1, 2);
 
+      // Telemetry record: stamp, summary and write counts of the command
+      if (done_valid && expect_done < NUM_COMMANDS + 64) begin
+        expect_true(tel_rec.stamp == tel_stamp[expect_done], $sformatf(
+                    "record stamp %h, taken at %h", tel_rec.stamp, tel_stamp[expect_done]));
+        expect_true(tel_rec.sum == tel_sum[expect_done], "record summary");
+        expect_true(tel_rec.entry_writes == TEL_WRITES_W'(tel_entry[expect_done]), $sformatf(
+                    "record entry writes %0d, pushed %0d", tel_rec.entry_writes,
+                    tel_entry[expect_done]));
+        expect_true(tel_rec.header_writes == TEL_WRITES_W'(tel_header[expect_done]), $sformatf(
+                    "record header writes %0d, pushed %0d", tel_rec.header_writes,
+                    tel_header[expect_done]));
+        expect_true(!tel_rec.stamp_over, "record stamp over");
+        tel_records++;
+      end
       // Completions
       if (done_valid) begin
         expect_true(cpl_push, "completion pushed without done");
@@ -839,6 +887,14 @@ module tb_array;
       expect_true(int'(inflight) == int'(inflight_model) + int'(done_valid), $sformatf(
                   "inflight %0d, model %0d", inflight, inflight_model));
 
+      if (take) begin
+        int unsigned seq;
+        seq = full_seq(take_seq);
+        tel_stamp[seq]  = tel_cycle;
+        tel_entry[seq]  = 0;
+        tel_header[seq] = 0;
+      end
+
       // Command events of this cycle
       if (|wq_push) begin
         int unsigned seq;
@@ -850,6 +906,8 @@ module tb_array;
         entry.perf_time = -1;
         ops.push_back(entry);
         cmds[seq].op_ids.push_back(ops.size() - 1);
+        if (wq_op.array inside {ARR_ENT_L16, ENT}) tel_entry[seq]++;
+        if (wq_op.array inside {ARR_HDR_ROOT, HDR}) tel_header[seq]++;
         if (wq_push[Q_LEVEL]) level_fifo.push_back(ops.size() - 1);
         else shared_fifo.push_back(ops.size() - 1);
         expect_true($onehot(wq_push) && (wq_push[Q_LEVEL] || wq_push[Q_SHARED]), "push select");
@@ -864,6 +922,8 @@ module tb_array;
         end
         if (seq_abort) begin
           cmds[seq].aborted = 1'b1;
+          tel_entry[seq] = 0;
+          tel_header[seq] = 0;
           // The queues drop the command's ops, which sit at the tail
           while (level_fifo.size() != 0 && ops[level_fifo[$]].op.seq == seq_id)
           void'(level_fifo.pop_back());
@@ -878,6 +938,7 @@ module tb_array;
         cmds[seq].ended = 1'b1;
         cmds[seq].end_time = cycle;
         cmds[seq].cpl = cmd_end_cpl;
+        tel_sum[seq] = cmd_end_sum;
       end
     end
   end
@@ -930,6 +991,7 @@ module tb_array;
     cmd_end = 1'b1;
     cmd_end_seq = SEQ_W'(seq);
     cmd_end_cpl = record;
+    cmd_end_sum = hf_cmd_sum_t'($bits(hf_cmd_sum_t)'(seq * 2_654_435_761));
     tick();
     cmd_end = 1'b0;
   endtask
@@ -1598,6 +1660,7 @@ module tb_array;
     cmd_end = 1'b0;
     cmd_end_seq = '0;
     cmd_end_cpl = '0;
+    cmd_end_sum = '0;
     hz_req = '0;
 
     // Initialization sweep covers every row of every bank
@@ -1642,6 +1705,8 @@ module tb_array;
     check_stored("after error cases");
 
     check_ordering(seq);
+    expect_true(tel_records == completions, $sformatf("%0d telemetry records for %0d completions",
+                tel_records, completions));
     expect_true(completions == seq, $sformatf("%0d completions for %0d commands", completions, seq
                 ));
     expect_true(err_expected.size() == 0, $sformatf(
