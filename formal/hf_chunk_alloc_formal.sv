@@ -95,6 +95,8 @@ module hf_chunk_alloc_formal
       .push_id_i       (push_id_i),
       .free_count_o    (free_count_o),
       .reclaiming_o    (reclaiming),
+      .retired_o       (),
+      .idle_o          (),
       .meta_rd_req_i   (meta_rd_req_i),
       .meta_rd_id_i    (meta_rd_id_i),
       .meta_rd_valid_o (meta_rd_valid),

@@ -22,6 +22,10 @@ module hf_chunk_alloc
     output logic [       15:0] free_count_o,
     output logic [       15:0] reclaiming_o,
 
+    // Accounting
+    output logic [POOL_COUNT_W-1:0] retired_o,
+    output logic                    idle_o,
+
     // Metadata
     input  logic                   meta_rd_req_i,
     input  logic     [CHUNK_W-1:0] meta_rd_id_i,
@@ -120,6 +124,7 @@ module hf_chunk_alloc
   logic                           ready_any_d;
   logic         [      OCC_W-1:0] allocated_q;
   logic         [      OCC_W-1:0] reclaiming_q;
+  logic         [      OCC_W-1:0] retired_q;
   logic         [            1:0] free_step;
   logic         [            1:0] ready_step;
   logic         [            1:0] allocated_step;
@@ -409,6 +414,29 @@ module hf_chunk_alloc
 
   assign free_count_o = 16'(free_count_q);
   assign reclaiming_o = 16'(reclaiming_q);
+
+  // ===========================================================================
+  // Retired chunks and idle
+  // ===========================================================================
+
+  // The planner never returns a chunk whose pop failed, so the chunk stays out
+  // of the pool until reset. It is counted from the registered answer, a
+  // cycle after the answer, which keeps the list RAM's read data off the
+  // count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+    end else if (pop_valid_q && pop_err_q) begin
+      retired_q <= retired_q + OCC_W'(1);
+    end
+  end
+
+  assign retired_o = POOL_COUNT_W'(retired_q);
+
+  // A popped chunk is in no count from the list pop to the cycle after its
+  // answer, and the counts are zero while the list is filled
+  assign idle_o = init_done_q && (pop_state_q == POP_IDLE) && !pop_valid_q &&
+      (clean_state_q == CLEAN_IDLE);
 
   // ===========================================================================
   // Metadata records
@@ -814,6 +842,8 @@ module hf_chunk_alloc
 
   // Pool accounting
   `HF_ASSERT(a_pool_invariant, init_done_q |-> 32'(free_count_q) + 32'(allocated_q) == POOL)
+  `HF_ASSERT(a_retired_held, 32'(retired_q) + 32'(reclaiming_q) <= 32'(allocated_q))
+  `HF_ASSERT(a_retired_fits, 32'(retired_q) < (1 << POOL_COUNT_W))
   `HF_ASSERT(a_reclaiming_held, reclaiming_q <= allocated_q)
   `HF_ASSERT(a_region_bounded, ready_count_q <= reclaiming_q)
 
@@ -847,6 +877,31 @@ module hf_chunk_alloc
   `HF_ASSERT(
       a_fence_held,
       scrub_ent_i.req && scrub_ent_id == pop_id_q && pop_state_q == POP_CHECK |=> pop_state_q == POP_CHECK)
+
+`ifndef SYNTHESIS
+  // Chunks the planner holds, from the answers, returns and reclaims. Every
+  // chunk is then in exactly one count at idle.
+  logic [31:0] owned_q;
+  logic        pop_in_transit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else begin
+      owned_q <= owned_q + 32'(pop_valid_q && !pop_err_q) - 32'(push_i) - 32'(reclaim_i);
+    end
+  end
+
+  assign pop_in_transit = (pop_state_q inside {POP_LIST, POP_CHECK, POP_META}) || pop_valid_q;
+
+  `HF_ASSERT(a_owned_returned, (push_i || reclaim_i) |-> owned_q >= 32'(push_i) + 32'(reclaim_i))
+  `HF_ASSERT(
+      a_allocated_split,
+      init_done_q |-> 32'(allocated_q) == owned_q + 32'(reclaiming_q) + 32'(retired_q) + 32'(pop_in_transit))
+  `HF_ASSERT(a_idle_identity,
+             idle_o |-> 32'(free_count_q) + 32'(reclaiming_q) + 32'(retired_q) + owned_q == POOL)
+  `HF_ASSERT(a_idle_not_init, idle_o |-> !init_busy_q)
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

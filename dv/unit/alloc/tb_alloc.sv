@@ -64,6 +64,8 @@ module tb_alloc;
   logic         [CHUNK_W-1:0] push_id = '0;
   logic         [       15:0] free_count;
   logic         [       15:0] reclaiming;
+  logic  [POOL_COUNT_W-1:0] retired;
+  logic                       alloc_idle;
   logic                       meta_rd_req = 1'b0;
   logic         [CHUNK_W-1:0] meta_rd_id = '0;
   logic                       meta_rd_valid;
@@ -102,6 +104,8 @@ module tb_alloc;
       .push_id_i       (push_id),
       .free_count_o    (free_count),
       .reclaiming_o    (reclaiming),
+      .retired_o       (retired),
+      .idle_o          (alloc_idle),
       .meta_rd_req_i   (meta_rd_req),
       .meta_rd_id_i    (meta_rd_id),
       .meta_rd_valid_o (meta_rd_valid),
@@ -155,6 +159,7 @@ module tb_alloc;
   longint unsigned done_at      [int unsigned];
   int unsigned     held_count;
   int unsigned     lost_count;
+  int unsigned     idle_checks = 0;
   bit              pop_pending;
   bit              pop_seen;
   bit              pop_seen_err;
@@ -224,6 +229,17 @@ module tb_alloc;
             ));
         check(reclaiming <= reclaims.num(), $sformatf(
               "reclaiming %0d above %0d outstanding", reclaiming, reclaims.num()));
+
+        // Failed pops of earlier cycles are retired, and at idle every chunk
+        // is in exactly one count
+        check(retired == lost_count, $sformatf("retired %0d, %0d failed pops", retired, lost_count));
+        if (alloc_idle) begin
+          idle_checks++;
+          check(!pop_pending, "idle with a pop outstanding");
+          check(free_count + reclaiming + retired + held_count == POOL, $sformatf(
+                "idle identity: free %0d reclaiming %0d retired %0d held %0d",
+                free_count, reclaiming, retired, held_count));
+        end
       end
 
       // Pop answers
@@ -855,6 +871,7 @@ module tb_alloc;
     int unsigned ids[$];
     int unsigned width;
     int unsigned id;
+    int unsigned retired_before;
     bit err;
     $display("[tb_alloc] free-list and metadata upsets");
     width = hf_mem_backdoor_pkg::width(LIST_ARRAY, 0);
@@ -885,14 +902,20 @@ module tb_alloc;
           "single upset report fields");
     end
 
-    // A second upset in the same words makes them uncorrectable
+    // A second upset in the same words makes them uncorrectable, and each
+    // failed pop retires its chunk
     list_reports.delete();
     upset_list(width - 1, -1);
+    retired_before = retired;
     for (int i = 0; i < 3; i++) begin
       pop(id, err);
       check(err, "pop of an uncorrectable list word not flagged");
     end
     idle(3);
+    check(retired == retired_before + 3, $sformatf(
+          "retired %0d after 3 uncorrectable pops, %0d before", retired, retired_before));
+    check(alloc_idle && free_count + reclaiming + retired + held_count == POOL,
+          "identity after uncorrectable pops");
     check(list_reports.size() == 3, $sformatf(
           "%0d list reports for 3 double upsets", list_reports.size()));
     foreach (list_reports[i]) begin
@@ -1013,6 +1036,8 @@ module tb_alloc;
       .push_id_i       ('0),
       .free_count_o    (small_free_count),
       .reclaiming_o    (),
+      .retired_o       (),
+      .idle_o          (),
       .meta_rd_req_i   (small_meta_rd_req),
       .meta_rd_id_i    (small_meta_id),
       .meta_rd_valid_o (small_meta_rd_valid),
@@ -1107,6 +1132,7 @@ module tb_alloc;
     join
 
     idle(10);
+    check(idle_checks > 1000, $sformatf("identity checked in only %0d idle cycles", idle_checks));
     $display("[tb_alloc] %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) begin
       $display("PASS");
