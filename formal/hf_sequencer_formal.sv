@@ -795,7 +795,7 @@ module hf_sequencer_formal
   `HF_ASSERT(s_no_stall, oldest_busy |-> oldest_moving)
   `HF_ASSERT(s_rule7, &(~head_eligible | r7_clear))
   `HF_ASSERT(s_rule7_ages, &r7_ages_ok)
-  `HF_ASSERT(s_record, done_valid |-> (tel_rec.sum == h_sum_q[oldest_slot]) &&
+  `HF_ASSERT(s_record, done_valid |-> (tel_rec.summary == h_sum_q[oldest_slot]) &&
              (tel_rec.entry_writes == h_entry_q[oldest_slot]) &&
              (tel_rec.header_writes == h_header_q[oldest_slot]) &&
              (tel_rec.stamp == h_stamp_q[oldest_slot]) && !tel_rec.stamp_over)

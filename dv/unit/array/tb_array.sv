@@ -856,7 +856,7 @@ module tb_array;
       if (done_valid && expect_done < NUM_COMMANDS + 64) begin
         expect_true(tel_rec.stamp == tel_stamp[expect_done], $sformatf(
                     "record stamp %h, taken at %h", tel_rec.stamp, tel_stamp[expect_done]));
-        expect_true(tel_rec.sum == tel_sum[expect_done], "record summary");
+        expect_true(tel_rec.summary == tel_sum[expect_done], "record summary");
         expect_true(tel_rec.entry_writes == TEL_WRITES_W'(tel_entry[expect_done]), $sformatf(
                     "record entry writes %0d, pushed %0d", tel_rec.entry_writes,
                     tel_entry[expect_done]));
