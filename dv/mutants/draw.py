@@ -102,6 +102,20 @@ def rtl_files():
     return listed
 
 
+def changed_lines(revision, file):
+    """Line numbers of file that were added or changed since the revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", file], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        fail(f"cannot read the changes of {file} since {revision}: {result.stderr.strip()}")
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(hunk.group(1))
+        count = 1 if hunk.group(2) is None else int(hunk.group(2))
+        lines.update(range(start, start + count))
+    return lines
+
+
 def shuffle(keys):
     if not RANDOM_SOURCE.exists():
         fail(f"random source {RANDOM_SOURCE.name} is missing")
@@ -120,10 +134,14 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE, help="table to append to")
     parser.add_argument("--trial", action="store_true", help="allow uncommitted RTL changes")
     parser.add_argument("--unit", help="draw further rows from this unit's files only")
-    parser.add_argument("--add", type=int, default=0, help="rows to add with --unit, half control")
+    parser.add_argument("--since", help="draw further rows from lines added or changed since this "
+                        "git revision only")
+    parser.add_argument("--add", type=int, default=0,
+                        help="rows to add with --unit or --since, half control")
     args = parser.parse_args()
-    if (args.unit is None) != (args.add == 0):
-        fail("--unit and --add go together")
+    further = args.unit is not None or args.since is not None
+    if further != (args.add != 0):
+        fail("--add goes with --unit or --since")
     if args.unit is not None and args.unit not in {unit for unit, _ in UNIT_MAP.values()}:
         fail(f"unknown unit {args.unit}")
 
@@ -138,7 +156,7 @@ def main():
     rows = read_table(args.table)
     control = sum(1 for row in rows if row["class"] == "control")
     need = {"control": max(0, CONTROL - control), "data": max(0, TOTAL - CONTROL - (len(rows) - control))}
-    if args.unit is not None:
+    if further:
         need = {"control": (args.add + 1) // 2, "data": args.add // 2}
     if sum(need.values()) == 0:
         print(f"{args.table.name} already holds {len(rows)} rows ({control} control); nothing drawn")
@@ -152,7 +170,10 @@ def main():
         if args.unit is not None and UNIT_MAP[name][0] != args.unit:
             continue
         file = f"rtl/{name}"
+        changed = changed_lines(args.since, file) if args.since is not None else None
         for number, text, applicable in candidates(ROOT / file, operators):
+            if changed is not None and number not in changed:
+                continue
             if (file, text) not in taken:
                 pool[f"{file}:{number}"] = (file, number, text, applicable)
     if not pool:
