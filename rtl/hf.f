@@ -32,6 +32,7 @@ hf_cmd_fifo.sv
 hf_cmd_axi.sv
 hf_cpl_fifo.sv
 hf_errlog.sv
+hf_event_counter.sv
 hf_csr.sv
 hf_lookup_fe.sv
 hf_level_stage.sv

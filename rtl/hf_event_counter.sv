@@ -1,0 +1,108 @@
+// =============================================================================
+// hf_event_counter.sv : split counter stepping by one, exact every cycle
+// =============================================================================
+
+`include "hf_assert.svh"
+
+module hf_event_counter #(
+    parameter int unsigned WIDTH    = 32,
+    parameter int unsigned LOW_W    = 8,
+    parameter bit          SATURATE = 1'b0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             clear_i,
+    input  logic             inc_i,
+    input  logic             dec_i,
+    output logic [WIDTH-1:0] value_o
+);
+
+  localparam int unsigned HIGH_W = WIDTH - LOW_W;
+
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
+
+  // The high part steps on flags that describe the low part after the
+  // coming edge, so both parts change at one edge and every cycle shows a
+  // value the count really held. No carry is left for a later cycle.
+  low_t  low_q;
+  low_t  low_d;
+  high_t high_q;
+  high_t high_d;
+  high_t high_up;
+  high_t high_down;
+  logic  low_ones_q;
+  logic  low_zero_q;
+  logic  full_q;
+  logic  full_d;
+  logic  up;
+  logic  down;
+
+  assign high_up   = high_q + 1'b1;
+  assign high_down = high_q - 1'b1;
+  assign up        = inc_i && !dec_i && !(SATURATE && full_q);
+  assign down      = dec_i && !inc_i;
+
+  // Next value; a step at the clearing edge counts after the clear
+  always_comb begin
+    low_d  = low_q;
+    high_d = high_q;
+    if (clear_i) begin
+      low_d  = '0;
+      high_d = '0;
+      if (inc_i && !dec_i) begin
+        low_d = low_t'(1);
+      end else if (dec_i && !inc_i) begin
+        low_d  = '1;
+        high_d = '1;
+      end
+    end else if (up) begin
+      low_d = low_q + 1'b1;
+      if (low_ones_q) begin
+        high_d = high_up;
+      end
+    end else if (down) begin
+      low_d = low_q - 1'b1;
+      if (low_zero_q) begin
+        high_d = high_down;
+      end
+    end
+  end
+
+  assign full_d = SATURATE && (&{high_d, low_d});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q      <= '0;
+      high_q     <= '0;
+      low_ones_q <= 1'b0;
+      low_zero_q <= 1'b1;
+      full_q     <= 1'b0;
+    end else begin
+      low_q      <= low_d;
+      high_q     <= high_d;
+      low_ones_q <= &low_d;
+      low_zero_q <= ~|low_d;
+      full_q     <= full_d;
+    end
+  end
+
+  assign value_o = {high_q, low_q};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HF_ASSERT_STATIC(a_split_fits, LOW_W >= 2 && LOW_W < WIDTH)
+
+  `HF_ASSERT(a_low_ones, low_ones_q == (&low_q))
+  `HF_ASSERT(a_low_zero, low_zero_q == (~|low_q))
+  `HF_ASSERT(a_full, full_q == (SATURATE && (&value_o)))
+  `HF_ASSERT(a_step_one, !clear_i && up |=> value_o == $past(value_o) + 1'b1)
+  `HF_ASSERT(a_step_down, !clear_i && down |=> value_o == $past(value_o) - 1'b1)
+  if (SATURATE) begin : g_saturate_check
+    `HF_ASSERT(a_saturated, !clear_i && !dec_i && full_q |=> &value_o)
+  end
+  `HF_ASSERT_KNOWN(a_value_known, value_o)
+
+endmodule
