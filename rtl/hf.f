@@ -34,6 +34,7 @@ hf_cpl_fifo.sv
 hf_errlog.sv
 hf_event_counter.sv
 hf_csr.sv
+hf_telemetry.sv
 hf_lookup_fe.sv
 hf_level_stage.sv
 hf_resolver.sv
