@@ -49,7 +49,20 @@ module hf_csr
     // Configuration
     output hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_o,
     output logic          [          15:0] scrub_rate_o,
-    output hf_err_rpt_t                    err_o
+    output hf_err_rpt_t                    err_o,
+
+    // Telemetry
+    output logic                  tel_clear_o,
+    output logic                  tel_snapshot_o,
+    output logic [          15:0] churn_interval_o,
+    output logic                  churn_write_o,
+    output logic [CSR_ADDR_W-3:0] tel_rd_index_o,
+    input  logic [CSR_DATA_W-1:0] tel_rd_data_i,
+    input  logic                  tel_rd_mapped_i,
+    output logic [CSR_ADDR_W-3:0] tel_wr_index_o,
+    input  logic                  tel_wr_mapped_i,
+    input  logic [     TEL_W-1:0] cmd_done_i,
+    input  logic [     TEL_W-1:0] cmd_failed_i
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -59,6 +72,8 @@ module hf_csr
   localparam int unsigned CPL_COUNT_W = $clog2(CPL_FIFO_DEPTH + 1);
   localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned COUNTER_LOW_W = 8;
+  localparam logic [CSR_ADDR_W-1:0] CSR_PAGE_END = 12'h27c;
   localparam logic [CSR_ADDR_W-1:0] CSR_PLAN_RESTARTS = 12'h04C;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -85,26 +100,25 @@ module hf_csr
   localparam index_t IDX_PLAN_RESTARTS = index_t'(CSR_PLAN_RESTARTS >> 2);
   localparam index_t IDX_POOL_FREE = index_t'(CSR_POOL_FREE0 >> 2);
   localparam index_t IDX_POOL_LAST = index_t'(IDX_POOL_FREE + index_t'(NUM_LEVELS - 2));
+  localparam index_t IDX_SNAPSHOT = index_t'(CSR_SNAPSHOT >> 2);
+  localparam index_t IDX_CHURN_INTERVAL = index_t'(CSR_CHURN_INTERVAL >> 2);
+  localparam index_t IDX_PAGE_FIRST = index_t'(CSR_TEL_TABLE0 >> 2);
+  localparam index_t IDX_PAGE_LAST = index_t'(CSR_PAGE_END >> 2);
 
-  // Pool registers start at level 24, pool_free_i[1]
+  // Pool registers start at level 24, pool_free_i[1]. The telemetry page
+  // is mapped word by word by the telemetry unit.
   function automatic logic is_mapped(index_t index);
     if (index >= IDX_POOL_FREE && index <= IDX_POOL_LAST) begin
+      return 1'b1;
+    end
+    if (index == IDX_SNAPSHOT || index == IDX_CHURN_INTERVAL) begin
       return 1'b1;
     end
     return index <= IDX_PLAN_RESTARTS;
   endfunction
 
-  // A clear in the same cycle as an event leaves a count of one, so that no
-  // event is lost
-  function automatic logic [COUNTER_W-1:0] count_next(logic [COUNTER_W-1:0] value, logic clear,
-                                                      logic inc, logic saturate);
-    if (clear) begin
-      return COUNTER_W'(inc);
-    end
-    if (saturate && value == '1) begin
-      return value;
-    end
-    return value + COUNTER_W'(inc);
+  function automatic logic in_page(index_t index);
+    return index >= IDX_PAGE_FIRST && index <= IDX_PAGE_LAST;
   endfunction
 
   // ===========================================================================
@@ -136,12 +150,17 @@ module hf_csr
   logic   [           1:0] bresp_q;
   logic                    do_write;
   logic   [CSR_DATA_W-1:0] bit_enable;
+  logic                    write_page_mapped;
 
   assign awready_o = open_q && !aw_held_q && !bvalid_q;
-  assign wready_o  = open_q && !w_held_q && !bvalid_q;
-  assign do_write  = aw_held_q && w_held_q;
-  assign bvalid_o  = bvalid_q;
-  assign bresp_o   = bresp_q;
+  assign wready_o = open_q && !w_held_q && !bvalid_q;
+  assign do_write = aw_held_q && w_held_q;
+  assign bvalid_o = bvalid_q;
+  assign bresp_o = bresp_q;
+
+  // Page writes are ignored, and answer OKAY where the page has a register
+  assign tel_wr_index_o = aw_index_q;
+  assign write_page_mapped = in_page(aw_index_q) && tel_wr_mapped_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +185,7 @@ module hf_csr
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
         bvalid_q  <= 1'b1;
-        bresp_q   <= is_mapped(aw_index_q) ? RESP_OKAY : RESP_SLVERR;
+        bresp_q   <= (is_mapped(aw_index_q) || write_page_mapped) ? RESP_OKAY : RESP_SLVERR;
       end else if (bvalid_q && bready_i) begin
         bvalid_q <= 1'b0;
       end
@@ -185,6 +204,8 @@ module hf_csr
   logic                  write_int_status;
   logic                  write_int_enable;
   logic                  write_scrub_rate;
+  logic                  write_snapshot;
+  logic                  write_churn;
   logic [CSR_DATA_W-1:0] write_bits;
 
   assign write_ctrl       = do_write && (aw_index_q == IDX_CTRL);
@@ -192,6 +213,8 @@ module hf_csr
   assign write_int_status = do_write && (aw_index_q == IDX_INT_STATUS);
   assign write_int_enable = do_write && (aw_index_q == IDX_INT_ENABLE);
   assign write_scrub_rate = do_write && (aw_index_q == IDX_SCRUB_RATE);
+  assign write_snapshot   = do_write && (aw_index_q == IDX_SNAPSHOT);
+  assign write_churn      = do_write && (aw_index_q == IDX_CHURN_INTERVAL);
   assign write_bits       = w_data_q & bit_enable;
 
   logic counter_clear;
@@ -200,6 +223,12 @@ module hf_csr
   assign counter_clear = write_ctrl && write_bits[0];
   assign errlog_clear  = write_ctrl && write_bits[1];
 
+  // A write to CHURN_INTERVAL restarts the interval timer whatever its
+  // strobes, at the edge that stores the value
+  assign tel_clear_o    = counter_clear;
+  assign tel_snapshot_o = write_snapshot && write_bits[0];
+  assign churn_write_o  = write_churn;
+
   // ===========================================================================
   // Control registers
   // ===========================================================================
@@ -207,12 +236,14 @@ module hf_csr
   hf_table_cfg_t [NUM_TABLES-1:0] table_cfg_q;
   logic          [   NUM_IRQ-1:0] int_enable_q;
   logic          [          15:0] scrub_rate_q;
+  logic          [          15:0] churn_interval_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_cfg_q  <= '0;
+      table_cfg_q <= '0;
       int_enable_q <= '0;
       scrub_rate_q <= '0;
+      churn_interval_q <= '0;
     end else begin
       if (write_table_cfg) begin
         for (int unsigned t = 0; t < NUM_TABLES; t++) begin
@@ -228,11 +259,15 @@ module hf_csr
       if (write_scrub_rate) begin
         scrub_rate_q <= (scrub_rate_q & ~bit_enable[15:0]) | write_bits[15:0];
       end
+      if (write_churn) begin
+        churn_interval_q <= (churn_interval_q & ~bit_enable[15:0]) | write_bits[15:0];
+      end
     end
   end
 
-  assign table_cfg_o  = table_cfg_q;
+  assign table_cfg_o = table_cfg_q;
   assign scrub_rate_o = scrub_rate_q;
+  assign churn_interval_o = churn_interval_q;
 
   // ===========================================================================
   // Completion FIFO and error log
@@ -311,17 +346,87 @@ module hf_csr
   // Counters
   // ===========================================================================
 
-  logic [COUNTER_W-1:0] err_single_q;
-  logic [COUNTER_W-1:0] err_double_q;
-  logic [COUNTER_W-1:0] err_ovfl_q;
-  logic [COUNTER_W-1:0] cmd_done_q;
-  logic [COUNTER_W-1:0] cmd_failed_q;
-  logic [COUNTER_W-1:0] lookups_q;
-  logic [COUNTER_W-1:0] plan_restarts_q;
+  // Single-step events are registered at the border and counted in the
+  // next cycle by split counters. A clear drops the registered event of the
+  // cycle before it and keeps its own.
+  logic                 lookup_q;
+  logic                 single_q;
+  logic                 double_q;
   logic                 plan_restart_q;
+  logic [COUNTER_W-1:0] err_single;
+  logic [COUNTER_W-1:0] err_double;
+  logic [COUNTER_W-1:0] lookups;
+  logic [COUNTER_W-1:0] plan_restarts;
+  logic [COUNTER_W-1:0] err_ovfl_q;
   logic                 cpl_failed;
 
   assign cpl_failed = cpl_push_i && (cpl_i.status != ST_OK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q       <= 1'b0;
+      single_q       <= 1'b0;
+      double_q       <= 1'b0;
+      plan_restart_q <= 1'b0;
+    end else begin
+      lookup_q       <= lookup_accept_i;
+      single_q       <= err_single_i;
+      double_q       <= err_double_i;
+      plan_restart_q <= plan_restart_i;
+    end
+  end
+
+  hf_event_counter #(
+      .WIDTH   (COUNTER_W),
+      .LOW_W   (COUNTER_LOW_W),
+      .SATURATE(1'b1)
+  ) u_err_single (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (single_q && !counter_clear),
+      .dec_i  (1'b0),
+      .value_o(err_single)
+  );
+
+  hf_event_counter #(
+      .WIDTH   (COUNTER_W),
+      .LOW_W   (COUNTER_LOW_W),
+      .SATURATE(1'b1)
+  ) u_err_double (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (double_q && !counter_clear),
+      .dec_i  (1'b0),
+      .value_o(err_double)
+  );
+
+  hf_event_counter #(
+      .WIDTH   (COUNTER_W),
+      .LOW_W   (COUNTER_LOW_W),
+      .SATURATE(1'b0)
+  ) u_lookups (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (lookup_q && !counter_clear),
+      .dec_i  (1'b0),
+      .value_o(lookups)
+  );
+
+  hf_event_counter #(
+      .WIDTH   (COUNTER_W),
+      .LOW_W   (COUNTER_LOW_W),
+      .SATURATE(1'b0)
+  ) u_plan_restarts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (plan_restart_q && !counter_clear),
+      .dec_i  (1'b0),
+      .value_o(plan_restarts)
+  );
 
   // Reports the scrubber could not take count as lost records too. The
   // increment of a cycle is registered and added in the next one, because the
@@ -341,11 +446,9 @@ module hf_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ovfl_add_q     <= '0;
-      plan_restart_q <= 1'b0;
+      ovfl_add_q <= '0;
     end else begin
-      ovfl_add_q     <= OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
-      plan_restart_q <= plan_restart_i;
+      ovfl_add_q <= OVFL_LOW_W'(log_drop) + OVFL_LOW_W'(err_lost_i);
     end
   end
 
@@ -366,49 +469,11 @@ module hf_csr
     end
   end
 
-  // A restart is registered at the border beside the lost records above and
-  // counted in the next cycle, because the planner sends it from across the
-  // block. The count is split in the same way as ERR_OVFL.
-  localparam int unsigned RESTART_LOW_W = 8;
-  localparam int unsigned RESTART_HIGH_W = COUNTER_W - RESTART_LOW_W;
-
-  logic [   RESTART_LOW_W:0] restart_low;
-  logic [RESTART_HIGH_W-1:0] restart_high;
-  logic [RESTART_HIGH_W-1:0] restart_high_inc;
-  logic [     COUNTER_W-1:0] restart_next;
-
-  assign restart_low = (RESTART_LOW_W + 1)'(plan_restarts_q[RESTART_LOW_W-1:0]) +
-      (RESTART_LOW_W + 1)'(plan_restart_q);
-  assign restart_high = plan_restarts_q[COUNTER_W-1:RESTART_LOW_W];
-  assign restart_high_inc = restart_high + 1'b1;
-
-  always_comb begin
-    if (counter_clear) begin
-      restart_next = '0;
-    end else if (restart_low[RESTART_LOW_W]) begin
-      restart_next = {restart_high_inc, restart_low[RESTART_LOW_W-1:0]};
-    end else begin
-      restart_next = {restart_high, restart_low[RESTART_LOW_W-1:0]};
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_single_q <= '0;
-      err_double_q <= '0;
-      err_ovfl_q   <= '0;
-      cmd_done_q   <= '0;
-      cmd_failed_q <= '0;
-      lookups_q    <= '0;
-      plan_restarts_q <= '0;
+      err_ovfl_q <= '0;
     end else begin
-      err_single_q <= count_next(err_single_q, counter_clear, err_single_i, 1'b1);
-      err_double_q <= count_next(err_double_q, counter_clear, err_double_i, 1'b1);
-      err_ovfl_q   <= ovfl_next;
-      cmd_done_q   <= count_next(cmd_done_q, counter_clear, cpl_push_i, 1'b0);
-      cmd_failed_q <= count_next(cmd_failed_q, counter_clear, cpl_failed, 1'b0);
-      lookups_q    <= count_next(lookups_q, counter_clear, lookup_accept_i, 1'b0);
-      plan_restarts_q <= restart_next;
+      err_ovfl_q <= ovfl_next;
     end
   end
 
@@ -464,13 +529,16 @@ module hf_csr
   logic                    ar_fire;
   index_t                  rd_index;
   logic   [CSR_DATA_W-1:0] rd_value;
+  logic                    read_page_mapped;
 
   assign arready_o = open_q && !rvalid_q;
-  assign ar_fire   = arvalid_i && arready_o;
-  assign rd_index  = araddr_i[CSR_ADDR_W-1:2];
+  assign ar_fire = arvalid_i && arready_o;
+  assign rd_index = araddr_i[CSR_ADDR_W-1:2];
+  assign tel_rd_index_o = rd_index;
+  assign read_page_mapped = in_page(rd_index) && tel_rd_mapped_i;
 
-  assign cpl_read  = ar_fire && (rd_index == IDX_CPL_HI) && cpl_head_valid;
-  assign log_pop   = ar_fire && (rd_index == IDX_ERRLOG_HI) && log_head_valid;
+  assign cpl_read = ar_fire && (rd_index == IDX_CPL_HI) && cpl_head_valid;
+  assign log_pop = ar_fire && (rd_index == IDX_ERRLOG_HI) && log_head_valid;
 
   // The completion pop is registered, so the read address reaches no
   // counter of the FIFO. It lands before the next read is accepted, because
@@ -539,15 +607,19 @@ module hf_csr
           rd_value[SYND_W-1:0] = log_head.syndrome;
         end
       end
-      IDX_ERR_SINGLE: rd_value = err_single_q;
-      IDX_ERR_DOUBLE: rd_value = err_double_q;
+      IDX_ERR_SINGLE: rd_value = err_single;
+      IDX_ERR_DOUBLE: rd_value = err_double;
       IDX_ERR_OVFL:   rd_value = err_ovfl_q;
       IDX_SCRUB_RATE: rd_value[15:0] = scrub_rate_q;
-      IDX_CMD_DONE:   rd_value = cmd_done_q;
-      IDX_CMD_FAILED: rd_value = cmd_failed_q;
-      IDX_LOOKUPS:    rd_value = lookups_q;
-      IDX_PLAN_RESTARTS: rd_value = plan_restarts_q;
+      IDX_CMD_DONE:   rd_value = cmd_done_i;
+      IDX_CMD_FAILED: rd_value = cmd_failed_i;
+      IDX_LOOKUPS:    rd_value = lookups;
+      IDX_PLAN_RESTARTS: rd_value = plan_restarts;
+      IDX_CHURN_INTERVAL: rd_value[15:0] = churn_interval_q;
       default: begin
+        if (read_page_mapped) begin
+          rd_value = tel_rd_data_i;
+        end
         for (int unsigned l = 1; l < NUM_LEVELS; l++) begin
           if (rd_index == IDX_POOL_FREE + index_t'(l - 1)) begin
             rd_value[15:0] = pool_free_i[l];
@@ -570,7 +642,7 @@ module hf_csr
       rvalid_q <= rvalid_d;
       if (ar_fire) begin
         rdata_q <= rd_value;
-        rresp_q <= is_mapped(rd_index) ? RESP_OKAY : RESP_SLVERR;
+        rresp_q <= (is_mapped(rd_index) || read_page_mapped) ? RESP_OKAY : RESP_SLVERR;
       end
     end
   end
@@ -584,6 +656,7 @@ module hf_csr
   // ===========================================================================
 
   `HF_ASSERT_STATIC(a_pool_regs_fit, NUM_LEVELS >= 2 && NUM_LEVELS <= 7)
+  `HF_ASSERT_STATIC(a_pool_below_snapshot, IDX_POOL_LAST < IDX_SNAPSHOT)
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -603,6 +676,8 @@ module hf_csr
   `HF_ASSERT(a_cpl_pop_valid, cpl_pop_q |-> cpl_head_valid)
   `HF_ASSERT(a_cpl_pop_settled, cpl_pop_q |-> !ar_fire)
   `HF_ASSERT(a_cpl_free, cpl_free_q == 9'(CPL_FIFO_DEPTH) - 9'(cpl_level))
+  `HF_ASSERT(a_page_write_ignored, do_write && in_page(aw_index_q) |=> $stable
+                                   ({table_cfg_q, int_enable_q, scrub_rate_q, churn_interval_q}))
 
   `HF_ASSERT_KNOWN(a_awready_known, awready_o)
   `HF_ASSERT_KNOWN(a_wready_known, wready_o)

@@ -33,6 +33,29 @@ module tb_csr;
   localparam int unsigned A_LOOKUPS = 'h048;
   localparam int unsigned A_PLAN_RESTARTS = 'h04c;
   localparam int unsigned A_POOL_FREE = 'h050;
+  localparam int unsigned A_SNAPSHOT = 'h068;
+  localparam int unsigned A_CHURN_INTERVAL = 'h06c;
+  localparam int unsigned A_PAGE = 'h100;
+  localparam int unsigned A_PAGE_END = 'h280;
+  localparam int unsigned A_TEL_BLOCK = 'h200;
+  localparam int unsigned A_TEL_LEVEL = 'h220;
+
+  // Split counters in the register block, as their parts are named
+  localparam int unsigned COUNT_LOW_W = 8;
+
+  // Forces a split counter to a value for one step of the simulation
+`define FORCE_COUNT(path, value, saturate) \
+  force path.low_q = value[COUNT_LOW_W-1:0]; \
+  force path.high_q = value[31:COUNT_LOW_W]; \
+  force path.low_ones_q = &value[COUNT_LOW_W-1:0]; \
+  force path.low_zero_q = ~|value[COUNT_LOW_W-1:0]; \
+  force path.full_q = saturate && (&value); \
+  #1; \
+  release path.low_q; \
+  release path.high_q; \
+  release path.low_ones_q; \
+  release path.low_zero_q; \
+  release path.full_q;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -76,6 +99,17 @@ module tb_csr;
   hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
   logic          [          15:0]       scrub_rate;
   hf_err_rpt_t                          err;
+  logic                                 tel_clear;
+  logic                                 tel_snapshot;
+  logic          [          15:0]       churn_interval;
+  logic                                 churn_write;
+  logic          [CSR_ADDR_W-3:0]       tel_rd_index;
+  logic          [CSR_DATA_W-1:0]       tel_rd_data;
+  logic                                 tel_rd_mapped;
+  logic          [CSR_ADDR_W-3:0]       tel_wr_index;
+  logic                                 tel_wr_mapped;
+  logic          [     TEL_W-1:0]       cmd_done;
+  logic          [     TEL_W-1:0]       cmd_failed;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -117,8 +151,47 @@ module tb_csr;
       .plan_restart_i (plan_restart),
       .table_cfg_o    (table_cfg),
       .scrub_rate_o   (scrub_rate),
-      .err_o          (err)
+      .err_o          (err),
+      .tel_clear_o      (tel_clear),
+      .tel_snapshot_o   (tel_snapshot),
+      .churn_interval_o (churn_interval),
+      .churn_write_o    (churn_write),
+      .tel_rd_index_o   (tel_rd_index),
+      .tel_rd_data_i    (tel_rd_data),
+      .tel_rd_mapped_i  (tel_rd_mapped),
+      .tel_wr_index_o   (tel_wr_index),
+      .tel_wr_mapped_i  (tel_wr_mapped),
+      .cmd_done_i       (cmd_done),
+      .cmd_failed_i     (cmd_failed)
   );
+
+  // ===========================================================================
+  // Telemetry page stand-in
+  // ===========================================================================
+
+  // Words of the page as the Telemetry section lists them: a table window of
+  // ten counts and one CHUNKS word per pooled level, the block-wide words and
+  // four words per pooled level
+  function automatic bit page_mapped(int unsigned addr);
+    int unsigned offset;
+    int unsigned word;
+    offset = addr & 'hffc;
+    if (offset >= A_PAGE && offset < A_TEL_BLOCK) begin
+      word = (offset - A_PAGE) % 'h40;
+      return word <= 'h24 || (word - 'h28) / 4 + 1 < NUM_LEVELS;
+    end
+    if (offset >= A_TEL_BLOCK && offset <= A_TEL_BLOCK + 'h10) return 1'b1;
+    return offset >= A_TEL_LEVEL && offset < A_TEL_LEVEL + 'h10 * (NUM_LEVELS - 1);
+  endfunction
+
+  // Each word shows its own address, so that a wrong word is seen
+  function automatic logic [31:0] page_value(int unsigned addr);
+    return 32'h5a00_0000 ^ (32'(addr & 'hffc) * 32'h9e37_79b1);
+  endfunction
+
+  assign tel_rd_data   = page_value(32'(tel_rd_index) << 2);
+  assign tel_rd_mapped = page_mapped(32'(tel_rd_index) << 2);
+  assign tel_wr_mapped = page_mapped(32'(tel_wr_index) << 2);
 
   // ===========================================================================
   // Reference model
@@ -147,6 +220,11 @@ module tb_csr;
     logic [NUM_LEVELS-1:0][15:0] pool_free;
     bit                          lookup_accept;
     bit                          plan_restart;
+    logic [31:0]                 cmd_done;
+    logic [31:0]                 cmd_failed;
+    bit                          tel_clear;
+    bit                          tel_snapshot;
+    bit                          churn_write;
   } edge_t;
 
   typedef struct {
@@ -170,9 +248,14 @@ module tb_csr;
   logic        [          31:0] m_double;
   logic        [          31:0] m_ovfl;
   int unsigned                  m_ovfl_pend;
-  logic        [          31:0] m_done;
-  logic        [          31:0] m_failed;
+  logic        [          15:0] m_churn;
   logic        [          31:0] m_lookups;
+  bit                           m_lookup_pend;
+  bit                           m_single_pend;
+  bit                           m_double_pend;
+  int unsigned                  snapshots_seen;
+  int unsigned                  churn_writes_seen;
+  int unsigned                  page_holes_seen;
   logic        [          31:0] m_restarts;
   bit                           m_restart_pend;
   hf_cpl_t                      m_cpl             [         $];
@@ -204,6 +287,8 @@ module tb_csr;
     int unsigned offset;
     offset = addr & 'hffc;
     if (offset <= A_PLAN_RESTARTS) return 1'b1;
+    if (offset == A_SNAPSHOT || offset == A_CHURN_INTERVAL) return 1'b1;
+    if (offset >= A_PAGE && offset < A_PAGE_END) return page_mapped(offset);
     return offset >= A_POOL_FREE && offset < A_POOL_FREE + 4 * (NUM_LEVELS - 1);
   endfunction
 
@@ -216,9 +301,11 @@ module tb_csr;
     m_double    = '0;
     m_ovfl      = '0;
     m_ovfl_pend = 0;
-    m_done      = '0;
-    m_failed    = '0;
+    m_churn     = '0;
     m_lookups   = '0;
+    m_lookup_pend = 1'b0;
+    m_single_pend = 1'b0;
+    m_double_pend = 1'b0;
     m_restarts  = '0;
     m_restart_pend = 1'b0;
     m_init_last = 1'b0;
@@ -297,12 +384,16 @@ module tb_csr;
       A_ERR_DOUBLE: result.data = m_double;
       A_ERR_OVFL:   result.data = m_ovfl;
       A_SCRUB_RATE: result.data[15:0] = m_scrub;
-      A_CMD_DONE:   result.data = m_done;
-      A_CMD_FAILED: result.data = m_failed;
+      A_CMD_DONE:   result.data = inputs.cmd_done;
+      A_CMD_FAILED: result.data = inputs.cmd_failed;
       A_LOOKUPS:    result.data = m_lookups;
       A_PLAN_RESTARTS: result.data = m_restarts;
+      A_SNAPSHOT:   result.data = '0;
+      A_CHURN_INTERVAL: result.data[15:0] = m_churn;
       default: begin
-        if (result.resp == OKAY) begin
+        if (offset >= A_PAGE) begin
+          if (result.resp == OKAY) result.data = page_value(offset);
+        end else if (result.resp == OKAY) begin
           result.data[15:0] = inputs.pool_free[(offset-A_POOL_FREE)/4+1];
         end
       end
@@ -319,7 +410,11 @@ module tb_csr;
     bit log_full;
     bit counter_clear;
     bit log_clear;
+    bit snapshot;
+    bit churn_write;
     log_full      = (m_log.size() == LOG_DEPTH);
+    snapshot      = 1'b0;
+    churn_write   = 1'b0;
     counter_clear = 1'b0;
     log_clear     = 1'b0;
 
@@ -366,10 +461,29 @@ module tb_csr;
             if (access.strb[0]) m_scrub[7:0] = access.data[7:0];
             if (access.strb[1]) m_scrub[15:8] = access.data[15:8];
           end
+          A_SNAPSHOT: snapshot = access.strb[0] && access.data[0];
+          A_CHURN_INTERVAL: begin
+            churn_write = 1'b1;
+            if (access.strb[0]) m_churn[7:0] = access.data[7:0];
+            if (access.strb[1]) m_churn[15:8] = access.data[15:8];
+          end
           default: ;
         endcase
       end
     end
+
+    // Telemetry actions act at the edge of the write
+    if (ev.tel_clear !== counter_clear) begin
+      fail($sformatf("tel_clear %0b, expected %0b", ev.tel_clear, counter_clear));
+    end
+    if (ev.tel_snapshot !== snapshot) begin
+      fail($sformatf("tel_snapshot %0b, expected %0b", ev.tel_snapshot, snapshot));
+    end
+    if (ev.churn_write !== churn_write) begin
+      fail($sformatf("churn_write %0b, expected %0b", ev.churn_write, churn_write));
+    end
+    snapshots_seen += 32'(snapshot);
+    churn_writes_seen += 32'(churn_write);
 
     // Lost records reach ERR_OVFL one edge after they are lost, and a clear
     // drops those of the edge before it
@@ -380,18 +494,23 @@ module tb_csr;
     end
     m_ovfl_pend = 0;
 
-    // A restart reaches PLAN_RESTARTS one edge later in the same way
+    // Restarts, lookups and single and double errors are counted one edge
+    // later in the same way
     if (!counter_clear) begin
       m_restarts += 32'(m_restart_pend);
+      m_lookups += 32'(m_lookup_pend);
+      m_single = saturating(m_single, m_single_pend);
+      m_double = saturating(m_double, m_double_pend);
     end
     m_restart_pend = 1'b0;
+    m_lookup_pend  = 1'b0;
+    m_single_pend  = 1'b0;
+    m_double_pend  = 1'b0;
 
     if (counter_clear) begin
       m_single  = '0;
       m_double  = '0;
       m_ovfl    = '0;
-      m_done    = '0;
-      m_failed  = '0;
       m_lookups = '0;
       m_restarts = '0;
     end
@@ -410,9 +529,7 @@ module tb_csr;
     // Engine events
     if (ev.cpl_push) begin
       m_cpl.push_back(ev.cpl);
-      m_done++;
       if (ev.cpl.status != ST_OK) begin
-        m_failed++;
         m_sticky[2] = 1'b1;
       end
     end
@@ -423,10 +540,10 @@ module tb_csr;
         m_ovfl_pend++;
       end
     end
-    m_single = saturating(m_single, ev.err_single);
-    m_double = saturating(m_double, ev.err_double);
+    m_single_pend = ev.err_single;
+    m_double_pend = ev.err_double;
     m_ovfl_pend += ev.err_lost;
-    m_lookups += 32'(ev.lookup_accept);
+    m_lookup_pend = ev.lookup_accept;
     m_restart_pend = ev.plan_restart;
     if (ev.win_err) m_sticky[4] = 1'b1;
     if (ev.init_done && !m_init_last) m_sticky[3] = 1'b1;
@@ -463,6 +580,11 @@ module tb_csr;
     current.pool_free     = pool_free;
     current.lookup_accept = lookup_accept;
     current.plan_restart  = plan_restart;
+    current.cmd_done      = cmd_done;
+    current.cmd_failed    = cmd_failed;
+    current.tel_clear     = tel_clear;
+    current.tel_snapshot  = tel_snapshot;
+    current.churn_write   = churn_write;
 
     if (!rst_n) begin
       if (awready || wready || arready || bvalid || rvalid || irq) begin
@@ -497,6 +619,7 @@ module tb_csr;
           end
         end
         if (scrub_rate !== m_scrub) fail("scrub rate output");
+        if (churn_interval !== m_churn) fail("churn interval output");
         if (cpl_free !== 9'(CPL_DEPTH - m_cpl.size())) begin
           fail($sformatf("cpl_free %0d, expected %0d", cpl_free, CPL_DEPTH - m_cpl.size()));
         end
@@ -692,6 +815,8 @@ module tb_csr;
         cmd_level = ($urandom_range(3) == 0) ? 10'd512 : $urandom_range(512);
       if ($urandom_range(31) == 0) pool_free[$urandom_range(NUM_LEVELS-1)] = $urandom;
       if ($urandom_range(199) == 0) init_done = ~init_done;
+      cmd_done   = $urandom;
+      cmd_failed = $urandom;
     end
     @(negedge clk);
     idle_engine();
@@ -700,9 +825,12 @@ module tb_csr;
   function automatic int unsigned random_addr();
     int unsigned pick;
     pick = $urandom_range(99);
-    if (pick < 80) return 4 * $urandom_range(18);
-    if (pick < 90) return A_POOL_FREE + 4 * $urandom_range(NUM_LEVELS - 2);
-    if (pick < 95) return 'h04c;
+    if (pick < 70) return 4 * $urandom_range(18);
+    if (pick < 78) return A_POOL_FREE + 4 * $urandom_range(NUM_LEVELS - 2);
+    if (pick < 81) return 'h04c;
+    if (pick < 84) return A_SNAPSHOT;
+    if (pick < 87) return A_CHURN_INTERVAL;
+    if (pick < 95) return $urandom_range(A_PAGE, A_PAGE_END - 1);
     return $urandom_range('hfff);
   endfunction
 
@@ -710,7 +838,7 @@ module tb_csr;
   // Tests
   // ===========================================================================
 
-  int unsigned unmapped_list[] = '{'h050 + 4 * (NUM_LEVELS - 1), 'h100, 'hffc};
+  int unsigned unmapped_list[] = '{'h070, 'h0fc, 'h214, 'h21c, 'h280, 'hffc};
   int unsigned ro_list[] = '{
       A_ID,
       A_CONFIG,
@@ -724,9 +852,13 @@ module tb_csr;
       A_CMD_DONE,
       A_LOOKUPS,
       A_PLAN_RESTARTS,
-      A_POOL_FREE
+      A_POOL_FREE,
+      A_PAGE,
+      A_TEL_BLOCK,
+      A_TEL_LEVEL
   };
   logic [31:0] data_unused;
+  logic [31:0] forced_count;
   logic [1:0] resp_unused;
 
   task automatic test_reset_values();
@@ -742,6 +874,8 @@ module tb_csr;
     for (int unsigned l = 1; l < NUM_LEVELS; l++) begin
       read_expect(A_POOL_FREE + 4 * (l - 1), 32'(pool_free[l]), "POOL_FREE");
     end
+    read_expect(A_SNAPSHOT, '0, "SNAPSHOT");
+    read_expect(A_CHURN_INTERVAL, '0, "CHURN_INTERVAL");
     foreach (unmapped_list[i]) begin
       csr_read(unmapped_list[i], data, resp);
       if (data !== '0 || resp !== SLVERR) begin
@@ -986,23 +1120,18 @@ module tb_csr;
     end
     @(negedge clk);
     idle_engine();
+    @(negedge clk);
     read_expect(A_ERR_SINGLE, singles, "ERR_SINGLE count");
 
     // Saturation and wrap, from values forced into the counters for one
     // cycle, which they keep after release until the next edge
     @(negedge clk);
-    force dut.err_single_q = 32'hffff_fffe;
-    force dut.err_double_q = 32'hffff_fffe;
-    force dut.cmd_done_q = 32'hffff_fffe;
-    force dut.lookups_q = 32'hffff_fffe;
-    #1;
-    release dut.err_single_q;
-    release dut.err_double_q;
-    release dut.cmd_done_q;
-    release dut.lookups_q;
+    forced_count = 32'hffff_fffe;
+    `FORCE_COUNT(dut.u_err_single, forced_count, 1'b1)
+    `FORCE_COUNT(dut.u_err_double, forced_count, 1'b1)
+    `FORCE_COUNT(dut.u_lookups, forced_count, 1'b0)
     m_single  = 32'hffff_fffe;
     m_double  = 32'hffff_fffe;
-    m_done    = 32'hffff_fffe;
     m_lookups = 32'hffff_fffe;
     repeat (3) begin
       @(negedge clk);
@@ -1015,9 +1144,9 @@ module tb_csr;
     end
     @(negedge clk);
     idle_engine();
+    @(negedge clk);
     read_expect(A_ERR_SINGLE, 32'hffff_ffff, "ERR_SINGLE saturates");
     read_expect(A_ERR_DOUBLE, 32'hffff_ffff, "ERR_DOUBLE saturates");
-    read_expect(A_CMD_DONE, 32'h1, "CMD_DONE wraps");
     read_expect(A_LOOKUPS, 32'h1, "LOOKUPS wraps");
     repeat (3) csr_read(A_CPL_HI, data_unused, resp_unused);
     write_ok(A_CTRL, 32'h1);
@@ -1038,6 +1167,52 @@ module tb_csr;
     lose_records(3);
     read_expect(A_ERR_OVFL, 32'hffff_ffff, "ERR_OVFL saturates");
     write_ok(A_CTRL, 32'h1);
+  endtask
+
+  // SNAPSHOT and CHURN_INTERVAL access, and the page answered through the
+  // telemetry port
+  task automatic test_telemetry_regs();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int unsigned snapshots;
+    int unsigned churn_writes;
+
+    snapshots = snapshots_seen;
+    write_ok(A_SNAPSHOT, 32'h1);
+    write_ok(A_SNAPSHOT, 32'h1, 4'b1110);
+    write_ok(A_SNAPSHOT, 32'hffff_fffe);
+    write_ok(A_SNAPSHOT, 32'hffff_ffff, 4'b0001);
+    read_expect(A_SNAPSHOT, '0, "SNAPSHOT reads 0");
+    if (snapshots_seen != snapshots + 2) begin
+      fail($sformatf("%0d snapshots, expected 2", snapshots_seen - snapshots));
+    end
+
+    churn_writes = churn_writes_seen;
+    write_ok(A_CHURN_INTERVAL, 32'h0);
+    write_ok(A_CHURN_INTERVAL, 32'hdead_beef, 4'b0010);
+    read_expect(A_CHURN_INTERVAL, 32'h0000_be00, "CHURN_INTERVAL strobes");
+    write_ok(A_CHURN_INTERVAL, 32'h1234_5678, 4'b1101);
+    read_expect(A_CHURN_INTERVAL, 32'h0000_be78, "CHURN_INTERVAL low strobe");
+    write_ok(A_CHURN_INTERVAL, 32'hffff_0000);
+    read_expect(A_CHURN_INTERVAL, 32'h0, "CHURN_INTERVAL cleared");
+    if (churn_writes_seen != churn_writes + 4) begin
+      fail($sformatf("%0d interval writes, expected 4", churn_writes_seen - churn_writes));
+    end
+
+    // Every word of the page, read and written
+    for (int unsigned addr = A_PAGE; addr < A_PAGE_END; addr += 4) begin
+      csr_read(addr, data, resp);
+      if (resp !== (page_mapped(addr) ? OKAY : SLVERR)) begin
+        fail($sformatf("page read %h: resp %0d", addr, resp));
+      end
+      if (resp === SLVERR) page_holes_seen++;
+      csr_write(addr, $urandom, 4'hf, -1, resp);
+      if (resp !== (page_mapped(addr) ? OKAY : SLVERR)) begin
+        fail($sformatf("page write %h: resp %0d", addr, resp));
+      end
+    end
+    read_expect(A_TEL_BLOCK, page_value(A_TEL_BLOCK), "CMD_DONE window word");
+    read_expect(A_SCRUB_RATE, {16'h0, m_scrub}, "SCRUB_RATE after page writes");
   endtask
 
   // Each cause alone with only its enable, then with its enable off
@@ -1237,6 +1412,11 @@ module tb_csr;
     init_done       = 1'b0;
     cmd_level       = '0;
     foreach (pool_free[l]) pool_free[l] = $urandom;
+    cmd_done          = '0;
+    cmd_failed        = '0;
+    snapshots_seen    = 0;
+    churn_writes_seen = 0;
+    page_holes_seen   = 0;
     idle_engine();
     reset_model();
     rst_n = 1'b0;
@@ -1259,6 +1439,8 @@ module tb_csr;
     $display("%t: error log done", $time);
     test_counters();
     $display("%t: counters done", $time);
+    test_telemetry_regs();
+    $display("%t: telemetry registers done, %0d page holes", $time, page_holes_seen);
     test_irq();
     test_same_cycle();
     $display("%t: interrupts done, causes seen %b", $time, irq_causes_seen);
@@ -1269,6 +1451,7 @@ module tb_csr;
 
     $display("reads checked %0d, writes checked %0d", reads_checked, writes_checked);
     if (irq_causes_seen != 5'h1f) fail("not every interrupt cause was seen");
+    if (page_holes_seen < 3) fail("too few page holes read");
     if (reads_checked < 1000 || writes_checked < 300) fail("too few accesses checked");
     if (errors == 0) begin
       $display("PASS");
