@@ -27,12 +27,46 @@
 #define HF_REG_LOOKUPS        0x048u
 #define HF_REG_PLAN_RESTARTS  0x04Cu
 #define HF_REG_POOL_FREE(lvl) (0x050u + 4u * ((lvl) - 1u)) /* lvl 1..6 = /24../64 */
+#define HF_REG_SNAPSHOT       0x068u
+#define HF_REG_CHURN_INTERVAL 0x06Cu
+
+/* Telemetry page: table window t (0..3), block-wide words, level window */
+#define HF_TEL_TABLE(t)       (0x100u + 0x40u * (t))
+#define HF_TEL_ROUTES         0x00u
+#define HF_TEL_ADDS           0x04u
+#define HF_TEL_DELETES        0x08u
+#define HF_TEL_MODIFIES       0x0Cu
+#define HF_TEL_FAILED         0x10u
+#define HF_TEL_ENTRY_WRITES   0x14u
+#define HF_TEL_HEADER_WRITES  0x18u
+#define HF_TEL_LATENCY_MAX    0x1Cu
+#define HF_TEL_CHURN_LAST     0x20u
+#define HF_TEL_CHURN_MAX      0x24u
+#define HF_TEL_CHUNKS(lvl)    (0x28u + 4u * ((lvl) - 1u)) /* lvl 1..6 = /24../64 */
+#define HF_REG_TEL(t, off)    (HF_TEL_TABLE(t) + (off))
+
+#define HF_REG_TEL_CMD_DONE      0x200u
+#define HF_REG_TEL_CMD_FAILED    0x204u
+#define HF_REG_TEL_NH_WRITES     0x208u
+#define HF_REG_TEL_GROUP_WRITES  0x20Cu
+#define HF_REG_TEL_BUCKET_WRITES 0x210u
+
+#define HF_TEL_LEVEL(lvl)     (0x220u + 0x10u * ((lvl) - 1u)) /* lvl 1..6 = /24../64 */
+#define HF_TEL_FREE           0x0u
+#define HF_TEL_AWAITING       0x4u
+#define HF_TEL_RETIRED        0x8u
+#define HF_TEL_LOW_WATER      0xCu
+#define HF_REG_TEL_POOL(lvl, off) (HF_TEL_LEVEL(lvl) + (off))
 
 #define HF_ID_VALUE           0x48460100u
 
 /* CTRL */
 #define HF_CTRL_COUNTER_CLEAR (1u << 0)
 #define HF_CTRL_ERRLOG_CLEAR  (1u << 1)
+
+/* SNAPSHOT and CHURN_INTERVAL */
+#define HF_SNAPSHOT_TAKE      (1u << 0)
+#define HF_CHURN_INTERVAL(v)  ((v) & 0xFFFFu) /* units of 1,024 cycles */
 
 /* STATUS */
 #define HF_STATUS_INIT_DONE      (1u << 0)
