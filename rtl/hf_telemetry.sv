@@ -260,6 +260,7 @@ module hf_telemetry
   // ===========================================================================
 
   count_t      [NUM_TABLES-1:0][TABLE_COUNTS-1:0] table_live;
+  count_t      [NUM_TABLES-1:0][      F_FAILED:0] event_count;
   count_t      [NUM_TABLES-1:0]                   running;
   count_t      [NUM_TABLES-1:0]                   entry_count_q;
   count_t      [NUM_TABLES-1:0]                   header_count_q;
@@ -280,7 +281,7 @@ module hf_telemetry
         .clear_i(1'b0),
         .inc_i  (add_q[t]),
         .dec_i  (delete_q[t]),
-        .value_o(table_live[t][F_ROUTES])
+        .value_o(event_count[t][F_ROUTES])
     );
 
     hf_event_counter #(
@@ -293,7 +294,7 @@ module hf_telemetry
         .clear_i(clear_i),
         .inc_i  (add_q[t]),
         .dec_i  (1'b0),
-        .value_o(table_live[t][F_ADDS])
+        .value_o(event_count[t][F_ADDS])
     );
 
     hf_event_counter #(
@@ -306,7 +307,7 @@ module hf_telemetry
         .clear_i(clear_i),
         .inc_i  (delete_q[t]),
         .dec_i  (1'b0),
-        .value_o(table_live[t][F_DELETES])
+        .value_o(event_count[t][F_DELETES])
     );
 
     hf_event_counter #(
@@ -319,7 +320,7 @@ module hf_telemetry
         .clear_i(clear_i),
         .inc_i  (modify_q[t]),
         .dec_i  (1'b0),
-        .value_o(table_live[t][F_MODIFIES])
+        .value_o(event_count[t][F_MODIFIES])
     );
 
     hf_event_counter #(
@@ -332,7 +333,7 @@ module hf_telemetry
         .clear_i(clear_i),
         .inc_i  (fail_q[t]),
         .dec_i  (1'b0),
-        .value_o(table_live[t][F_FAILED])
+        .value_o(event_count[t][F_FAILED])
     );
 
     // A route change at the edge that ends an interval, restarts the timer
@@ -401,6 +402,9 @@ module hf_telemetry
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TABLES; t++) begin
+      for (int unsigned f = 0; f <= F_FAILED; f++) begin
+        table_live[t][f] = event_count[t][f];
+      end
       table_live[t][F_ENTRY_WRITES]  = entry_count_q[t];
       table_live[t][F_HEADER_WRITES] = header_count_q[t];
       table_live[t][F_LATENCY_MAX]   = latency_max_q[t];
