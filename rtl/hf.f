@@ -32,7 +32,9 @@ hf_cmd_fifo.sv
 hf_cmd_axi.sv
 hf_cpl_fifo.sv
 hf_errlog.sv
+hf_event_counter.sv
 hf_csr.sv
+hf_telemetry.sv
 hf_lookup_fe.sv
 hf_level_stage.sv
 hf_resolver.sv
