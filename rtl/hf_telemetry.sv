@@ -144,7 +144,7 @@ module hf_telemetry
       (cpl_i.opcode == OP_MODIFY);
   assign known_op = (cpl_i.opcode >= OP_ADD) && (cpl_i.opcode <= OP_BARRIER);
   assign status_ok = (cpl_i.status == ST_OK);
-  assign summary = rec_i.sum;
+  assign summary = rec_i.summary;
   assign latency = rec_i.stamp_over ? '1 : cycle - rec_i.stamp;
 
   always_comb begin
