@@ -549,8 +549,10 @@ Offset       Name           Access     Fields
 ``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS,
 ERR_SINGLE, ERR_DOUBLE and ERR_OVFL and the telemetry figures named in the
 Telemetry section, and an event in the same cycle is counted after the
-clear. Every counter holds a value that it held in one cycle whenever it is
-read or copied. CMD_DONE and CMD_FAILED change at the edge after the one at
+clear. LOOKUPS, ERR_SINGLE, ERR_DOUBLE, ERR_OVFL and PLAN_RESTARTS count an
+event at the edge after the one at which it happens, and a clear drops an
+event of the cycle before it. Every counter holds a value that it held in
+one cycle whenever it is read or copied. CMD_DONE and CMD_FAILED change at the edge after the one at
 which the completion's record enters the completion FIFO, together with the
 telemetry figures of that completion. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
 same cycle is kept. A record that arrives while the log is full is lost and
@@ -701,8 +703,9 @@ Offset Name              Bits    Figure
                                  clear
 ====== ================= ======= =============================================
 
-A level window exists only for the levels of the configuration, and a read
-of any other address of the page returns 0 with SLVERR. FREE, AWAITING and
+A level window and a CHUNKS register exist only for the levels of the
+configuration, and a read of any other address of the page returns 0 with
+SLVERR. FREE, AWAITING and
 RETIRED are sampled from the chunk allocators in every cycle, one cycle late,
 and the snapshot copies the sampled values.
 
@@ -729,7 +732,10 @@ interval, CHURN_LAST takes the running count, CHURN_MAX takes the larger of
 itself and the running count, and the running count restarts from 0. A route
 change whose figures change at the edge that ends an interval counts in the
 next interval. While ``CHURN_INTERVAL`` is 0 no interval ends, the running
-counts stay at 0, and CHURN_LAST and CHURN_MAX keep their values.
+counts stay at 0, and CHURN_LAST and CHURN_MAX keep their values. Every
+write restarts the timer, one with no byte strobe set included. When a write
+and the end of an interval land at one edge, the interval still ends as
+above and the timer then restarts from the write.
 
 Snapshot, clear and reset
 -------------------------
@@ -745,8 +751,11 @@ MODIFIES, FAILED, ENTRY_WRITES, HEADER_WRITES), LATENCY_MAX, CHURN_LAST,
 CHURN_MAX and the running churn counts, and the block-wide counts. Each
 LOW_WATER restarts from its level's sampled FREE. A completion whose figures
 change at the edge of the clear is counted after the clear, as for the other
-counters. The clear does not change ROUTES, CHUNKS, FREE, AWAITING or
-RETIRED, the interval timer or the shadows.
+counters. When a clear and the end of an interval land at one edge,
+CHURN_LAST and CHURN_MAX read 0 after it, and a route change at that edge
+counts in the new running count. The clear does not change ROUTES, CHUNKS,
+FREE, AWAITING or RETIRED, the interval timer or the shadows. A clear before
+``INIT_DONE`` leaves LOW_WATER at the pool size.
 
 A reset sets every figure and every shadow to 0, except LOW_WATER, which
 holds its level's pool size until ``INIT_DONE`` is set and then follows FREE
