@@ -42,3 +42,5 @@ hf_ag_mem_formal.sv
 hf_ag_mem_formal_tb.sv
 hf_cpl_fifo_formal.sv
 hf_cpl_fifo_formal_tb.sv
+hf_event_counter_formal.sv
+hf_event_counter_formal_tb.sv

@@ -76,6 +76,10 @@ FORMAL_PROGRESS_DEEP_RUNS := hf_ag_progress.head hf_ag_progress.cover
 FORMAL_RUNS      += $(FORMAL_PROGRESS_RUNS)
 FORMAL_DEEP_RUNS += $(FORMAL_PROGRESS_DEEP_RUNS)
 
+# Counters split into a low part and a high part: every read sees the whole
+# count
+FORMAL_RUNS += hf_event_counter.wrap hf_event_counter.saturate
+
 # The longest runs of make formal start first, so that the slots finish
 # together
 FORMAL_LONGEST := hf_chunk_alloc.scrub    hf_sequencer.progress   hf_sequencer.ages_group \
@@ -92,7 +96,7 @@ FORMAL_TBS  := hf_write_queue_formal_tb hf_reclaim_wait_formal_tb \
                hf_ag_bank_formal_tb \
                hf_inv_pool_formal_tb hf_inv_latency_formal_tb hf_inv_fifo_formal_tb \
                hf_ag_sched_formal_tb hf_ag_progress_formal_tb hf_ag_mem_formal_tb \
-               hf_cpl_fifo_formal_tb
+               hf_cpl_fifo_formal_tb hf_event_counter_formal_tb
 FORMAL_TBS  += hf_ag_planner_front_formal_tb hf_ag_planner_formal_tb \
                hf_ag_planner_write_formal_tb
 
