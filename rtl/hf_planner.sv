@@ -18,6 +18,12 @@ module hf_planner
     output logic          cmd_ready_o,
     input  logic    [8:0] cpl_free_i,
 
+    // Telemetry
+    output logic                    take_o,
+    output logic        [SEQ_W-1:0] take_seq_o,
+    output hf_cmd_sum_t             cmd_end_sum_o,
+    output logic                    idle_o,
+
     // Array reads
     output logic                        rd_valid_o,
     output hf_rd_req_t                  rd_req_o,
@@ -131,6 +137,8 @@ module hf_planner
   logic                                       front_rsp_valid;
   hf_rd_rsp_t                                 back_rsp;
   logic        [      SEQ_W-1:0]              start_seq_q;
+  logic                                       front_empty;
+  logic                                       back_idle;
 
   // Decoded fields
   logic        [    LEVEL_W-1:0]              target_q;
@@ -262,6 +270,9 @@ module hf_planner
       .cmd_ready_o   (cmd_ready_o),
       .cpl_free_i    (cpl_free_i),
       .inflight_i    (inflight_i),
+      .take_o        (take_o),
+      .take_seq_o    (take_seq_o),
+      .empty_o       (front_empty),
       .next_valid_o  (next_valid),
       .next_cmd_o    (next_cmd),
       .next_seq_o    (next_seq),
@@ -455,6 +466,8 @@ module hf_planner
       .cmd_end_o         (cmd_end_o),
       .cmd_end_seq_o     (cmd_end_seq_o),
       .cmd_end_cpl_o     (cmd_end_cpl_o),
+      .cmd_end_sum_o     (cmd_end_sum_o),
+      .idle_o            (back_idle),
       .inflight_i        (inflight_i),
       .drained_i         (drained_i),
       .err_o             (err_o)
@@ -648,11 +661,78 @@ module hf_planner
   );
 
   // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  // Combinational, and low already in the cycle of a take. It feeds only
+  // checks, so the take's path from the command FIFO ends there.
+  assign idle_o = front_empty && !take_o && back_idle && engine_idle && !pop_busy &&
+      (alloc_pop_req_o == '0) && (alloc_push_o == '0) && (reclaim_o == '0) && !sw_busy_i &&
+      !rebuild_pend && !rebuild_busy && !meta_write_busy;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
   // Lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+
+  // Takes, ends and pool events as seen at the ports
+  logic [     SEQ_W-1:0] take_count_q;
+  logic [     SEQ_W-1:0] end_count_q;
+  logic [   TABLE_W-1:0] take_tbl_q   [SEQ_SLOTS];
+  logic [NUM_LEVELS-1:0] pops_q;
+  logic [NUM_LEVELS-1:0] returns_q;
+  logic [NUM_LEVELS-1:0] reclaims_q;
+  logic                  pool_event;
+  logic                  end_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_count_q <= '0;
+      end_count_q  <= '0;
+      pops_q       <= '0;
+      returns_q    <= '0;
+      reclaims_q   <= '0;
+      for (int slot = 0; slot < SEQ_SLOTS; slot++) begin
+        take_tbl_q[slot] <= '0;
+      end
+    end else begin
+      if (take_o) begin
+        take_count_q                       <= take_count_q + 1'b1;
+        take_tbl_q[take_seq_o[SLOT_W-1:0]] <= cmd_i.tbl;
+      end
+      if (cmd_end_o) begin
+        end_count_q <= end_count_q + 1'b1;
+        pops_q      <= '0;
+        returns_q   <= '0;
+        reclaims_q  <= '0;
+      end else begin
+        pops_q     <= pops_q | alloc_pop_req_o;
+        returns_q  <= returns_q | alloc_push_o;
+        reclaims_q <= reclaims_q | reclaim_o;
+      end
+    end
+  end
+
+  assign pool_event = (alloc_pop_req_o != '0) || (alloc_push_o != '0) || (reclaim_o != '0);
+  assign end_ok     = cmd_end_o && (cmd_end_cpl_o.status == ST_OK);
+
+  `HF_ASSERT(a_take_handshake, take_o == (cmd_valid_i && cmd_ready_o))
+  `HF_ASSERT(a_take_seq, take_o |-> (take_seq_o == take_count_q))
+  `HF_ASSERT(a_end_in_order, cmd_end_o |-> (cmd_end_seq_o == end_count_q))
+  `HF_ASSERT(a_end_taken, cmd_end_o |-> (take_count_q != end_count_q))
+  `HF_ASSERT(a_empty_exact, front_empty == (take_count_q == end_count_q))
+  `HF_ASSERT(a_empty_back_idle, front_empty |-> back_idle)
+  `HF_ASSERT(a_idle_quiet,
+             idle_o |-> !(seq_commit_o || seq_abort_o || cmd_end_o || (wq_push_o != '0)))
+  `HF_ASSERT(a_end_pools_settled, cmd_end_o |-> !pool_event)
+  `HF_ASSERT(a_sum_tbl, cmd_end_o |-> (cmd_end_sum_o.tbl == take_tbl_q[cmd_end_seq_o[SLOT_W-1:0]]))
+  `HF_ASSERT(a_sum_popped, end_ok |-> ((cmd_end_sum_o.popped == pops_q) && (returns_q == '0)))
+  `HF_ASSERT(a_sum_unlinked, cmd_end_o |-> (cmd_end_sum_o.unlinked == reclaims_q))
+  `HF_ASSERT(a_sum_failed,
+             (cmd_end_o && !end_ok) |-> ((cmd_end_sum_o.popped | cmd_end_sum_o.unlinked) == '0))
+  `HF_ASSERT(a_sum_level16, cmd_end_o |-> !(cmd_end_sum_o.popped[0] || cmd_end_sum_o.unlinked[0]))
 
   // Commands start at the sequencer in order, one each
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -154,7 +154,11 @@ module hf_planner_back
 
     // Uncorrectable words
     output logic word_err_o,
-    output logic col_err_o
+    output logic col_err_o,
+
+    // Chunks the command keeps and hands to reclamation
+    output logic [NUM_LEVELS-1:0] popped_o,
+    output logic [NUM_LEVELS-1:0] unlinked_o
 );
 
 
@@ -425,6 +429,55 @@ module hf_planner_back
   end
 
   // ===========================================================================
+  // Command summary
+  // ===========================================================================
+
+  logic [NUM_LEVELS-1:0] split_levels;
+  logic [NUM_LEVELS-1:0] reclaim_level;
+  logic [NUM_LEVELS-1:0] popped_q;
+  logic [NUM_LEVELS-1:0] unlinked_q;
+
+  // A split pops one chunk at each level below the leaf down to the target,
+  // as the split engine's pool check counts them, and keeps all of them from
+  // its commit on
+  always_comb begin
+    split_levels = '0;
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      split_levels[level] = (LEVEL_W'(level) > leaf_level_i) && (LEVEL_W'(level) <= target_i);
+    end
+  end
+
+  // The chunk handed to reclamation lies one level below the unlinked entry
+  always_comb begin
+    reclaim_level = '0;
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      reclaim_level[level] = (parent_level_i == LEVEL_W'(level - 1));
+    end
+  end
+
+  // Every failure comes before the commit and every collapse after it, so a
+  // failed command ends with both masks clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q   <= '0;
+      unlinked_q <= '0;
+    end else if (take_i) begin
+      popped_q   <= '0;
+      unlinked_q <= '0;
+    end else begin
+      if (step.chunk_write) begin
+        popped_q <= split_levels;
+      end
+      if (step.reclaim_fire) begin
+        unlinked_q <= unlinked_q | reclaim_level;
+      end
+    end
+  end
+
+  assign popped_o            = popped_q;
+  assign unlinked_o          = unlinked_q;
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -495,6 +548,10 @@ module hf_planner_back
   `HF_ASSERT(a_sweep_flag, sweeping_q == (state_q == BACK_SWEEP))
   `HF_ASSERT(a_record_read_apart, step.rec_read |=> !step.rec_read)
   `HF_ASSERT(a_fail_with_status, step.fail |-> (step.fail_status != ST_OK))
+  `HF_ASSERT(a_summary_apart, take_i |-> !(step.chunk_write || step.reclaim_fire))
+  `HF_ASSERT(a_pop_once, step.chunk_write |-> (popped_q == '0))
+  `HF_ASSERT(a_unlink_once, step.reclaim_fire |-> ((unlinked_q & reclaim_level) == '0))
+  `HF_ASSERT(a_unlink_below_root, step.reclaim_fire |-> $onehot(reclaim_level))
 
   // A waiting load keeps its fields
   logic [$bits(hf_wq_op_t)+WQ_IDX_W+1:0] emit_fields;

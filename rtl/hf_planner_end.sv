@@ -36,6 +36,11 @@ module hf_planner_end
     output logic    [SEQ_W-1:0] cmd_end_seq_o,
     output hf_cpl_t             cmd_end_cpl_o,
 
+    // Command summary
+    input  logic        [NUM_LEVELS-1:0] popped_i,
+    input  logic        [NUM_LEVELS-1:0] unlinked_i,
+    output hf_cmd_sum_t                  cmd_end_sum_o,
+
     // Error reports
     input  logic        err_i,
     input  hf_rd_req_t  err_addr_i,
@@ -54,6 +59,7 @@ module hf_planner_end
   logic                    cmd_end_q;
   logic        [SEQ_W-1:0] end_seq_q;
   hf_cpl_t                 end_cpl_q;
+  hf_cmd_sum_t             end_sum_q;
   logic        [      1:0] barrier_wait_q;
   hf_err_rpt_t             err_q;
   hf_word_t                rsp_word;
@@ -119,13 +125,17 @@ module hf_planner_end
     if (!rst_ni) begin
       end_seq_q <= '0;
       end_cpl_q <= '0;
+      end_sum_q <= '0;
     end else if (end_i) begin
-      end_seq_q        <= seq_i;
-      end_cpl_q        <= '0;
-      end_cpl_q.tag    <= cmd_i.tag;
-      end_cpl_q.opcode <= cmd_i.opcode;
-      end_cpl_q.status <= status_q;
-      end_cpl_q.data   <= (status_q == ST_OK) ? data_q : '0;
+      end_seq_q          <= seq_i;
+      end_cpl_q          <= '0;
+      end_cpl_q.tag      <= cmd_i.tag;
+      end_cpl_q.opcode   <= cmd_i.opcode;
+      end_cpl_q.status   <= status_q;
+      end_cpl_q.data     <= (status_q == ST_OK) ? data_q : '0;
+      end_sum_q.tbl      <= cmd_i.tbl;
+      end_sum_q.popped   <= popped_i;
+      end_sum_q.unlinked <= unlinked_i;
     end
   end
 
@@ -134,6 +144,7 @@ module hf_planner_end
   assign cmd_end_o     = cmd_end_q;
   assign cmd_end_seq_o = end_seq_q;
   assign cmd_end_cpl_o = end_cpl_q;
+  assign cmd_end_sum_o = end_sum_q;
 
   // ===========================================================================
   // Error report
@@ -174,6 +185,12 @@ module hf_planner_end
   `HF_ASSERT(a_commit_xor_abort, !(seq_commit_o && seq_abort_o))
   `HF_ASSERT(a_end_one, cmd_end_o |=> !cmd_end_o)
   `HF_ASSERT_KNOWN(a_known_end, cmd_end_o)
+  `HF_ASSERT(a_failed_keeps_nothing,
+             (end_i && (status_q != ST_OK)) |-> ((popped_i | unlinked_i) == '0))
+  `HF_ASSERT(
+      a_route_commands_only,
+      (end_i && !(cmd_i.opcode inside {8'(OP_ADD), 8'(OP_DELETE), 8'(OP_MODIFY)})) |-> ((popped_i | unlinked_i) == '0))
+  `HF_ASSERT(a_summary_level16, (end_sum_q.popped[0] || end_sum_q.unlinked[0]) == 1'b0)
 
   // Only the data of a readback response is used
   logic unused;

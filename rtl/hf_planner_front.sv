@@ -23,6 +23,11 @@ module hf_planner_front
     input  logic    [8:0] cpl_free_i,
     input  logic    [3:0] inflight_i,
 
+    // Take and occupancy
+    output logic             take_o,
+    output logic [SEQ_W-1:0] take_seq_o,
+    output logic             empty_o,
+
     // Plan back
     output logic                     next_valid_o,
     output hf_cmd_t                  next_cmd_o,
@@ -207,6 +212,11 @@ module hf_planner_front
   assign take        = init_done_i && cmd_valid_i && !valid_q[tail_slot] &&
       (reserved < RESERVED_W'(SLOTS)) && (cpl_free_i > 9'(reserved));
   assign cmd_ready_o = take;
+  assign take_o = take;
+  assign take_seq_o = tail_q;
+
+  // A slot stays valid from the take until the cycle after its end
+  assign empty_o = (valid_q == '0);
 
   hf_planner_decode u_decode (
       .clk_i         (clk_i),
@@ -632,6 +642,7 @@ module hf_planner_front
       a_rsp_for_walk,
       (rsp_valid_i && valid_q[rsp_slot] && (gen_q[rsp_slot] == rsp_tag_i[0])) |-> (walk_q[rsp_slot] == W_WAIT))
   `HF_ASSERT(a_take_free, take |-> !valid_q[tail_slot])
+  `HF_ASSERT(a_empty_all_taken, empty_o |-> (head_q == tail_q))
   `HF_ASSERT(a_unseen_count, unseen_q == unseen_count)
   `HF_ASSERT(a_head_push_stale, head_push_stale == stale_rec[head_slot])
   `HF_ASSERT(a_level_range, valid_q[rsp_slot] |-> (level_q[rsp_slot] < LEVEL_W'(NUM_LEVELS)))

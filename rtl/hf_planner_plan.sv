@@ -135,6 +135,10 @@ module hf_planner_plan
     input  logic    [      3:0] inflight_i,
     input  logic                drained_i,
 
+    // Telemetry
+    output hf_cmd_sum_t cmd_end_sum_o,
+    output logic        idle_o,
+
     output hf_err_rpt_t err_o
 );
 
@@ -248,6 +252,7 @@ module hf_planner_plan
   end
 
   assign take_o    = take;
+  assign idle_o    = back_idle;
   assign cmd_o     = cmd_q;
   assign seq_o     = seq_q;
   assign restart_o = restart_q;
@@ -394,6 +399,10 @@ module hf_planner_plan
   // Phases
   // ===========================================================================
 
+  // Chunks of the command for its summary
+  logic [NUM_LEVELS-1:0] popped;
+  logic [NUM_LEVELS-1:0] unlinked;
+
   hf_planner_back #(
       .WQ_IDX_W(WQ_IDX_W)
   ) u_back (
@@ -518,7 +527,9 @@ module hf_planner_plan
       .inflight_i         (inflight_i),
       .drained_i          (drained_i),
       .word_err_o         (word_err),
-      .col_err_o          (col_err)
+      .col_err_o          (col_err),
+      .popped_o           (popped),
+      .unlinked_o         (unlinked)
   );
 
   // ===========================================================================
@@ -546,6 +557,9 @@ module hf_planner_plan
       .cmd_end_o         (cmd_end_o),
       .cmd_end_seq_o     (cmd_end_seq_o),
       .cmd_end_cpl_o     (cmd_end_cpl_o),
+      .popped_i          (popped),
+      .unlinked_i        (unlinked),
+      .cmd_end_sum_o     (cmd_end_sum_o),
       .err_i             (word_err),
       .err_addr_i        (eval_addr),
       .col_err_i         (col_err),
