@@ -72,6 +72,10 @@ module tb_planner;
   logic          [     SEQ_W-1:0]       reclaim_seq     [NUM_LEVELS];
   hf_err_rpt_t                          err;
   logic                                 restart;
+  logic                                 take;
+  logic          [     SEQ_W-1:0]       take_seq;
+  hf_cmd_sum_t                          cmd_end_sum;
+  logic                                 planner_idle;
 
   hf_planner dut (
       .clk_i            (clk),
@@ -82,6 +86,10 @@ module tb_planner;
       .cmd_i            (cmd),
       .cmd_ready_o      (cmd_ready),
       .cpl_free_i       (cpl_free),
+      .take_o           (take),
+      .take_seq_o       (take_seq),
+      .cmd_end_sum_o    (cmd_end_sum),
+      .idle_o           (planner_idle),
       .rd_valid_o       (rd_valid),
       .rd_req_o         (rd_req),
       .rd_next_valid_o  (rd_next_valid),
@@ -678,12 +686,106 @@ module tb_planner;
 
   always @(posedge clk) begin
     if (rst_n && cmd_valid && cmd_ready) begin
+      note_take();
       void'(cmd_fifo.pop_front());
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && err.valid) err_log.push_back(err);
+  end
+
+  // ===========================================================================
+  // Takes, command summaries and idle
+  // ===========================================================================
+
+  // Chunks each command popped and kept, returned and handed to reclamation,
+  // as the allocator model sees them, by unwrapped sequence number
+  int unsigned                  takes = 0;
+  int unsigned                  ends = 0;
+  int unsigned                  idle_cycles = 0;
+  int unsigned                  summaries_popped = 0;
+  int unsigned                  summaries_unlinked = 0;
+  logic        [   TABLE_W-1:0] take_tbl         [int];
+  logic        [NUM_LEVELS-1:0] pops_of          [int];
+  logic        [NUM_LEVELS-1:0] returns_of       [int];
+  logic        [NUM_LEVELS-1:0] reclaims_of      [int];
+  int                           held             [NUM_LEVELS];
+
+  initial foreach (held[l]) held[l] = 0;
+
+  // Sequence numbers of commands not yet ended, unwrapped from the oldest
+  function automatic int open_seq(logic [SEQ_W-1:0] seq);
+    return int'(ends) + int'(SEQ_W'(seq - SEQ_W'(ends)));
+  endfunction
+
+  // Called where the command source takes its command, in the same cycle
+  function automatic void note_take();
+    if (!take) fail_check("command taken without the take flag");
+    if (take_seq != SEQ_W'(takes)) fail_check($sformatf("take %0d numbered %0d", takes, take_seq));
+    take_tbl[takes]    = cmd.tbl;
+    pops_of[takes]     = '0;
+    returns_of[takes]  = '0;
+    reclaims_of[takes] = '0;
+    takes++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int back_seq;
+      back_seq = open_seq(seq_id);
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        if (pop_valid[l] && !pop_err[l]) pops_of[back_seq][l] = 1'b1;
+        if (push[l]) returns_of[back_seq][l] = 1'b1;
+        if (reclaim[l]) reclaims_of[open_seq(reclaim_seq[l])][l] = 1'b1;
+      end
+      if (cmd_end) begin
+        int                    seq;
+        logic [NUM_LEVELS-1:0] kept;
+        seq = open_seq(cmd_end_seq);
+        if (seq != int'(ends)) fail_check($sformatf("end of %0d out of take order", seq));
+        ends++;
+        kept = (cmd_end_cpl.status == ST_OK) ? (pops_of[seq] & ~returns_of[seq]) : '0;
+        if (cmd_end_sum.tbl != take_tbl[seq]) fail_check($sformatf("summary of %0d: table", seq));
+        if (cmd_end_sum.popped != kept) begin
+          fail_check($sformatf("summary of %0d: popped %b, kept %b", seq, cmd_end_sum.popped,
+                               kept));
+        end
+        if (cmd_end_sum.unlinked != reclaims_of[seq]) begin
+          fail_check($sformatf("summary of %0d: unlinked %b, reclaimed %b", seq,
+                               cmd_end_sum.unlinked, reclaims_of[seq]));
+        end
+        if ((cmd_end_cpl.status != ST_OK) && (reclaims_of[seq] != '0)) begin
+          fail_check($sformatf("failed command %0d reclaimed a chunk", seq));
+        end
+        for (int l = 0; l < NUM_LEVELS; l++) begin
+          held[l] += int'(cmd_end_sum.popped[l]) - int'(cmd_end_sum.unlinked[l]);
+        end
+        if (cmd_end_sum.popped != '0) summaries_popped++;
+        if (cmd_end_sum.unlinked != '0) summaries_unlinked++;
+        take_tbl.delete(seq);
+        pops_of.delete(seq);
+        returns_of.delete(seq);
+        reclaims_of.delete(seq);
+      end
+    end
+  end
+
+  // While the planner is idle, every chunk out of the free list is held by
+  // the summaries of ended commands or waits for reclamation
+  always @(posedge clk) begin
+    #0.3;
+    if (rst_n && planner_idle) begin
+      idle_cycles++;
+      if (takes != ends) fail_check("planner idle with a command not ended");
+      for (int l = 1; l < NUM_LEVELS; l++) begin
+        if (pop_delay[l] != 0) fail_check("planner idle with a pop outstanding");
+        if (allocated[l].num() != held[l] + reclaim_count(l)) begin
+          fail_check($sformatf("idle level %0d: %0d chunks allocated, %0d held, %0d reclaiming",
+                               l, allocated[l].num(), held[l], reclaim_count(l)));
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -1070,6 +1172,10 @@ module tb_planner;
         foreach (seen[l][id]) begin
           if (!allocated[l].exists(id) || reclaiming(l, id))
             fail_check($sformatf("reachable chunk %0d/%0d not allocated", l, id));
+        end
+        if (held[l] != seen[l].num()) begin
+          fail_check($sformatf("level %0d: summaries hold %0d chunks, %0d reachable", l, held[l],
+                               seen[l].num()));
         end
         foreach (allocated[l][id]) begin
           hf_meta_t want;
@@ -1711,6 +1817,7 @@ module tb_planner;
     hf_planner_tests tests;
     int seed;
     bit quick;
+    bit full_run;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     quick = $test$plusargs("quick");
@@ -1747,6 +1854,7 @@ module tb_planner;
     end else if ($test$plusargs("wide_push")) begin
       tests.test_wide_push();
     end else begin
+      full_run = 1'b1;
       tests.test_resolver_writes();
       tests.test_collapse_reuse();
       tests.test_record_rebuild();
@@ -1760,6 +1868,11 @@ module tb_planner;
     end
 
     $display("[tb] %0d commands completed, %0d lookups checked", next_cpl, lookups_checked);
+    $display("[tb] summaries with pops %0d, with unlinks %0d, idle cycles checked %0d",
+             summaries_popped, summaries_unlinked, idle_cycles);
+    if (full_run && (summaries_popped == 0 || summaries_unlinked == 0 || idle_cycles == 0)) begin
+      fail_check("summaries or idle cycles not exercised");
+    end
     $display("[tb] reads granted on consecutive cycles: %0d", back_to_back_grants);
     $display("[tb] level-16 words swept: %0d", sweep_words);
     $display("[tb] front walk reads %0d, pushes hitting records %0d, reads overtaken %0d",
