@@ -94,127 +94,153 @@ module hf_top
   // ===========================================================================
 
   // Configuration and status
-  hf_table_cfg_t [NUM_TABLES-1:0]       table_cfg;
-  logic          [          15:0]       scrub_rate;
-  logic                                 init_done;
-  logic          [ NUM_SCHED-1:0]       sched_init_done;
-  logic          [NUM_LEVELS-1:0]       alloc_init_done;
-  logic          [NUM_LEVELS-1:0][15:0] pool_free;
-  logic          [NUM_LEVELS-1:0][15:0] pool_reclaiming;
-  logic                                 lookup_accept;
-  logic                                 plan_restart;
+  hf_table_cfg_t [NUM_TABLES-1:0]                                   table_cfg;
+  logic          [          15:0]                                   scrub_rate;
+  logic                                                             init_done;
+  logic          [ NUM_SCHED-1:0]                                   sched_init_done;
+  logic          [NUM_LEVELS-1:0]                                   alloc_init_done;
+  logic          [NUM_LEVELS-1:0][          15:0]                   pool_free;
+  logic          [NUM_LEVELS-1:0][          15:0]                   pool_reclaiming;
+  logic          [NUM_LEVELS-1:0][          15:0]                   pool_retired;
+  logic          [NUM_LEVELS-1:0]                                   alloc_idle;
+  logic                                                             lookup_accept;
+  logic                                                             plan_restart;
 
   // Lookup chain: ctx[l] enters level l, ctx[NUM_LEVELS] enters the resolver
-  hf_lk_ctx_t                           level_ctx       [NUM_LEVELS+1];
-  hf_header_t    [NUM_TABLES-1:0]       root_hdr;
-  hf_res_ctx_t                          ecmp_req;
-  hf_res_ctx_t                          ecmp_rsp;
-  hf_result_t                           result;
+  hf_lk_ctx_t                                                       level_ctx       [NUM_LEVELS+1];
+  hf_header_t    [NUM_TABLES-1:0]                                   root_hdr;
+  hf_res_ctx_t                                                      ecmp_req;
+  hf_res_ctx_t                                                      ecmp_rsp;
+  hf_result_t                                                       result;
 
   // Lookup accesses and read data per array
-  hf_bank_acc_t                         lk_acc          [   NUM_SCHED];
-  logic          [    WORD_W-1:0]       ent_lk_rdata    [  NUM_LEVELS];
-  logic          [     HDR_W-1:0]       hdr_lk_rdata    [  NUM_LEVELS];
-  logic          [      NH_W-1:0]       nh_lk_rdata;
-  logic          [  GROUPE_W-1:0]       group_lk_rdata;
-  logic          [ BUCKETE_W-1:0]       bucket_lk_rdata;
-  hf_bank_acc_t                         hdr_lk_acc      [  NUM_LEVELS];
-  hf_err_rpt_t                          err_lk_hdr      [  NUM_LEVELS];
+  hf_bank_acc_t                                                     lk_acc          [   NUM_SCHED];
+  logic          [    WORD_W-1:0]                                   ent_lk_rdata    [  NUM_LEVELS];
+  logic          [     HDR_W-1:0]                                   hdr_lk_rdata    [  NUM_LEVELS];
+  logic          [      NH_W-1:0]                                   nh_lk_rdata;
+  logic          [  GROUPE_W-1:0]                                   group_lk_rdata;
+  logic          [ BUCKETE_W-1:0]                                   bucket_lk_rdata;
+  hf_bank_acc_t                                                     hdr_lk_acc      [  NUM_LEVELS];
+  hf_err_rpt_t                                                      err_lk_hdr      [  NUM_LEVELS];
 
   // Error reports
-  hf_err_rpt_t                          err_rpt         [     NUM_ERR];
-  hf_err_rpt_t                          log_rec;
-  logic                                 log_push;
-  logic                                 err_single_inc;
-  logic                                 err_double_inc;
-  logic          [    LOST_W-1:0]       err_lost;
+  hf_err_rpt_t                                                      err_rpt         [     NUM_ERR];
+  hf_err_rpt_t                                                      log_rec;
+  logic                                                             log_push;
+  logic                                                             err_single_inc;
+  logic                                                             err_double_inc;
+  logic          [    LOST_W-1:0]                                   err_lost;
 
   // Command path
-  logic                                 cmd_valid;
-  hf_cmd_t                              cmd;
-  logic                                 cmd_ready;
-  logic          [           9:0]       cmd_level;
-  logic                                 win_err;
-  logic                                 cpl_push;
-  hf_cpl_t                              cpl;
-  logic          [           8:0]       cpl_free;
+  logic                                                             cmd_valid;
+  hf_cmd_t                                                          cmd;
+  logic                                                             cmd_ready;
+  logic          [           9:0]                                   cmd_level;
+  logic                                                             win_err;
+  logic                                                             cpl_push;
+  hf_cpl_t                                                          cpl;
+  logic          [           8:0]                                   cpl_free;
 
   // Planner reads and hazards
-  logic                                 rd_valid;
-  hf_rd_req_t                           rd_req;
-  logic                                 rd_next_valid;
-  hf_rd_req_t                           rd_next_req;
-  logic                                 sweep_start;
-  logic          [   TABLE_W-1:0]       sweep_tbl;
-  logic                                 sweep_pop;
-  logic          [ NUM_SCHED-1:0]       sweep_busy;
-  logic          [ NUM_SCHED-1:0]       sweep_valid;
-  hf_rd_rsp_t                           sweep_rsp       [   NUM_SCHED];
-  logic          [ ROOT_BITS-1:0]       sweep_index     [   NUM_SCHED];
-  hf_err_rpt_t                          sweep_err       [   NUM_SCHED];
-  logic          [ NUM_SCHED-1:0]       rd_gnt;
-  logic          [ NUM_SCHED-1:0]       rd_rsp_valid;
-  hf_rd_rsp_t                           rd_rsp          [   NUM_SCHED];
-  hf_rd_req_t                           hz_req;
-  logic          [    NUM_WQ-1:0]       hz_hit;
+  logic                                                             rd_valid;
+  hf_rd_req_t                                                       rd_req;
+  logic                                                             rd_next_valid;
+  hf_rd_req_t                                                       rd_next_req;
+  logic                                                             sweep_start;
+  logic          [   TABLE_W-1:0]                                   sweep_tbl;
+  logic                                                             sweep_pop;
+  logic          [ NUM_SCHED-1:0]                                   sweep_busy;
+  logic          [ NUM_SCHED-1:0]                                   sweep_valid;
+  hf_rd_rsp_t                                                       sweep_rsp       [   NUM_SCHED];
+  logic          [ ROOT_BITS-1:0]                                   sweep_index     [   NUM_SCHED];
+  hf_err_rpt_t                                                      sweep_err       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]                                   rd_gnt;
+  logic          [ NUM_SCHED-1:0]                                   rd_rsp_valid;
+  hf_rd_rsp_t                                                       rd_rsp          [   NUM_SCHED];
+  hf_rd_req_t                                                       hz_req;
+  logic          [    NUM_WQ-1:0]                                   hz_hit;
 
   // Write queues
-  logic          [    NUM_WQ-1:0]       wq_push;
-  hf_wq_op_t                            wq_op;
-  logic          [    NUM_WQ-1:0]       wq_full;
-  logic          [    NUM_WQ-1:0]       wq_head_valid;
-  hf_wq_op_t                            wq_head         [      NUM_WQ];
-  logic          [    NUM_WQ-1:0]       wq_next_valid;
-  hf_wq_op_t                            wq_next         [      NUM_WQ];
-  logic          [    NUM_WQ-1:0]       wq_eligible;
-  logic          [    NUM_WQ-1:0]       head_eligible;
-  logic          [    NUM_WQ-1:0]       wq_pop;
-  logic          [ NUM_SCHED-1:0]       sched_done;
-  logic                                 root_done;
+  logic          [    NUM_WQ-1:0]                                   wq_push;
+  hf_wq_op_t                                                        wq_op;
+  logic          [    NUM_WQ-1:0]                                   wq_full;
+  logic          [    NUM_WQ-1:0]                                   wq_head_valid;
+  hf_wq_op_t                                                        wq_head         [      NUM_WQ];
+  logic          [    NUM_WQ-1:0]                                   wq_next_valid;
+  hf_wq_op_t                                                        wq_next         [      NUM_WQ];
+  logic          [    NUM_WQ-1:0]                                   wq_eligible;
+  logic          [    NUM_WQ-1:0]                                   head_eligible;
+  logic          [    NUM_WQ-1:0]                                   wq_pop;
+  logic          [ NUM_SCHED-1:0]                                   sched_done;
+  logic                                                             root_done;
 
   // Command lifecycle
-  logic                                 seq_commit;
-  logic                                 seq_abort;
-  logic          [     SEQ_W-1:0]       seq_id;
-  logic                                 cmd_end;
-  logic          [     SEQ_W-1:0]       cmd_end_seq;
-  hf_cpl_t                              cmd_end_cpl;
-  logic          [           3:0]       inflight;
-  logic                                 done_valid;
-  logic          [     SEQ_W-1:0]       done_seq;
-  logic                                 drained;
+  logic                                                             seq_commit;
+  logic                                                             seq_abort;
+  logic          [     SEQ_W-1:0]                                   seq_id;
+  logic                                                             cmd_end;
+  logic          [     SEQ_W-1:0]                                   cmd_end_seq;
+  hf_cpl_t                                                          cmd_end_cpl;
+  logic          [           3:0]                                   inflight;
+  logic                                                             done_valid;
+  logic          [     SEQ_W-1:0]                                   done_seq;
+  logic                                                             drained;
+  logic                                                             take;
+  logic          [     SEQ_W-1:0]                                   take_seq;
+  hf_cmd_sum_t                                                      cmd_end_sum;
+  logic                                                             planner_idle;
+
+  // Telemetry
+  hf_tel_rec_t                                                      tel_rec;
+  logic          [     TEL_W-1:0]                                   tel_cycle;
+  logic                                                             tel_clear;
+  logic                                                             tel_snapshot;
+  logic          [          15:0]                                   churn_interval;
+  logic                                                             churn_write;
+  logic          [CSR_ADDR_W-3:0]                                   tel_rd_index;
+  logic          [CSR_DATA_W-1:0]                                   tel_rd_data;
+  logic                                                             tel_rd_mapped;
+  logic          [CSR_ADDR_W-3:0]                                   tel_wr_index;
+  logic                                                             tel_wr_mapped;
+  logic          [     TEL_W-1:0]                                   tel_cmd_done;
+  logic          [     TEL_W-1:0]                                   tel_cmd_failed;
+  logic                                                             tel_idle;
+  // Only the block assertion reads the chunks held
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NUM_TABLES-1:0][NUM_LEVELS-1:0][POOL_COUNT_W-1:0] tel_held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Chunk allocator, one slot per level. Slot 0 stands for the direct level,
   // which has no pool, so its requests are never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NUM_LEVELS-1:0]       alloc_pop_req;
-  logic          [NUM_LEVELS-1:0]       alloc_pop_valid;
-  logic          [   CHUNK_W-1:0]       alloc_pop_id    [  NUM_LEVELS];
-  logic          [NUM_LEVELS-1:0]       alloc_pop_err;
-  logic          [NUM_LEVELS-1:0]       alloc_push;
-  logic          [   CHUNK_W-1:0]       alloc_push_id   [  NUM_LEVELS];
-  logic          [NUM_LEVELS-1:0]       meta_rd_req;
-  logic          [   CHUNK_W-1:0]       meta_rd_id      [  NUM_LEVELS];
-  logic          [NUM_LEVELS-1:0]       meta_rd_valid;
-  hf_meta_t                             meta_rd_data    [  NUM_LEVELS];
-  logic          [NUM_LEVELS-1:0]       meta_rd_double;
-  logic          [NUM_LEVELS-1:0]       meta_wr;
-  logic          [   CHUNK_W-1:0]       meta_wr_id      [  NUM_LEVELS];
-  hf_meta_t                             meta_wr_data    [  NUM_LEVELS];
-  logic          [NUM_LEVELS-1:0]       reclaim;
-  logic          [   CHUNK_W-1:0]       reclaim_id      [  NUM_LEVELS];
-  logic          [     SEQ_W-1:0]       reclaim_seq     [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   alloc_pop_req;
+  logic          [NUM_LEVELS-1:0]                                   alloc_pop_valid;
+  logic          [   CHUNK_W-1:0]                                   alloc_pop_id    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   alloc_pop_err;
+  logic          [NUM_LEVELS-1:0]                                   alloc_push;
+  logic          [   CHUNK_W-1:0]                                   alloc_push_id   [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   meta_rd_req;
+  logic          [   CHUNK_W-1:0]                                   meta_rd_id      [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   meta_rd_valid;
+  hf_meta_t                                                         meta_rd_data    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   meta_rd_double;
+  logic          [NUM_LEVELS-1:0]                                   meta_wr;
+  logic          [   CHUNK_W-1:0]                                   meta_wr_id      [  NUM_LEVELS];
+  hf_meta_t                                                         meta_wr_data    [  NUM_LEVELS];
+  logic          [NUM_LEVELS-1:0]                                   reclaim;
+  logic          [   CHUNK_W-1:0]                                   reclaim_id      [  NUM_LEVELS];
+  logic          [     SEQ_W-1:0]                                   reclaim_seq     [  NUM_LEVELS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Cleaning and scrub slots per scheduler
-  hf_bank_acc_t                         clean_acc       [   NUM_SCHED];
-  logic          [ NUM_SCHED-1:0]       clean_gnt;
-  hf_bank_acc_t                         scrub_acc       [   NUM_SCHED];
-  logic          [ NUM_SCHED-1:0]       scrub_gnt;
+  hf_bank_acc_t                                                     clean_acc       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]                                   clean_gnt;
+  hf_bank_acc_t                                                     scrub_acc       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]                                   scrub_gnt;
 
   // Scrub read-modify-writes in flight, and whether their chunk is free
-  hf_bank_acc_t                         scrub_rmw       [   NUM_SCHED];
-  logic          [ NUM_SCHED-1:0]       scrub_free;
+  hf_bank_acc_t                                                     scrub_rmw       [   NUM_SCHED];
+  logic          [ NUM_SCHED-1:0]                                   scrub_free;
 
   // ===========================================================================
   // Command and register interface
@@ -261,43 +287,80 @@ module hf_top
   );
 
   hf_csr u_csr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .awaddr_i       (csr_awaddr_i),
-      .awvalid_i      (csr_awvalid_i),
-      .awready_o      (csr_awready_o),
-      .wdata_i        (csr_wdata_i),
-      .wstrb_i        (csr_wstrb_i),
-      .wvalid_i       (csr_wvalid_i),
-      .wready_o       (csr_wready_o),
-      .bresp_o        (csr_bresp_o),
-      .bvalid_o       (csr_bvalid_o),
-      .bready_i       (csr_bready_i),
-      .araddr_i       (csr_araddr_i),
-      .arvalid_i      (csr_arvalid_i),
-      .arready_o      (csr_arready_o),
-      .rdata_o        (csr_rdata_o),
-      .rresp_o        (csr_rresp_o),
-      .rvalid_o       (csr_rvalid_o),
-      .rready_i       (csr_rready_i),
-      .irq_o          (irq_o),
-      .init_done_i    (init_done),
-      .cmd_level_i    (cmd_level),
-      .win_err_i      (win_err),
-      .cpl_push_i     (cpl_push),
-      .cpl_i          (cpl),
-      .cpl_free_o     (cpl_free),
-      .log_push_i     (log_push),
-      .log_i          (log_rec),
-      .err_single_i   (err_single_inc),
-      .err_double_i   (err_double_inc),
-      .err_lost_i     (err_lost),
-      .pool_free_i    (pool_free),
-      .lookup_accept_i(lookup_accept),
-      .plan_restart_i (plan_restart),
-      .table_cfg_o    (table_cfg),
-      .scrub_rate_o   (scrub_rate),
-      .err_o          (err_rpt[ERR_CPL_FIFO])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .awaddr_i        (csr_awaddr_i),
+      .awvalid_i       (csr_awvalid_i),
+      .awready_o       (csr_awready_o),
+      .wdata_i         (csr_wdata_i),
+      .wstrb_i         (csr_wstrb_i),
+      .wvalid_i        (csr_wvalid_i),
+      .wready_o        (csr_wready_o),
+      .bresp_o         (csr_bresp_o),
+      .bvalid_o        (csr_bvalid_o),
+      .bready_i        (csr_bready_i),
+      .araddr_i        (csr_araddr_i),
+      .arvalid_i       (csr_arvalid_i),
+      .arready_o       (csr_arready_o),
+      .rdata_o         (csr_rdata_o),
+      .rresp_o         (csr_rresp_o),
+      .rvalid_o        (csr_rvalid_o),
+      .rready_i        (csr_rready_i),
+      .irq_o           (irq_o),
+      .init_done_i     (init_done),
+      .cmd_level_i     (cmd_level),
+      .win_err_i       (win_err),
+      .cpl_push_i      (cpl_push),
+      .cpl_i           (cpl),
+      .cpl_free_o      (cpl_free),
+      .log_push_i      (log_push),
+      .log_i           (log_rec),
+      .err_single_i    (err_single_inc),
+      .err_double_i    (err_double_inc),
+      .err_lost_i      (err_lost),
+      .pool_free_i     (pool_free),
+      .lookup_accept_i (lookup_accept),
+      .plan_restart_i  (plan_restart),
+      .table_cfg_o     (table_cfg),
+      .scrub_rate_o    (scrub_rate),
+      .err_o           (err_rpt[ERR_CPL_FIFO]),
+      .tel_clear_o     (tel_clear),
+      .tel_snapshot_o  (tel_snapshot),
+      .churn_interval_o(churn_interval),
+      .churn_write_o   (churn_write),
+      .tel_rd_index_o  (tel_rd_index),
+      .tel_rd_data_i   (tel_rd_data),
+      .tel_rd_mapped_i (tel_rd_mapped),
+      .tel_wr_index_o  (tel_wr_index),
+      .tel_wr_mapped_i (tel_wr_mapped),
+      .cmd_done_i      (tel_cmd_done),
+      .cmd_failed_i    (tel_cmd_failed)
+  );
+
+  hf_telemetry u_telemetry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .init_done_i     (init_done),
+      .cpl_push_i      (cpl_push),
+      .cpl_i           (cpl),
+      .rec_i           (tel_rec),
+      .pool_free_i     (pool_free),
+      .pool_awaiting_i (pool_reclaiming),
+      .pool_retired_i  (pool_retired),
+      .clear_i         (tel_clear),
+      .snapshot_i      (tel_snapshot),
+      .interval_i      (churn_interval),
+      .interval_write_i(churn_write),
+      .rd_index_i      (tel_rd_index),
+      .rd_data_o       (tel_rd_data),
+      .rd_mapped_o     (tel_rd_mapped),
+      .wr_index_i      (tel_wr_index),
+      .wr_mapped_o     (tel_wr_mapped),
+      .cmd_done_o      (tel_cmd_done),
+      .cmd_failed_o    (tel_cmd_failed),
+      .cycle_o         (tel_cycle),
+      .idle_o          (tel_idle),
+      .held_o          (tel_held)
   );
 
   // ===========================================================================
@@ -363,7 +426,11 @@ module hf_top
       .reclaim_id_o     (reclaim_id),
       .reclaim_seq_o    (reclaim_seq),
       .err_o            (err_rpt[ERR_PLANNER]),
-      .restart_o        (plan_restart)
+      .restart_o        (plan_restart),
+      .take_o           (take),
+      .take_seq_o       (take_seq),
+      .cmd_end_sum_o    (cmd_end_sum),
+      .idle_o           (planner_idle)
   );
 
   // Only the level-16 entry array sweeps, and it reports its failing words
@@ -388,6 +455,8 @@ module hf_top
   assign meta_rd_double[0]  = 1'b0;
   assign pool_free[0]       = '0;
   assign pool_reclaiming[0] = '0;
+  assign pool_retired[0]    = '0;
+  assign alloc_idle[0]      = 1'b1;
   assign alloc_init_done[0] = 1'b1;
 
   for (genvar l = 1; l < NUM_LEVELS; l++) begin : g_alloc
@@ -404,6 +473,8 @@ module hf_top
         .push_id_i       (alloc_push_id[l]),
         .free_count_o    (pool_free[l]),
         .reclaiming_o    (pool_reclaiming[l]),
+        .retired_o       (pool_retired[l]),
+        .idle_o          (alloc_idle[l]),
         .meta_rd_req_i   (meta_rd_req[l]),
         .meta_rd_id_i    (meta_rd_id[l]),
         .meta_rd_valid_o (meta_rd_valid[l]),
@@ -501,6 +572,11 @@ module hf_top
       .cmd_end_i      (cmd_end),
       .cmd_end_seq_i  (cmd_end_seq),
       .cmd_end_cpl_i  (cmd_end_cpl),
+      .take_i         (take),
+      .take_seq_i     (take_seq),
+      .cmd_end_sum_i  (cmd_end_sum),
+      .cycle_i        (tel_cycle),
+      .tel_rec_o      (tel_rec),
       .cpl_push_o     (cpl_push),
       .cpl_o          (cpl),
       .inflight_o     (inflight),
@@ -831,6 +907,28 @@ module hf_top
   end
 
   `HF_ASSERT(a_no_stray_result, result_valid_o |-> flight_q[LOOKUP_LATENCY-2], clk_i, rst_n)
+
+  // Pool identity, checked only while no command, completion, pop or
+  // cleaning is between two of the counts
+  logic                  block_idle;
+  logic [NUM_LEVELS-1:0] pool_balanced;
+
+  assign block_idle = init_done && planner_idle && (inflight == '0) && !cpl_push && tel_idle &&
+      (&alloc_idle);
+
+  always_comb begin
+    pool_balanced = '1;
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      int unsigned total;
+      total = int'(pool_free[l]) + int'(pool_reclaiming[l]) + int'(pool_retired[l]);
+      for (int t = 0; t < NUM_TABLES; t++) begin
+        total += int'(tel_held[t][l]);
+      end
+      pool_balanced[l] = (total == pool_chunks(l));
+    end
+  end
+
+  `HF_ASSERT(a_pool_identity, block_idle |-> (&pool_balanced), clk_i, rst_n)
 `endif
 
 endmodule

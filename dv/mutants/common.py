@@ -70,6 +70,8 @@ UNIT_MAP = {
     "hf_ram_1r1w.sv":     ("memory",    "ram"),
     "hf_ram_tiles.sv":    ("memory",    "ram"),
     "hf_banked_ram.sv":   ("memory",    "ram"),
+    "hf_event_counter.sv": ("telemetry", "telemetry"),
+    "hf_telemetry.sv":    ("telemetry", "telemetry"),
 }
 
 # Files that belong to no unit
