@@ -95,14 +95,17 @@ module hf_event_counter #(
 
   `HF_ASSERT_STATIC(a_split_fits, LOW_W >= 2 && LOW_W < WIDTH)
 
+  // Lint counts the reset in disable iff and $past as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   `HF_ASSERT(a_low_ones, low_ones_q == (&low_q))
   `HF_ASSERT(a_low_zero, low_zero_q == (~|low_q))
   `HF_ASSERT(a_full, full_q == (SATURATE && (&value_o)))
-  `HF_ASSERT(a_step_one, !clear_i && up |=> value_o == $past(value_o) + 1'b1)
-  `HF_ASSERT(a_step_down, !clear_i && down |=> value_o == $past(value_o) - 1'b1)
+  `HF_ASSERT(a_step_one, $past(rst_ni) && !clear_i && up |=> value_o == $past(value_o) + 1'b1)
+  `HF_ASSERT(a_step_down, $past(rst_ni) && !clear_i && down |=> value_o == $past(value_o) - 1'b1)
   if (SATURATE) begin : g_saturate_check
     `HF_ASSERT(a_saturated, !clear_i && !dec_i && full_q |=> &value_o)
   end
   `HF_ASSERT_KNOWN(a_value_known, value_o)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

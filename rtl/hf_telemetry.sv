@@ -647,7 +647,7 @@ module hf_telemetry
   `HF_ASSERT(a_fail_failed, |fail_q |-> failed_q)
   `HF_ASSERT(a_cmd_done_step, done_q && !clear_i |=> cmd_done_o == $past(cmd_done_o) + 1'b1)
   `HF_ASSERT(a_cmd_done_hold, !done_q && !clear_i |=> $stable(cmd_done_o))
-  `HF_ASSERT(a_cycle_step, ##1 cycle_o == $past(cycle_o) + 1'b1)
+  `HF_ASSERT(a_cycle_step, $past(rst_ni) |=> cycle_o == $past(cycle_o) + 1'b1)
 
   // Chunks held never pass zero or the pool size
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table_check

@@ -1121,7 +1121,7 @@ class hf_tests;
     bit [31:0] value;
     bit [1:0] resp;
     longint unsigned t;
-    bit [11:0] unmapped[] = '{12'h068, 12'h100, 12'hffc};
+    bit [11:0] unmapped[] = '{12'h070, 12'h0fc, 12'h214, 12'h280, 12'hffc};
     int unsigned lookups_before;
     int unsigned error_regs[3];
     int unsigned counter_regs[4];
