@@ -149,7 +149,7 @@ PNR_UNITS ?= hf_write_queue hf_sequencer hf_lookup_fe hf_level_stage hf_resolver
              hf_errlog hf_array_l56 hf_bank_sched_l16 hf_scrubber hf_chunk_alloc_l24 \
              hf_cmd_fifo hf_planner_front hf_planner_port hf_planner_walk hf_planner_emit \
              hf_planner_split hf_planner_meta hf_planner_back hf_planner_plan hf_planner_end \
-             hf_push_level hf_push hf_csr hf_cpl_fifo
+             hf_push_level hf_push hf_csr hf_cpl_fifo hf_telemetry
 PNR_WORK  := $(BUILD)/pnr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -46,7 +46,9 @@ proof of the bank scheduler's contract, and the third by reading the
 scrubber. Their fixes are in the architecture and the specification. The
 last two rows were found by reasoning, and each now has a test that failed
 before its fix (132,096 cycles against the 1,200 allowed, and 264 cycles
-against 64) and passes after it.
+against 64) and passes after it. The three rows after those come from the
+review of the telemetry plan, whose fixes are in the architecture (Telemetry)
+and the specification (Telemetry).
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -293,4 +295,24 @@ write-queue room, so with the              register of its own (interface
 header arrays hammered the                 specification, Repeated
 report came up to 264 cycles               reports)
 after the read
+A route figure counted from entry  high     ROUTES is the net of ADDs and   ``tel_covered_aggregate``, the
+changes drifted from the route             DELETEs completed with OK, as   snapshot check behind every
+count: a /23 covered by two /24s           the reference model forms it;   barrier of the random and
+is in no entry, so its later               the chunk figures stay exact    hammer tests
+DELETE changed nothing and an
+empty table read 1 for ever
+The pool identity was asserted    medium   the identity is asserted only   ``a_pool_identity`` in every
+where it fails: a /24 insert pops          with the planner, sequencer,    top-level test, the snapshot
+its chunk before its first push,           telemetry pipeline, pops and    check behind every barrier,
+so with the sequencer empty free           cleaning idle, and counts       ``tel_freelist_retire``,
+is one short and nothing is held,          retired chunks; a snapshot      ``unit_alloc``
+and a chunk with an uncorrectable          copies every table at one edge
+free-list word was in no figure
+A counter split into a low part   medium   every counter steps its high    ``tel_counter_carry``,
+and a registered carry read                part at the same edge as the    ``tel_latency_modify`` (long
+65,536 low for one cycle after             low part's wrap, so every read  list), ``tel_latency_modify_short``,
+its low part wrapped, and a take           and snapshot sees a value it    ``unit_telemetry``, counter
+stamp taken then gave a latency            held; the take stamp comes      proofs ``hf_event_counter``
+near 2^32 that stuck in the                from such a count                (make formal)
+maximum
 ================================= ======== =============================== ===============================
