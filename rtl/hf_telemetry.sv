@@ -493,7 +493,8 @@ module hf_telemetry
   // Pool figures
   // ===========================================================================
 
-  // Pool counts are sampled one cycle late. LOW_WATER holds the pool size
+  // Pool counts are sampled one cycle late, and LOW_WATER follows the same
+  // samples, so a snapshot never shows it above FREE. It holds the pool size
   // until initialization ends, also through a clear, because the free lists
   // are still being built.
   pool_count_t [NUM_LEVELS-1:0][POOL_FIGURES-1:0] pool_live;
@@ -518,8 +519,8 @@ module hf_telemetry
         free_q[l]     <= pool_free_i[l];
         awaiting_q[l] <= pool_awaiting_i[l];
         retired_q[l]  <= pool_retired_i[l];
-        if (init_q && (clear_i || free_q[l] < low_water_q[l])) begin
-          low_water_q[l] <= free_q[l];
+        if (init_done_i && (clear_i || pool_free_i[l] < low_water_q[l])) begin
+          low_water_q[l] <= pool_free_i[l];
         end
       end
     end
