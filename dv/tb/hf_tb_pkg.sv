@@ -21,5 +21,6 @@ package hf_tb_pkg;
   `include "hf_tests_hammer.svh"
   `include "hf_tests_bounds.svh"
   `include "hf_tests_update.svh"
+  `include "hf_tests_telemetry.svh"
 
 endpackage

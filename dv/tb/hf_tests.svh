@@ -16,6 +16,7 @@ typedef class hf_tests_errors;
 typedef class hf_tests_hammer;
 typedef class hf_tests_bounds;
 typedef class hf_tests_update;
+typedef class hf_tests_telemetry;
 
 class hf_tests;
 
@@ -99,6 +100,7 @@ class hf_tests;
         hf_tests_hammer hammer;
         hf_tests_bounds bounds;
         hf_tests_update update;
+        hf_tests_telemetry telemetry;
         bit found;
         more = new(env);
         more.run_overlap(name, found);
@@ -121,6 +123,10 @@ class hf_tests;
         if (!found) begin
           update = new(env);
           update.run_update(name, found);
+        end
+        if (!found) begin
+          telemetry = new(env);
+          telemetry.run_telemetry(name, found);
         end
         if (!found) $fatal(1, "unknown test %s", name);
       end
