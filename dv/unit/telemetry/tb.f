@@ -1,0 +1,3 @@
+../../../rtl/hf_event_counter.sv
+../../../rtl/hf_telemetry.sv
+tb_telemetry.sv
