@@ -131,6 +131,8 @@ module tb_telemetry;
   int unsigned              clear_on_change;
   int unsigned              snap_on_clear;
   int unsigned              write_on_change;
+  int unsigned              clear_on_end;
+  int unsigned              write_on_end;
   int unsigned              interval_ends;
   int unsigned              stopped_changes;
   int unsigned              entry_wraps;
@@ -271,6 +273,8 @@ module tb_telemetry;
     end
     if (interval_end_at(edges)) begin
       interval_ends++;
+      if (clear) clear_on_end++;
+      if (interval_write) write_on_end++;
       foreach (running[t]) begin
         live.tables[t].churn_last = running[t];
         if (running[t] > live.tables[t].churn_max) live.tables[t].churn_max = running[t];
@@ -331,7 +335,10 @@ module tb_telemetry;
         7: return f.tables[t].latency_max;
         8: return f.tables[t].churn_last;
         9: return f.tables[t].churn_max;
-        default: return offset - 9 < NUM_LEVELS ? 32'(f.tables[t].chunks[offset-9]) : 0;
+        default: begin
+          mapped = offset - 9 < NUM_LEVELS;
+          return mapped ? 32'(f.tables[t].chunks[offset-9]) : 0;
+        end
       endcase
     end
     if (index >= BLOCK_FIRST && index < BLOCK_FIRST + 5) begin
@@ -490,18 +497,18 @@ module tb_telemetry;
     end
   endfunction
 
-  // Inputs for the next edge. A clear or an interval write is kept off the
-  // edge that ends an interval, where the order of the two is not given.
+  // Inputs for the next edge; clears and interval writes are drawn more
+  // often at the edges that change figures or end an interval
   function automatic void random_inputs();
-    bit ends = interval_end_at(edges + 1);
+    bit busy = pending || interval_end_at(edges + 1);
     idle_inputs();
     if ($urandom_range(99) < push_pct) begin
       cpl_push = 1;
       random_completion();
     end
     snapshot = $urandom_range(99) < (pending ? 3 * snap_pct : snap_pct);
-    clear = !ends && $urandom_range(999) < (pending ? 20 * clear_per_mille : clear_per_mille);
-    if (!ends && $urandom_range(9999) < (pending ? 10 * interval_per_10k : interval_per_10k)) begin
+    clear = $urandom_range(999) < (busy ? 20 * clear_per_mille : clear_per_mille);
+    if ($urandom_range(9999) < (busy ? 10 * interval_per_10k : interval_per_10k)) begin
       int unsigned pick = $urandom_range(9);
       interval_write = 1;
       interval_next  = pick < 2 ? 0 : (pick < 7 ? 1 : 2);
@@ -642,6 +649,44 @@ module tb_telemetry;
     end
   endtask
 
+  // Clears and interval writes at the edges that end an interval, with
+  // completions landing there too
+  task automatic interval_edge_phase();
+    @(negedge clk);
+    idle_inputs();
+    interval_write = 1;
+    interval_next  = 1;
+    finish_cycle();
+    for (int round = 0; round < 9; round++) begin
+      while (!interval_end_at(edges + 1)) begin
+        @(negedge clk);
+        idle_inputs();
+        cpl_push = $urandom_range(3) == 0 || interval_end_at(edges + 2);
+        if (cpl_push) random_completion();
+        snapshot = $urandom_range(9) == 0;
+        rd_index = CSR_ADDR_W'($urandom_range(PAGE_FIRST, PAGE_END - 1));
+        finish_cycle();
+      end
+      @(negedge clk);
+      idle_inputs();
+      clear = round % 3 != 1;
+      interval_write = round % 3 != 0;
+      interval_next = 16'(1 + round % 2);
+      snapshot = round % 2 == 0;
+      finish_cycle();
+      @(negedge clk);
+      idle_inputs();
+      snapshot = 1;
+      finish_cycle();
+      @(negedge clk);
+      idle_inputs();
+      #1;
+      sweep_page();
+      @(posedge clk);
+      model_edge();
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -672,6 +717,7 @@ module tb_telemetry;
 
     random_phase(30_000);
     $display("%t: random traffic done, %0d interval ends", $time, interval_ends);
+    interval_edge_phase();
     latency_phase();
 
     // The wrap run also passes cycle_o over a multiple of 2^16
@@ -707,13 +753,16 @@ module tb_telemetry;
              snap_on_change, clear_on_change, snap_on_clear);
     $display("interval writes with a change %0d, interval ends %0d, changes while stopped %0d",
              write_on_change, interval_ends, stopped_changes);
+    $display("interval ends with a clear %0d, with an interval write %0d", clear_on_end,
+             write_on_end);
     $display("entry wraps %0d, saturated latencies %0d, negative routes %0d",
              entry_wraps, latency_saturated, routes_negative);
     $display("chunks up %0d down %0d, cycle_o 16-bit wraps %0d", chunks_up, chunks_down,
              cycle_wraps16);
     if (snap_on_change == 0 || clear_on_change == 0 || snap_on_clear == 0)
       fail("a snapshot or clear never met a figure change");
-    if (write_on_change == 0 || interval_ends < 10 || stopped_changes == 0)
+    if (write_on_change == 0 || interval_ends < 10 || stopped_changes == 0 || clear_on_end == 0 ||
+        write_on_end == 0)
       fail("churn intervals not exercised");
     if (entry_wraps == 0 || latency_saturated == 0 || routes_negative == 0)
       fail("wrap, saturation or a negative route count not reached");
