@@ -36,6 +36,11 @@ class hf_cpu_bfm;
   int unsigned bursts_sent;
   int unsigned slverr_seen;
 
+  // With hold_at_barrier set, a burst ends with a barrier's last beat, and
+  // the window sends nothing more until the env clears held_barrier
+  bit hold_at_barrier;
+  hf_cmd held_barrier;
+
   // Completions
   int unsigned poll_interval = 16;
   int unsigned completions;
@@ -65,6 +70,7 @@ class hf_cpu_bfm;
     beat_q.delete();
     outstanding.delete();
     bresp_q.delete();
+    held_barrier = null;
   endfunction
 
   task idle_outputs();
@@ -102,18 +108,28 @@ class hf_cpu_bfm;
   endfunction
 
   function bit idle();
-    return beat_q.size() == 0 && outstanding.size() == 0 && !window_busy;
+    return beat_q.size() == 0 && outstanding.size() == 0 && !window_busy && held_barrier == null;
   endfunction
 
   task window_run();
     forever begin
       int unsigned count;
       int unsigned start_resets;
+      hf_cmd last;
       @(posedge vif.clk);
-      if (vif.rst_n !== 1'b1 || beat_q.size() == 0) continue;
+      if (vif.rst_n !== 1'b1 || beat_q.size() == 0 || held_barrier != null) continue;
       count = min_burst_beats + $urandom_range(max_burst_beats - min_burst_beats);
       if (count > beat_q.size()) count = beat_q.size();
       if (count > 256) count = 256;
+      if (hold_at_barrier) begin
+        for (int i = 0; i < count; i++) begin
+          if (beat_q[i].cmd != null && beat_q[i].cmd.opcode == hf_regs::OP_BARRIER) begin
+            count = i + 1;
+            break;
+          end
+        end
+      end
+      last = beat_q[count-1].cmd;
       start_resets = vif.reset_count;
       window_busy  = 1;
       send_burst(count, start_resets);
@@ -122,6 +138,9 @@ class hf_cpu_bfm;
         reset_seen++;
         continue;
       end
+      if (hold_at_barrier && last != null && last.opcode == hf_regs::OP_BARRIER &&
+          last.accept_time >= 0)
+        held_barrier = last;
       repeat ($urandom_range(max_gap)) @(posedge vif.clk);
     end
   endtask
@@ -323,7 +342,10 @@ class hf_cpu_bfm;
     if (word == hf_regs::INT_ENABLE) model.int_enable_write(data, strb);
     if (word == hf_regs::CTRL && strb[0]) begin
       if (data & hf_regs::CTRL_ERRLOG_CLEAR) model.errlog_clear();
-      if (data & hf_regs::CTRL_COUNTER_CLEAR) model.counters_clear();
+      if (data & hf_regs::CTRL_COUNTER_CLEAR) begin
+        model.counters_clear();
+        model.tel_clear(outstanding.size());
+      end
     end
   endfunction
 
@@ -419,6 +441,7 @@ class hf_cpu_bfm;
     cmd.cpl_hi = hi;
     cmd.cpl_time = t;
     cmd.done = 1;
+    model.tel_complete(cmd, status);
     if (hf_dpi_cpl_tag(lo) != cmd.tag || hf_dpi_cpl_opcode(lo) != cmd.opcode) begin
       report($sformatf(
              "completion tag %h opcode %h, expected %s",

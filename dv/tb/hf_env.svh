@@ -25,6 +25,10 @@ class hf_env;
   bit trace;
   string test_name;
 
+  // Telemetry checks done, and the model's figures at the last snapshot
+  int unsigned tel_checks;
+  hf_tel_model tel_expect;
+
   // Next hops programmed by setup_next_hops, by kind
   int unsigned nh_forward[$];
   int unsigned nh_special[$];
@@ -42,6 +46,10 @@ class hf_env;
     bfm.cov = cov;
     reduced = hf_pkg::IS_REDUCED;
     trace = $test$plusargs("TRACE_CMDS");
+
+    // The formal configuration has no register port behaviour of its own,
+    // so its tests get no telemetry check at their barriers
+    bfm.hold_at_barrier = !hf_pkg::IS_FORMAL;
   endfunction
 
   function void check(bit condition, string text);
@@ -69,6 +77,7 @@ class hf_env;
       bfm.window_run();
       bfm.b_run();
       drain_loop();
+      barrier_check_loop();
     join_none
   endtask
 
@@ -408,6 +417,240 @@ class hf_env;
   endtask
 
   // ===========================================================================
+  // Telemetry
+  // ===========================================================================
+
+  function bit [11:0] tel_table_addr(int unsigned table_id, int unsigned offset);
+    return hf_pkg::CSR_TEL_TABLE0 + table_id * hf_pkg::TEL_TABLE_STRIDE + offset;
+  endfunction
+
+  function bit [11:0] tel_level_addr(int unsigned level, int unsigned offset);
+    return hf_pkg::CSR_TEL_LEVEL0 + (level - 1) * hf_pkg::TEL_LEVEL_STRIDE + offset;
+  endfunction
+
+  int unsigned tel_bad_reads;
+  bit [11:0] tel_first_bad;
+
+  task automatic tel_read(bit [11:0] addr, output bit [31:0] value);
+    bit [1:0] resp;
+    longint unsigned t;
+    bfm.csr_read(addr, value, resp, t);
+    if (resp != 0) begin
+      if (tel_bad_reads == 0) tel_first_bad = addr;
+      tel_bad_reads++;
+    end
+  endtask
+
+  // Snapshot, then every register of the page. The model's figures are
+  // copied into tel_expect as the snapshot write returns, because the drain
+  // loop can take completions while the page is read.
+  task automatic tel_snapshot(output hf_tel_page_t page);
+    bit [1:0] resp;
+    longint unsigned t;
+    int unsigned resets = vif.reset_count;
+    bit [31:0] value;
+    tel_bad_reads = 0;
+    tel_first_bad = 0;
+    bfm.csr_write(hf_pkg::CSR_SNAPSHOT, 1, resp, 4'hf, -1, t);
+    tel_expect = new model.tel;
+    page.snapshot_resp = resp;
+    page.snapshot_cycle = t;
+
+    // Table windows
+    for (int table_id = 0; table_id < 4; table_id++) begin
+      hf_tel_table_t w;
+      w = page.tables[table_id];
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ROUTES), w.routes);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ADDS), w.adds);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_DELETES), w.deletes);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_MODIFIES), w.modifies);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_FAILED), w.failed);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ENTRY_WRITES), w.entry_writes);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_HEADER_WRITES), w.header_writes);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_LATENCY_MAX), w.latency_max);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHURN_LAST), w.churn_last);
+      tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHURN_MAX), w.churn_max);
+      for (int level = 1; level <= 6; level++) begin
+        tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHUNKS_L24 + 4 * (level - 1)),
+                 w.chunks[level]);
+      end
+      page.tables[table_id] = w;
+    end
+
+    // Block-wide window
+    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_CMD_DONE, value);
+    page.cmd_done = value;
+    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_CMD_FAILED, value);
+    page.cmd_failed = value;
+    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_NH_WRITES, value);
+    page.nh_writes = value;
+    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_GROUP_WRITES, value);
+    page.group_writes = value;
+    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_BUCKET_WRITES, value);
+    page.bucket_writes = value;
+
+    // Level windows of the configuration
+    for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
+      hf_tel_level_t w;
+      w = page.levels[level];
+      tel_read(tel_level_addr(level, hf_pkg::TEL_FREE), w.free);
+      tel_read(tel_level_addr(level, hf_pkg::TEL_AWAITING), w.awaiting);
+      tel_read(tel_level_addr(level, hf_pkg::TEL_RETIRED), w.retired);
+      tel_read(tel_level_addr(level, hf_pkg::TEL_LOW_WATER), w.low_water);
+      page.levels[level] = w;
+    end
+    page.bad_reads = tel_bad_reads;
+    page.first_bad_addr = tel_first_bad;
+    page.reset_seen = vif.reset_count != resets;
+  endtask
+
+  function void tel_error(string where, string figure, string place, longint expected,
+                          longint got, string relation = "expected");
+    errors++;
+    $error("telemetry at %s: %s%s %s %0d, read %0d", where, figure, place, relation, expected,
+           got);
+  endfunction
+
+  // Event counts of the page against the model's, for one split of the
+  // completions around the last clear; with report set every difference is
+  // an error
+  function int unsigned tel_count_diffs(hf_tel_page_t page, hf_tel_counts_t c, string where,
+                                        bit report);
+    int unsigned diffs = 0;
+    for (int table_id = 0; table_id < 4; table_id++) begin
+      string place = $sformatf(" of table %0d", table_id);
+      bit [31:0] got[4];
+      bit [31:0] want[4];
+      string names[4] = '{"ADDS", "DELETES", "MODIFIES", "FAILED"};
+      got  = '{page.tables[table_id].adds, page.tables[table_id].deletes,
+               page.tables[table_id].modifies, page.tables[table_id].failed};
+      want = '{c.adds[table_id], c.deletes[table_id], c.modifies[table_id], c.failed[table_id]};
+      foreach (got[i]) begin
+        if (got[i] == want[i]) continue;
+        diffs++;
+        if (report) tel_error(where, names[i], place, want[i], got[i]);
+      end
+    end
+    begin
+      bit [31:0] got[5];
+      bit [31:0] want[5];
+      string names[5] = '{"CMD_DONE", "CMD_FAILED", "NH_WRITES", "GROUP_WRITES", "BUCKET_WRITES"};
+      got  = '{page.cmd_done, page.cmd_failed, page.nh_writes, page.group_writes,
+               page.bucket_writes};
+      want = '{c.cmd_done, c.cmd_failed, c.nh_writes, c.group_writes, c.bucket_writes};
+      foreach (got[i]) begin
+        if (got[i] == want[i]) continue;
+        diffs++;
+        if (report) tel_error(where, names[i], "", want[i], got[i]);
+      end
+    end
+    return diffs;
+  endfunction
+
+  // Snapshot against the model. It holds only while every command sent has
+  // been drained and no later command has left the command FIFO.
+  task automatic tel_check(string where);
+    hf_tel_page_t page;
+    hf_tel_model expect_now;
+    int unsigned split = 0;
+    int unsigned errors_before = errors;
+    if (bfm.outstanding.size() != 0) begin
+      errors++;
+      $error("telemetry at %s: cannot be checked with %0d commands outstanding", where,
+             bfm.outstanding.size());
+      return;
+    end
+    tel_snapshot(page);
+    expect_now = tel_expect;
+    tel_checks++;
+    if (page.reset_seen) begin
+      note($sformatf("telemetry at %s: reset during the page read, not compared", where));
+      return;
+    end
+    if (page.snapshot_resp != 0 || page.bad_reads != 0) begin
+      errors++;
+      $error("telemetry at %s: SNAPSHOT response %0d, %0d page reads not OKAY (first at %h)",
+             where, page.snapshot_resp, page.bad_reads, page.first_bad_addr);
+      return;
+    end
+
+    // Event counts, at the split of the straddling completions that fits
+    split = 0;
+    for (int k = 0; k <= expect_now.straddle.size(); k++) begin
+      if (tel_count_diffs(page, expect_now.counts_after(k), where, 0) == 0) begin
+        split = k;
+        break;
+      end
+    end
+    void'(tel_count_diffs(page, expect_now.counts_after(split), where, 1));
+
+    // Routes, chunks, write and latency bounds of each table
+    for (int table_id = 0; table_id < 4; table_id++) begin
+      hf_tel_table_t w = page.tables[table_id];
+      string place = $sformatf(" of table %0d", table_id);
+      if (w.routes != expect_now.routes[table_id])
+        tel_error(where, "ROUTES", place, int'(expect_now.routes[table_id]), int'(w.routes));
+      for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
+        if (w.chunks[level][15:0] != expect_now.chunks[table_id][level])
+          tel_error(where, $sformatf("CHUNKS_L%0d", 16 + 8 * level), place,
+                    expect_now.chunks[table_id][level], w.chunks[level][15:0]);
+      end
+      if (w.entry_writes < expect_now.entry_min[table_id])
+        tel_error(where, "ENTRY_WRITES", place, expect_now.entry_min[table_id], w.entry_writes,
+                  "at least");
+      if (w.header_writes < expect_now.header_min[table_id])
+        tel_error(where, "HEADER_WRITES", place, expect_now.header_min[table_id],
+                  w.header_writes, "at least");
+      if (w.latency_max > expect_now.latency_bound[table_id])
+        tel_error(where, "LATENCY_MAX", place, expect_now.latency_bound[table_id],
+                  w.latency_max, "at most");
+      if (expect_now.route_ok[table_id] && w.latency_max == 0)
+        tel_error(where, "LATENCY_MAX", place, 1, w.latency_max, "at least");
+    end
+
+    // Pool identity at each level, with the level's POOL_FREE read live
+    for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
+      hf_tel_level_t w = page.levels[level];
+      string place = $sformatf(" of level %0d", 16 + 8 * level);
+      longint total = longint'(w.free[15:0]) + w.awaiting[15:0] + w.retired[15:0];
+      bit [31:0] live_free;
+      for (int table_id = 0; table_id < 4; table_id++) total += page.tables[table_id].chunks[level][15:0];
+      bfm.rd(hf_regs::POOL_FREE[level], live_free);
+      if (total != model.pool[level])
+        tel_error(where, "FREE + AWAITING + RETIRED + CHUNKS", place, model.pool[level], total);
+      if (w.awaiting[15:0] != 0) tel_error(where, "AWAITING", place, 0, w.awaiting[15:0]);
+      if (w.retired[15:0] != expect_now.retired[level])
+        tel_error(where, "RETIRED", place, expect_now.retired[level], w.retired[15:0]);
+      if (w.free[15:0] != live_free[15:0])
+        tel_error(where, "FREE against POOL_FREE", place, live_free[15:0], w.free[15:0]);
+      if (w.low_water[15:0] > w.free[15:0])
+        tel_error(where, "LOW_WATER", place, w.free[15:0], w.low_water[15:0], "at most");
+    end
+    if (errors != errors_before) begin
+      note($sformatf("telemetry at %s: commands just before:", where));
+      for (int i = model.cmds.size() - 1; i >= 0 && i >= int'(model.cmds.size()) - 6; i--) begin
+        hf_cmd c = model.cmds[i];
+        note($sformatf("  %s -> %s", c.describe(), c.done ?
+                       hf_regs::status_name(hf_dpi_cpl_status(c.cpl_lo)) : "pending"));
+      end
+    end
+  endtask
+
+  // Every barrier that the window held behind is followed by a check. The
+  // window sends nothing more until the check ends, so the pool identity
+  // holds with every AWAITING at 0.
+  task barrier_check_loop();
+    forever begin
+      hf_cmd b;
+      @(posedge vif.clk);
+      b = bfm.held_barrier;
+      if (b == null || !b.done) continue;
+      tel_check($sformatf("barrier %s", b.describe()));
+      if (bfm.held_barrier == b) bfm.held_barrier = null;
+    end
+  endtask
+
+  // ===========================================================================
   // End of test
   // ===========================================================================
 
@@ -425,6 +668,7 @@ class hf_env;
              sb.action_count[1], sb.action_count[2], sb.action_count[3]);
     $display("summary: %0d commands completed (%0d not OK), %0d test checks", bfm.completions,
              bfm.failed_completions, checks);
+    $display("summary: %0d telemetry checks", tel_checks);
     if (sb.checked != 0) begin
       $display("MEASURE lookup_latency_min %0d cycles", sb.min_latency);
       $display("MEASURE lookup_latency_max %0d cycles", sb.max_latency);

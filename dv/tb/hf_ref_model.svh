@@ -2,6 +2,165 @@
 // hf_ref_model.svh : Transaction-level reference model with version history
 // =============================================================================
 
+// =============================================================================
+// Telemetry figures from completions
+// =============================================================================
+
+class hf_tel_model;
+
+  typedef struct {
+    longint unsigned accept_time;
+    longint unsigned cpl_time;
+  } churn_event_t;
+
+  // Counts that COUNTER_CLEAR clears
+  hf_tel_counts_t  counts;
+
+  // Figures that only a reset clears
+  bit [31:0]       routes[4];
+  int              chunks[4][7];
+  int unsigned     retired[7];
+
+  // Bounds of the figures the model cannot give exactly
+  longint unsigned latency_bound[4];
+  bit              route_ok[4];
+  int unsigned     entry_min[4];
+  int unsigned     header_min[4];
+
+  // Route changes with OK, for the churn tests
+  churn_event_t    churn[4][$];
+
+  // Completions that may have changed their figures on either side of the
+  // last COUNTER_CLEAR, because their commands were outstanding at its write
+  int unsigned     straddle_left;
+  hf_tel_counts_t  straddle[$];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    for (int t = 0; t < 4; t++) begin
+      routes[t] = 0;
+      for (int level = 0; level < 7; level++) chunks[t][level] = 0;
+    end
+    for (int level = 0; level < 7; level++) retired[level] = 0;
+    clear(0);
+  endfunction
+
+  function void zero(ref hf_tel_counts_t c);
+    for (int t = 0; t < 4; t++) begin
+      c.adds[t] = 0;
+      c.deletes[t] = 0;
+      c.modifies[t] = 0;
+      c.failed[t] = 0;
+    end
+    c.cmd_done = 0;
+    c.cmd_failed = 0;
+    c.nh_writes = 0;
+    c.group_writes = 0;
+    c.bucket_writes = 0;
+  endfunction
+
+  // Adds or, with sign -1, subtracts b from a
+  function void accumulate(ref hf_tel_counts_t a, input hf_tel_counts_t b, input int sign = 1);
+    for (int t = 0; t < 4; t++) begin
+      a.adds[t] += sign * b.adds[t];
+      a.deletes[t] += sign * b.deletes[t];
+      a.modifies[t] += sign * b.modifies[t];
+      a.failed[t] += sign * b.failed[t];
+    end
+    a.cmd_done += sign * b.cmd_done;
+    a.cmd_failed += sign * b.cmd_failed;
+    a.nh_writes += sign * b.nh_writes;
+    a.group_writes += sign * b.group_writes;
+    a.bucket_writes += sign * b.bucket_writes;
+  endfunction
+
+  function void clear(int unsigned in_flight);
+    zero(counts);
+    for (int t = 0; t < 4; t++) begin
+      latency_bound[t] = 0;
+      route_ok[t] = 0;
+      entry_min[t] = 0;
+      header_min[t] = 0;
+      churn[t].delete();
+    end
+    straddle_left = in_flight;
+    straddle.delete();
+  endfunction
+
+  // Counts if the first k straddling completions landed before the clear
+  function hf_tel_counts_t counts_after(int unsigned k);
+    hf_tel_counts_t c = counts;
+    for (int i = 0; i < k && i < straddle.size(); i++) accumulate(c, straddle[i], -1);
+    return c;
+  endfunction
+
+  // Status the model settles on: its own, or ECC_ERROR where the test has
+  // allowed it and the block gave it
+  function int unsigned settled_status(hf_cmd cmd, int unsigned status);
+    if (cmd.ecc_any_status && status == hf_regs::S_ECC_ERROR) return hf_regs::S_ECC_ERROR;
+    return cmd.exp_status;
+  endfunction
+
+  function void complete(hf_cmd cmd, int unsigned status);
+    hf_tel_counts_t step;
+    int unsigned t = cmd.table_id;
+    bit ok = settled_status(cmd, status) == hf_regs::S_OK;
+    bit sure = straddle_left == 0;
+    bit known_op = cmd.opcode inside {hf_regs::OP_NH_WRITE, hf_regs::OP_GROUP_WRITE,
+                                      hf_regs::OP_BUCKET_WRITE, hf_regs::OP_READBACK,
+                                      hf_regs::OP_BARRIER};
+
+    // Event counts
+    zero(step);
+    step.cmd_done = 1;
+    step.cmd_failed = !ok;
+    if (cmd.route_cmd || !known_op) begin
+      if (!ok) step.failed[t] = 1;
+      else if (cmd.opcode == hf_regs::OP_ADD) step.adds[t] = 1;
+      else if (cmd.opcode == hf_regs::OP_DELETE) step.deletes[t] = 1;
+      else step.modifies[t] = 1;
+    end else if (ok) begin
+      if (cmd.opcode == hf_regs::OP_NH_WRITE) step.nh_writes = 1;
+      if (cmd.opcode == hf_regs::OP_GROUP_WRITE) step.group_writes = 1;
+      if (cmd.opcode == hf_regs::OP_BUCKET_WRITE) step.bucket_writes = 1;
+    end
+    accumulate(counts, step);
+    if (!sure) begin
+      straddle.push_back(step);
+      straddle_left--;
+    end
+    if (!cmd.route_cmd || !ok) return;
+
+    // Routes and chunks
+    if (cmd.opcode == hf_regs::OP_ADD) routes[t]++;
+    if (cmd.opcode == hf_regs::OP_DELETE) routes[t]--;
+    for (int level = 1; level < 7; level++) chunks[t][level] += cmd.chunk_delta[level];
+
+    // Bounds, from the port times of the command
+    if (cmd.accept_time >= 0 && cmd.cpl_time >= cmd.accept_time) begin
+      longint unsigned span = cmd.cpl_time - cmd.accept_time;
+      churn_event_t e;
+      if (span > latency_bound[t]) latency_bound[t] = span;
+      e.accept_time = cmd.accept_time;
+      e.cpl_time = cmd.cpl_time;
+      churn[t].push_back(e);
+    end
+    if (!sure) return;
+    route_ok[t] = 1;
+    if (cmd.changes) begin
+      bit took_chunk = 0;
+      for (int level = 1; level < 7; level++) if (cmd.chunk_delta[level] > 0) took_chunk = 1;
+      if (cmd.length == 0) header_min[t]++;
+      else entry_min[t]++;
+      if (took_chunk) header_min[t]++;
+    end
+  endfunction
+
+endclass
+
 class hf_ref_model;
 
   typedef struct packed {
@@ -33,6 +192,10 @@ class hf_ref_model;
   int unsigned live[7];
   int unsigned route_count;
 
+  // Telemetry, and the command whose chunk changes are being recorded
+  hf_tel_model tel;
+  hf_cmd applying;
+
   // Level-16 words with an uncorrectable upset, keyed by table and word
   bit poisoned16[bit [15:0]];
 
@@ -55,6 +218,7 @@ class hf_ref_model;
     num_groups = hf_pkg::NUM_GROUPS;
     num_buckets = hf_pkg::NUM_BUCKETS;
     for (int level = 0; level < 7; level++) pool[level] = hf_pkg::pool_chunks(level);
+    tel = new();
     reset();
   endfunction
 
@@ -70,6 +234,8 @@ class hf_ref_model;
       live[level] = 0;
     end
     route_count = 0;
+    tel.reset();
+    applying = null;
     table_cfg = 0;
     version = 0;
     cmds.delete();
@@ -180,7 +346,7 @@ class hf_ref_model;
   endfunction
 
   function int unsigned pool_free(int unsigned level);
-    return pool[level] - live[level];
+    return pool[level] - live[level] - tel.retired[level];
   endfunction
 
   // ===========================================================================
@@ -206,12 +372,16 @@ class hf_ref_model;
       path = path_key(table_id, level, prefix);
       if (on) begin
         if (!under_count[level].exists(path)) under_count[level][path] = 0;
-        if (under_count[level][path] == 0) live[level]++;
+        if (under_count[level][path] == 0) begin
+          live[level]++;
+          if (applying != null) applying.chunk_delta[level]++;
+        end
         under_count[level][path]++;
       end else begin
         under_count[level][path]--;
         if (under_count[level][path] == 0) begin
           live[level]--;
+          if (applying != null) applying.chunk_delta[level]--;
           under_count[level].delete(path);
         end
       end
@@ -257,9 +427,12 @@ class hf_ref_model;
     cmd.changes = 0;
     cmd.route_cmd = 0;
     cmds.push_back(cmd);
+    foreach (cmd.chunk_delta[level]) cmd.chunk_delta[level] = 0;
     if (cmd.opcode inside {hf_regs::OP_ADD, hf_regs::OP_DELETE, hf_regs::OP_MODIFY}) begin
       cmd.route_cmd = 1;
+      applying = cmd;
       apply_route(cmd);
+      applying = null;
     end else if (cmd.opcode == hf_regs::OP_NH_WRITE) begin
       bit [1:0] kind = cmd.data[19:18];
       if (cmd.index >= num_nh) cmd.exp_status = hf_regs::S_BAD_ARG;
@@ -601,6 +774,32 @@ class hf_ref_model;
     err_single = 0;
     err_double = 0;
     err_ovfl = 0;
+  endfunction
+
+  // ===========================================================================
+  // Telemetry
+  // ===========================================================================
+
+  // A completion drained by the testbench, in completion order
+  function void tel_complete(hf_cmd cmd, int unsigned status);
+    tel.complete(cmd, status);
+  endfunction
+
+  // COUNTER_CLEAR, with the number of commands outstanding at its write
+  function void tel_clear(int unsigned in_flight = 0);
+    tel.clear(in_flight);
+  endfunction
+
+  // A command failed with ECC_ERROR on an uncorrectable free-list entry
+  function void tel_retire(int unsigned level);
+    tel.retired[level]++;
+  endfunction
+
+  // Chunks the model's routes hold at a level, over every table
+  function int unsigned tel_chunks_held(int unsigned level);
+    int total = 0;
+    for (int t = 0; t < 4; t++) total += tel.chunks[t][level];
+    return total;
   endfunction
 
   // A command that may change the result of this key

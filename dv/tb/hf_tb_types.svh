@@ -68,6 +68,7 @@ class hf_cmd;
   bit                 changes;
   bit                 route_cmd;
   bit                 ecc_any_status;
+  int                 chunk_delta[7];
 
   // Observed
   longint             accept_time     = -1;
@@ -111,3 +112,59 @@ class hf_cmd;
   endfunction
 
 endclass
+
+// =============================================================================
+// Telemetry
+// =============================================================================
+
+// One table window; chunks is indexed by level, 1 (level 24) to 6 (level 64)
+typedef struct {
+  bit [31:0] routes;
+  bit [31:0] adds;
+  bit [31:0] deletes;
+  bit [31:0] modifies;
+  bit [31:0] failed;
+  bit [31:0] entry_writes;
+  bit [31:0] header_writes;
+  bit [31:0] latency_max;
+  bit [31:0] churn_last;
+  bit [31:0] churn_max;
+  bit [31:0] chunks[7];
+} hf_tel_table_t;
+
+typedef struct {
+  bit [31:0] free;
+  bit [31:0] awaiting;
+  bit [31:0] retired;
+  bit [31:0] low_water;
+} hf_tel_level_t;
+
+// Every register of the page after one snapshot. Reads that did not answer
+// OKAY are counted, and the first such address is kept.
+typedef struct {
+  hf_tel_table_t   tables[4];
+  bit [31:0]       cmd_done;
+  bit [31:0]       cmd_failed;
+  bit [31:0]       nh_writes;
+  bit [31:0]       group_writes;
+  bit [31:0]       bucket_writes;
+  hf_tel_level_t   levels[7];
+  bit [1:0]        snapshot_resp;
+  longint unsigned snapshot_cycle;
+  int unsigned     bad_reads;
+  bit [11:0]       first_bad_addr;
+  bit              reset_seen;
+} hf_tel_page_t;
+
+// Event counts that COUNTER_CLEAR clears, as the model predicts them
+typedef struct {
+  bit [31:0] adds[4];
+  bit [31:0] deletes[4];
+  bit [31:0] modifies[4];
+  bit [31:0] failed[4];
+  bit [31:0] cmd_done;
+  bit [31:0] cmd_failed;
+  bit [31:0] nh_writes;
+  bit [31:0] group_writes;
+  bit [31:0] bucket_writes;
+} hf_tel_counts_t;

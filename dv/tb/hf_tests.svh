@@ -3042,6 +3042,7 @@ class hf_tests;
       // No command has been issued since, so the command's own version loses the route
       env.note("split over the double-bit free-list entry failed with ECC_ERROR");
       model.set_route(0, 24, leaf, 0, 0);
+      model.tel_retire(1);
     end else begin
       chunk_of(0, parent, chunk);
       env.note($sformatf("split over the double-bit free-list entry took chunk %0d", chunk));

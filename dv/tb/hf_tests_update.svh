@@ -374,6 +374,11 @@ class hf_tests_update extends hf_tests_hammer;
     watch_on = 1;
     watch_window();
 
+    // The barriers among the dense commands do not hold the window, because
+    // a telemetry check at each would keep the command FIFO from filling.
+    // Each batch ends with a held barrier and its check instead.
+    bfm.hold_at_barrier = 0;
+
     for (int batch = 0; batch < batches; batch++) begin
       hf_cmd head;
       int unsigned full_before = full_polls;
@@ -393,6 +398,9 @@ class hf_tests_update extends hf_tests_hammer;
       poll_fifo(60);
       hammer_mode(0);
       env.wait_idle();
+      bfm.hold_at_barrier = !hf_pkg::IS_FORMAL;
+      env.run(env.barrier());
+      bfm.hold_at_barrier = 0;
       env.check(full_polls > full_before, $sformatf(
                 "batch %0d: CMD_FIFO_FULL never read with %0d commands behind a /6 change",
                 batch, behind));
@@ -404,6 +412,7 @@ class hf_tests_update extends hf_tests_hammer;
       level_peak = 0;
     end
     watch_on = 0;
+    bfm.hold_at_barrier = !hf_pkg::IS_FORMAL;
     bfm.bready_pct = 100;
     default_bursts();
     hammer_mode(0);
