@@ -482,7 +482,6 @@ class hf_tests_telemetry extends hf_tests;
     longint unsigned cleared;
     bit [31:0] last_value = 0;
     counter_clear(cleared);
-    model.tel_clear();
     foreach (targets[i]) begin
       for (int step = -6 + int'(parity); step <= 8; step += 2) begin
         bit [31:0] value;
@@ -554,7 +553,6 @@ class hf_tests_telemetry extends hf_tests;
     int unsigned base;
     env.wait_idle();
     counter_clear(cleared);
-    model.tel_clear();
     base = bfm.completions;
     for (int i = 0; i < count; i++) cmds.push_back(env.nh_write(1 + i % 64, hf_regs::NH_FORWARD,
                                                                  1 + $urandom_range(1000)));
@@ -652,7 +650,6 @@ class hf_tests_telemetry extends hf_tests;
     env.wait_idle();
     env.drain_enabled = 0;
     counter_clear(taken);
-    model.tel_clear();
     c = is_add ? env.add(1, v4(50, 7, 0, 0), 16, 1 + $urandom_range(7)) :
         env.delete_route(1, v4(50, 7, 0, 0), 16);
     if (is_add) own_routes_t1++;
@@ -667,7 +664,6 @@ class hf_tests_telemetry extends hf_tests;
     while (int'(vif.cycle) < int'(c.accept_time) + delay) @(posedge vif.clk);
     if (kind == 2) begin
       counter_clear(write_edge);
-      model.tel_clear(1);
     end else if (kind == 1) begin
       snap(write_edge);
     end
@@ -873,7 +869,6 @@ class hf_tests_telemetry extends hf_tests;
     churn_batch(6);
     env.wait_idle();
     counter_clear(taken);
-    model.tel_clear();
     churn_expect("after COUNTER_CLEAR", exp_last, exp_max, slack);
 
     // Intervals of 3 steps, batches well inside each, one interval left empty
@@ -970,7 +965,6 @@ class hf_tests_telemetry extends hf_tests;
       churn_batch(4);
       env.wait_idle();
       counter_clear(taken);
-      model.tel_clear();
       for (int t = 0; t < 4; t++) begin
         exp_last[t] = 0;
         exp_max[t] = 0;
@@ -1164,7 +1158,6 @@ class hf_tests_telemetry extends hf_tests;
     end
     env.wait_idle();
     counter_clear(taken);
-    model.tel_clear();
     first_cmd = model.cmds.size();
     fork
       begin

@@ -211,7 +211,7 @@ module tb_telemetry;
   endfunction
 
   function automatic void apply_completion(hf_cpl_t c, hf_tel_rec_t r, bit [31:0] latency);
-    int unsigned t = r.sum.tbl;
+    int unsigned t = r.summary.tbl;
     bit ok = c.status == ST_OK;
     bit route = c.opcode inside {OP_ADD, OP_DELETE, OP_MODIFY};
     bit known = c.opcode >= 8'h01 && c.opcode <= 8'h08;
@@ -239,11 +239,11 @@ module tb_telemetry;
       live.tables[t].entry_writes += r.entry_writes;
       live.tables[t].header_writes += r.header_writes;
       for (int l = 1; l < NUM_LEVELS; l++) begin
-        if (r.sum.popped[l]) begin
+        if (r.summary.popped[l]) begin
           live.tables[t].chunks[l]++;
           chunks_up++;
         end
-        if (r.sum.unlinked[l]) begin
+        if (r.summary.unlinked[l]) begin
           live.tables[t].chunks[l]--;
           chunks_down++;
         end
@@ -444,7 +444,7 @@ module tb_telemetry;
     rec      = '0;
     cpl.tag  = 16'($urandom);
     cpl.data = $urandom_range(3) == 0 ? $urandom : 0;
-    rec.sum.tbl = 2'(t);
+    rec.summary.tbl = 2'(t);
     rec.entry_writes = 16'($urandom_range(300));
     rec.header_writes = 16'($urandom_range(20));
     if (model_cycle > 0) rec.stamp = model_cycle - $urandom_range(model_cycle < 5000 ?
@@ -458,11 +458,11 @@ module tb_telemetry;
       for (int l = 1; l < NUM_LEVELS; l++) begin
         if (cpl.opcode == OP_ADD && $urandom_range(3) == 0 &&
             planned_chunks[t][l] < pool_size(l)) begin
-          rec.sum.popped[l] = 1;
+          rec.summary.popped[l] = 1;
           planned_chunks[t][l]++;
         end
         if (cpl.opcode == OP_DELETE && planned_chunks[t][l] > 0 && $urandom_range(2) == 0) begin
-          rec.sum.unlinked[l] = 1;
+          rec.summary.unlinked[l] = 1;
           planned_chunks[t][l]--;
         end
       end
@@ -470,12 +470,12 @@ module tb_telemetry;
       // Failed route command; its summary must be ignored
       cpl.opcode = 8'($urandom_range(1, 3));
       cpl.status = failures[$urandom_range(4)];
-      rec.sum.popped = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
-      rec.sum.unlinked = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
+      rec.summary.popped = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
+      rec.summary.unlinked = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
     end else if (pick < 75) begin
       cpl.opcode = $urandom_range(1) ? 8'($urandom_range(9, 255)) : 8'h00;
       cpl.status = ST_BAD_OPCODE;
-      rec.sum.popped = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
+      rec.summary.popped = NUM_LEVELS'($urandom) & ~NUM_LEVELS'(1);
     end else if (pick < 92) begin
       cpl.opcode = 8'($urandom_range(4, 6));
       cpl.status = $urandom_range(4) == 0 ? ST_BAD_ARG : ST_OK;
@@ -620,7 +620,7 @@ module tb_telemetry;
       cpl.opcode = OP_MODIFY;
       cpl.status = ST_OK;
       cpl.tag = 16'(i);
-      rec.sum.tbl = 2'd2;
+      rec.summary.tbl = 2'd2;
       rec.entry_writes = 16'hffff;
       rec.header_writes = 16'hffff;
       rec.stamp = model_cycle - 16'(i % 1000);
@@ -639,7 +639,7 @@ module tb_telemetry;
       cpl_push = i % 2 == 0;
       cpl.opcode = OP_MODIFY;
       cpl.status = ST_OK;
-      rec.sum.tbl = 2'd1;
+      rec.summary.tbl = 2'd1;
       rec.stamp = model_cycle - $urandom_range(50);
       rec.stamp_over = i == 10;
       clear = i == 30;
