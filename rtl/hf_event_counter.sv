@@ -39,7 +39,9 @@ module hf_event_counter #(
   logic  down;
 
   assign high_up   = high_q + 1'b1;
-  assign high_down = high_q - 1'b1;
+  // Both steps are formed as increments, so that synthesis does not share
+  // one slow adder between them
+  assign high_down = ~(~high_q + 1'b1);
   assign up        = inc_i && !dec_i && !(SATURATE && full_q);
   assign down      = dec_i && !inc_i;
 

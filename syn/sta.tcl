@@ -53,6 +53,7 @@ set unit_groups {
   cpl_fifo        {^u_csr\.u_cpl_fifo\.}
   errlog          {^u_csr\.u_errlog\.}
   registers       {^u_csr\.}
+  telemetry       {^u_telemetry\.}
   cmd_window      {^u_cmd_axi\.}
   scrubber        {^u_scrubber\.}
   lookup          {^(g_level|g_level_pad|u_lookup_fe|u_resolver|u_ecmp)}
