@@ -606,6 +606,66 @@ Test                             Commands                                     Ch
                                                                               single-bit error
 ================================ ============================================ ===============================
 
+Telemetry
+=========
+
+Every figure of the telemetry page is checked against figures that the
+reference model forms from its own completions, in completion order. The
+environment's ``tel_check`` writes ``SNAPSHOT``, reads the whole page and
+compares every table's ROUTES, CHUNKS and event counts, CMD_DONE,
+CMD_FAILED and the next-hop, group and bucket write counts with the model,
+RETIRED with the upsets the test has injected, FREE with ``POOL_FREE``, and
+checks the pool identity with every AWAITING at 0. Entry-word and header
+writes and LATENCY_MAX are held to bounds the model can state. The random
+and hammer tests call it behind every barrier, with no later command sent
+until it is done, and ``hf_top`` asserts the pool identity in every test
+while the block is idle. The directed tests below are kept in
+``hf_tests_telemetry.svh``.
+
+================================ ============================================ ===============================
+Test                             Commands                                     Checks
+================================ ============================================ ===============================
+``tel_failed_status``            Commands failing with NO_SPACE, ECC_ERROR    FAILED of the command's table
+                                 (poisoned level-16 word), BAD_ARG (three     rises by one, CMD_DONE and
+                                 kinds), EXISTS, NOT_FOUND (two kinds) and    CMD_FAILED as the model, every
+                                 BAD_OPCODE in each table, each between two   other figure unchanged, pool
+                                 snapshots and followed by a barrier          identity
+``tel_covered_aggregate``        10.0.0.0/23 with its two /24s in three       ROUTES, ADDS, DELETES,
+                                 orders, deletes of each, and a DELETE of a   CHUNKS_L24 and FAILED against
+                                 /23 never added, a barrier after each        the test's own count after
+                                                                              every barrier, ROUTES negative
+``tel_freelist_retire``          A double-bit upset two free-list entries     ECC_ERROR, RETIRED + 1, FREE
+                                 ahead, then ADDs that pop it and the next    - 1, LOW_WATER not above FREE,
+                                 entry                                        FAILED + 1, pool identity
+``tel_counter_carry``            Lookups counted through 256, 512, 4,096 and  Every LOOKUPS read fits one
+                                 65,536 with reads landing on each cycle      fixed count and read delay,
+                                 around each carry, and 600 NH_WRITEs with    every snapshot of CMD_DONE is
+                                 snapshots around CMD_DONE 256 and 512        coherent with NH_WRITES and
+                                                                              never goes down
+``tel_snapshot_race``            SNAPSHOT and COUNTER_CLEAR writes swept      Every snapshot shows a
+                                 over 17 cycles around a completion's entry   completion whole or not at
+                                 into the completion FIFO, for an ADD and a   all, and the snapshot and the
+                                 DELETE                                       clear change sides at one offset
+``tel_churn``                    Route commands in batches inside churn       CHURN_LAST and CHURN_MAX
+                                 intervals of 2 to 4 steps, an empty          against the test's own count
+                                 interval, a rewrite while running, 0 while   per interval
+                                 running, and a clear inside an interval
+``tel_reset``                    Resets in mid-traffic and alone, a page      0 in every figure and shadow
+                                 read or a SNAPSHOT as the first transfer     but LOW_WATER (the pool size),
+                                 after each                                   SLVERR on the page's holes
+``tel_latency_modify_short``     5,000 single-entry modifies as               LATENCY_MAX between the
+                                 ``meas_modify_rate_short``, and 100,000 in   longest take-to-completion
+                                 ``tel_latency_modify`` (long list)           time the command FIFO level
+                                                                              shows and the longest time from
+                                                                              a last beat to the pop
+================================ ============================================ ===============================
+
+A 32-bit event count cannot wrap, and LATENCY_MAX cannot saturate, within
+simulation time at the top level. The unit test ``unit_telemetry`` drives
+the unit's ports directly and checks both against its own model, with every
+rule of the specification's table of effects, the churn edges, LOW_WATER,
+the page map and the cycle count across a carry of its low part.
+
 Coverage
 ========
 
