@@ -241,7 +241,8 @@ module hf_ag_planner_front_formal
       (SEQ_W'(ended_q - done_q) <= SEQ_W'(taken_q - done_q)) &&
       (SEQ_W'(done_q - done_seen_q) <= SEQ_W'(1)) && (level_q <= SEQ_W'(CPL_FIFO_DEPTH)) &&
       (SEQ_W'(taken_q - done_q) <= SEQ_W'(taken_q - done_seen_q)) &&
-      (u_dut.tail_q == taken_q) && (u_dut.head_q == back_q);
+      (u_dut.tail_q == taken_q) && (u_dut.head_q == back_q) &&
+      (u_dut.head_hot_q == (SLOTS'(1) << back_q[SLOT_W-1:0]));
 
   always_comb begin
     slots_ok = 1'b1;

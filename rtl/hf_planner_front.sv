@@ -112,6 +112,8 @@ module hf_planner_front
   logic       [         SEQ_W-1:0]                           head_q;
   logic       [        SLOT_W-1:0]                           tail_slot;
   logic       [        SLOT_W-1:0]                           head_slot;
+  logic       [         SLOTS-1:0]                           head_hot_q;
+  logic       [         SLOTS-1:0]                           back_hot;
   logic                                                      take;
   logic                                                      take_q;
   logic       [        SLOT_W-1:0]                           take_slot_q;
@@ -155,6 +157,8 @@ module hf_planner_front
   logic       [         SLOTS-1:0]                           from_head_q;
   logic       [         SLOTS-1:0]                           start_want;
   logic       [         SLOTS-1:0]                           start_hot;
+  logic       [         SLOTS-1:0]                           start_stay;
+  logic       [         SLOTS-1:0]                           start_taken;
   logic       [         SLOTS-1:0]                           issue_want;
   logic       [         SLOTS-1:0]                           match_want;
   logic       [         SLOTS-1:0]                           issue_hot;
@@ -179,6 +183,14 @@ module hf_planner_front
   logic                                                      push_any;
   hf_rd_req_t                                                push_addr;
   logic       [         WORDS-1:0]                           head_rec_hit;
+  logic                                                      head_valid;
+  logic                                                      head_busy;
+  logic                                                      head_done;
+  logic                                                      head_stale;
+  logic       [         SEQ_W-1:0]                           head_seq;
+  hf_rd_req_t                                                head_rec         [WORDS];
+  logic       [         WORDS-1:0]                           head_rec_valid;
+  logic       [         WORDS-1:0][    LANES-1:0]            head_rec_lanes;
   logic                                                      head_younger;
   logic                                                      head_push_stale;
 
@@ -290,13 +302,19 @@ module hf_planner_front
     for (int s = 0; s < SLOTS; s++) begin
       walking = walking + OCC_W'(walk_q[s] inside {W_ISSUE, W_WAIT});
       start_want[s] = valid_q[s] && (walk_q[s] == W_PEND) &&
-          !(take_q && (take_slot_q == SLOT_W'(s))) && !(back_take_i && (head_slot == SLOT_W'(s)));
+          !(take_q && (take_slot_q == SLOT_W'(s)));
       issue_want[s] = valid_q[s] && (walk_q[s] == W_ISSUE) && !stale_q[s];
       match_want[s] = issue_want[s] && (req_q[s].array == last_array_q);
     end
   end
 
-  assign start_hot   = oldest(start_want, from_head_q);
+  // A walk at the head does not start in the cycle the back takes it. Both
+  // picks are formed ahead of the take, which then only chooses between
+  // them, so that it arrives late at the walk state.
+  assign start_stay  = oldest(start_want, from_head_q);
+  assign start_taken = oldest(start_want & ~head_hot_q, from_head_q);
+  assign start_hot   = back_take_i ? start_taken : start_stay;
+
   assign issue_hot   = oldest(issue_want, from_head_q);
   assign match_hot   = oldest(match_want, from_head_q);
   assign issue_any   = (issue_want != '0);
@@ -467,6 +485,7 @@ module hf_planner_front
       range_lanes_q <= '0;
       tail_q        <= '0;
       head_q        <= '0;
+      head_hot_q    <= SLOTS'(1);
       take_q        <= 1'b0;
       take_slot_q   <= '0;
       unseen_q      <= '0;
@@ -551,9 +570,12 @@ module hf_planner_front
       // The back takes the oldest command and frees its slot at the end
       if (back_take_i) begin
         head_q      <= head_q + 1'b1;
+        head_hot_q  <= {head_hot_q[SLOTS-2:0], head_hot_q[SLOTS-1]};
         from_head_q <= ~((SLOTS'(1) << SLOT_W'(head_q + 1'b1)) - 1'b1);
-        if (walk_q[head_slot] == W_PEND) begin
-          walk_q[head_slot] <= W_NONE;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (back_take_i && head_hot_q[s] && (walk_q[s] == W_PEND)) begin
+          walk_q[s] <= W_NONE;
         end
       end
       for (int s = 0; s < SLOTS; s++) begin
@@ -572,40 +594,73 @@ module hf_planner_front
   // Plan back
   // ===========================================================================
 
+  // Every read at the head is an AND-OR select on the one-hot copy of the
+  // head slot, because a decode of head_q came ahead of the back's take and
+  // of the walk state it updates
+  always_comb begin
+    head_valid     = 1'b0;
+    head_busy      = 1'b0;
+    head_done      = 1'b0;
+    head_stale     = 1'b0;
+    head_seq       = '0;
+    head_rec_valid = '0;
+    head_rec_lanes = '0;
+    next_cmd_o     = '0;
+    next_words_o   = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      head_rec[w] = '0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      head_valid     = head_valid || (head_hot_q[s] && valid_q[s]);
+      head_busy      = head_busy || (head_hot_q[s] && (walk_q[s] inside {W_ISSUE, W_WAIT}));
+      head_done      = head_done || (head_hot_q[s] && (walk_q[s] == W_DONE));
+      head_stale     = head_stale || (head_hot_q[s] && stale_q[s]);
+      head_seq       = head_seq | (head_hot_q[s] ? seq_q[s] : '0);
+      head_rec_valid = head_rec_valid | (head_hot_q[s] ? rec_valid_q[s] : '0);
+      head_rec_lanes = head_rec_lanes | (head_hot_q[s] ? rec_lanes_q[s] : '0);
+      next_cmd_o     = next_cmd_o | (head_hot_q[s] ? cmd_q[s] : '0);
+      next_words_o   = next_words_o | (head_hot_q[s] ? words_q[s] : '0);
+      for (int w = 0; w < WORDS; w++) begin
+        head_rec[w] = head_rec[w] | (head_hot_q[s] ? rec_q[s][w] : '0);
+      end
+    end
+  end
+
   // The back takes a command once no read of its walk is in flight
-  assign next_valid_o  = valid_q[head_slot] && (head_q != tail_q) &&
-      !(walk_q[head_slot] inside {W_ISSUE, W_WAIT});
-  assign next_cmd_o = cmd_q[head_slot];
-  assign next_seq_o = head_q;
+  assign next_valid_o = head_valid && (head_q != tail_q) && !head_busy;
+  assign next_seq_o   = head_q;
 
   // The head's records and the sequence numbers older than the head are
   // selected from registers, so that the push of the cycle only compares with
   // them. A finished walk has no read that can pass, so only its records can
   // be hit.
   always_comb begin
-    logic [SEQ_W-1:0] head_seq;
-    head_seq     = seq_q[head_slot];
     head_younger = 1'b0;
     for (int k = 1; k < SLOTS; k++) begin
       head_younger = head_younger || (wq_op_i.seq == SEQ_W'(head_seq - SEQ_W'(k)));
     end
-    head_younger = head_younger && valid_q[head_slot];
+    head_younger = head_younger && head_valid;
     for (int w = 0; w < WORDS; w++) begin
-      head_rec_hit[w] = rec_valid_q[head_slot][w] && (rec_q[head_slot][w] == push_addr) &&
-          ((rec_lanes_q[head_slot][w] & push_lanes) != '0);
+      head_rec_hit[w] = head_rec_valid[w] && (head_rec[w] == push_addr) &&
+          ((head_rec_lanes[w] & push_lanes) != '0);
     end
   end
 
   assign head_push_stale = push_any && head_younger && (head_rec_hit != '0);
-  assign next_stale_o = (walk_q[head_slot] == W_DONE) && (stale_q[head_slot] || head_push_stale);
-  assign next_replay_o = (walk_q[head_slot] == W_DONE) && !stale_q[head_slot] && !head_push_stale;
-  assign next_words_o = words_q[head_slot];
+  assign next_stale_o    = head_done && (head_stale || head_push_stale);
+  assign next_replay_o   = head_done && !head_stale && !head_push_stale;
 
-  // Words of the command in the back, which holds the slot after the head
-  logic [SLOT_W-1:0] back_slot;
-  assign back_slot    = head_slot - 1'b1;
-  assign replay_rsp_o = word_q[back_slot][replay_index_i];
-  assign back_stale_o = stale_q[back_slot];
+  // Words of the command in the back, which holds the slot before the head
+  assign back_hot = {head_hot_q[0], head_hot_q[SLOTS-1:1]};
+
+  always_comb begin
+    replay_rsp_o = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      replay_rsp_o = replay_rsp_o | (back_hot[s] ? word_q[s][replay_index_i] : '0);
+    end
+  end
+
+  assign back_stale_o = ((stale_q & back_hot) != '0);
 
   // ===========================================================================
   // Assertions
@@ -619,6 +674,7 @@ module hf_planner_front
   `HF_ASSERT(a_done_no_pass,
              (walk_q[head_slot] == W_DONE) |-> (stale_set[head_slot] == stale_rec[head_slot]))
   `HF_ASSERT(a_from_head, from_head_q == ~((SLOTS'(1) << head_slot) - 1'b1))
+  `HF_ASSERT(a_head_hot, head_hot_q == (SLOTS'(1) << head_slot))
   `HF_ASSERT(a_read_onehot, $onehot0(read_hot) && (issue_any == (read_hot != '0)))
   `HF_ASSERT(a_in_flight_bound, ({1'b0, tail_q - head_q}) <= (SEQ_W + 1)'(SLOTS))
   logic               pass_take_q;
