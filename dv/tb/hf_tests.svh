@@ -559,6 +559,9 @@ class hf_tests;
       env.cycles(150);
       env.run(env.delete_route(0, prefix, length));
     end
+
+    // Telemetry at a closing barrier
+    env.run(env.barrier());
   endtask
 
   // ===========================================================================
@@ -2673,6 +2676,9 @@ class hf_tests;
     found = find_word(hf_pkg::ARR_ENT_L24, lanes, bank, row);
     env.check(found, "level-24 word of 10.70.20/22 not found through the backdoor");
     if (found) hammer_one_word(hf_pkg::ARR_ENT_L24, bank, row, v4(10, 70, 20, 0), 1, 80000);
+
+    // Telemetry at a closing barrier
+    env.run(env.barrier());
   endtask
 
   // ===========================================================================

@@ -1560,6 +1560,9 @@ class hf_tests_overlap extends hf_tests;
     check_path(0, held, 1);
     foreach (others[i]) check_path(0, others[i], 1);
     note_restarts("slot wrap rounds done");
+
+    // Telemetry at a closing barrier
+    env.run(env.barrier());
   endtask
 
   // ===========================================================================

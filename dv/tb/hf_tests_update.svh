@@ -589,6 +589,9 @@ class hf_tests_update extends hf_tests_hammer;
       env.check(double_words.size() == 0 || seen.records.size() != 0 || seen.lost != 0,
                 "no double-bit word logged by the last sweep and its readbacks");
     end
+
+    // Telemetry at a closing barrier
+    env.run(env.barrier());
   endtask
 
 endclass
