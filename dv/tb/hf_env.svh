@@ -567,6 +567,10 @@ class hf_env;
       note($sformatf("telemetry at %s: reset during the page read, not compared", where));
       return;
     end
+
+    // Live counters and pools of the register map against the same figures
+    tel_live_check(where);
+
     if (page.snapshot_resp != 0 || page.bad_reads != 0) begin
       errors++;
       $error("telemetry at %s: SNAPSHOT response %0d, %0d page reads not OKAY (first at %h)",
@@ -633,6 +637,34 @@ class hf_env;
         note($sformatf("  %s -> %s", c.describe(), c.done ?
                        hf_regs::status_name(hf_dpi_cpl_status(c.cpl_lo)) : "pending"));
       end
+    end
+  endtask
+
+  // CMD_DONE and CMD_FAILED at 0x040 count what the page's block-wide pair
+  // counts, and POOL_FREE is the pool less the chunks held and retired. The
+  // test can write COUNTER_CLEAR between these reads, so each read is
+  // compared with the model as it returns.
+  task automatic tel_live_check(string where);
+    bit [31:0] value;
+    for (int i = 0; i < 2; i++) begin
+      bit fits = 0;
+      bit [31:0] want;
+      bfm.rd(i == 0 ? hf_regs::CMD_DONE : hf_regs::CMD_FAILED, value);
+      for (int k = 0; k <= model.tel.straddle.size() && !fits; k++) begin
+        hf_tel_counts_t c = model.tel.counts_after(k);
+        fits = value == (i == 0 ? c.cmd_done : c.cmd_failed);
+      end
+      want = i == 0 ? model.tel.counts.cmd_done : model.tel.counts.cmd_failed;
+      if (!fits) tel_error(where, i == 0 ? "register CMD_DONE" : "register CMD_FAILED", "", want,
+                           value);
+    end
+    for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
+      longint held = model.tel.retired[level];
+      bfm.rd(hf_regs::POOL_FREE[level], value);
+      for (int table_id = 0; table_id < 4; table_id++) held += model.tel.chunks[table_id][level];
+      if (value[15:0] + held != model.pool[level])
+        tel_error(where, "register POOL_FREE", $sformatf(" of level %0d", 16 + 8 * level),
+                  model.pool[level] - held, value[15:0]);
     end
   endtask
 
