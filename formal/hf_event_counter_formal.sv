@@ -13,7 +13,6 @@ module hf_event_counter_formal #(
     input  logic             rst_ni,
     input  logic             clear_i,
     input  logic             inc_i,
-    input  logic             dec_i,
     output logic [WIDTH-1:0] value_o
 );
 
@@ -30,7 +29,6 @@ module hf_event_counter_formal #(
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (inc_i),
-      .dec_i  (dec_i),
       .value_o(value_o)
   );
 
@@ -46,10 +44,8 @@ module hf_event_counter_formal #(
   always_comb begin
     base    = clear_i ? '0 : count_q;
     count_d = base;
-    if (inc_i && !dec_i && !(SATURATE && !clear_i && (&count_q))) begin
+    if (inc_i && !(SATURATE && !clear_i && (&count_q))) begin
       count_d = base + 1'b1;
-    end else if (dec_i && !inc_i) begin
-      count_d = base - 1'b1;
     end
   end
 

@@ -13,7 +13,6 @@ module hf_event_counter_formal_tb;
   logic             rst_n;
   logic [      1:0] clear;
   logic [      1:0] inc;
-  logic [      1:0] dec;
   logic [WIDTH-1:0] value     [2];
   int unsigned      wraps = 0;
   int unsigned      saturated = 0;
@@ -32,17 +31,15 @@ module hf_event_counter_formal_tb;
         .rst_ni (rst_n),
         .clear_i(clear[i]),
         .inc_i  (inc[i]),
-        .dec_i  (dec[i]),
         .value_o(value[i])
     );
   end
 
-  // Mostly steps up, with runs down and rare clears
+  // Dense and sparse runs of steps, and rare clears
   task automatic drive(int unsigned cycle);
     for (int i = 0; i < 2; i++) begin
       clear[i] = ($urandom_range(4999) == 0);
-      inc[i]   = ($urandom_range(9) < ((cycle / 3000) % 2 == 0 ? 8 : 3));
-      dec[i]   = ($urandom_range(9) < ((cycle / 3000) % 2 == 0 ? 1 : 5));
+      inc[i]   = ($urandom_range(9) < ((cycle / 3000) % 2 == 0 ? 9 : 3));
     end
   endtask
 
@@ -50,7 +47,6 @@ module hf_event_counter_formal_tb;
     rst_n = 1'b0;
     clear = '0;
     inc   = '0;
-    dec   = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -60,10 +56,10 @@ module hf_event_counter_formal_tb;
         #2 rst_n = 1'b1;
       end
       drive(cycle);
-      if (rst_n && (value[0] == '1) && inc[0] && !dec[0] && !clear[0]) begin
+      if (rst_n && (value[0] == '1) && inc[0] && !clear[0]) begin
         wraps++;
       end
-      if (rst_n && (value[1] == '1) && inc[1] && !dec[1] && !clear[1]) begin
+      if (rst_n && (value[1] == '1) && inc[1] && !clear[1]) begin
         saturated++;
       end
     end

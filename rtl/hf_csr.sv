@@ -385,7 +385,6 @@ module hf_csr
       .rst_ni (rst_ni),
       .clear_i(counter_clear),
       .inc_i  (single_q && !counter_clear),
-      .dec_i  (1'b0),
       .value_o(err_single)
   );
 
@@ -398,7 +397,6 @@ module hf_csr
       .rst_ni (rst_ni),
       .clear_i(counter_clear),
       .inc_i  (double_q && !counter_clear),
-      .dec_i  (1'b0),
       .value_o(err_double)
   );
 
@@ -411,7 +409,6 @@ module hf_csr
       .rst_ni (rst_ni),
       .clear_i(counter_clear),
       .inc_i  (lookup_q && !counter_clear),
-      .dec_i  (1'b0),
       .value_o(lookups)
   );
 
@@ -424,7 +421,6 @@ module hf_csr
       .rst_ni (rst_ni),
       .clear_i(counter_clear),
       .inc_i  (plan_restart_q && !counter_clear),
-      .dec_i  (1'b0),
       .value_o(plan_restarts)
   );
 

@@ -13,7 +13,6 @@ module hf_event_counter #(
     input  logic             rst_ni,
     input  logic             clear_i,
     input  logic             inc_i,
-    input  logic             dec_i,
     output logic [WIDTH-1:0] value_o
 );
 
@@ -22,70 +21,59 @@ module hf_event_counter #(
   typedef logic [LOW_W-1:0] low_t;
   typedef logic [HIGH_W-1:0] high_t;
 
-  // The high part steps on flags that describe the low part after the
-  // coming edge, so both parts change at one edge and every cycle shows a
+  localparam low_t LOW_LAST = {{(LOW_W - 1) {1'b1}}, 1'b0};
+
+  // The high part steps on a flag that says the low part is all ones, set a
+  // cycle ahead, so both parts change at one edge and every cycle shows a
   // value the count really held. No carry is left for a later cycle.
   low_t  low_q;
   low_t  low_d;
   high_t high_q;
   high_t high_d;
-  high_t high_up;
-  high_t high_down;
   logic  low_ones_q;
-  logic  low_zero_q;
+  logic  low_ones_d;
+  logic  high_ones_q;
   logic  full_q;
   logic  full_d;
-  logic  up;
-  logic  down;
+  logic  step;
 
-  assign high_up   = high_q + 1'b1;
-  // Both steps are formed as increments, so that synthesis does not share
-  // one slow adder between them
-  assign high_down = ~(~high_q + 1'b1);
-  assign up        = inc_i && !dec_i && !(SATURATE && full_q);
-  assign down      = dec_i && !inc_i;
+  assign step = inc_i && !(SATURATE && full_q);
 
   // Next value; a step at the clearing edge counts after the clear
   always_comb begin
-    low_d  = low_q;
-    high_d = high_q;
+    low_d      = low_q;
+    high_d     = high_q;
+    low_ones_d = low_ones_q;
     if (clear_i) begin
-      low_d  = '0;
-      high_d = '0;
-      if (inc_i && !dec_i) begin
-        low_d = low_t'(1);
-      end else if (dec_i && !inc_i) begin
-        low_d  = '1;
-        high_d = '1;
-      end
-    end else if (up) begin
-      low_d = low_q + 1'b1;
+      low_d      = low_t'(inc_i);
+      high_d     = '0;
+      low_ones_d = 1'b0;
+    end else if (step) begin
+      low_d      = low_q + 1'b1;
+      low_ones_d = (low_q == LOW_LAST);
       if (low_ones_q) begin
-        high_d = high_up;
-      end
-    end else if (down) begin
-      low_d = low_q - 1'b1;
-      if (low_zero_q) begin
-        high_d = high_down;
+        high_d = high_q + 1'b1;
       end
     end
   end
 
-  assign full_d = SATURATE && (&{high_d, low_d});
+  // Saturation is known a step ahead from the registered parts, so the
+  // compare stays off the adders
+  assign full_d = SATURATE && !clear_i && (full_q || (step && high_ones_q && (low_q == LOW_LAST)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q      <= '0;
-      high_q     <= '0;
-      low_ones_q <= 1'b0;
-      low_zero_q <= 1'b1;
-      full_q     <= 1'b0;
+      low_q       <= '0;
+      high_q      <= '0;
+      low_ones_q  <= 1'b0;
+      high_ones_q <= 1'b0;
+      full_q      <= 1'b0;
     end else begin
-      low_q      <= low_d;
-      high_q     <= high_d;
-      low_ones_q <= &low_d;
-      low_zero_q <= ~|low_d;
-      full_q     <= full_d;
+      low_q       <= low_d;
+      high_q      <= high_d;
+      low_ones_q  <= low_ones_d;
+      high_ones_q <= &high_d;
+      full_q      <= full_d;
     end
   end
 
@@ -100,12 +88,11 @@ module hf_event_counter #(
   // Lint counts the reset in disable iff and $past as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HF_ASSERT(a_low_ones, low_ones_q == (&low_q))
-  `HF_ASSERT(a_low_zero, low_zero_q == (~|low_q))
+  `HF_ASSERT(a_high_ones, high_ones_q == (&high_q))
   `HF_ASSERT(a_full, full_q == (SATURATE && (&value_o)))
-  `HF_ASSERT(a_step_one, $past(rst_ni) && !clear_i && up |=> value_o == $past(value_o) + 1'b1)
-  `HF_ASSERT(a_step_down, $past(rst_ni) && !clear_i && down |=> value_o == $past(value_o) - 1'b1)
+  `HF_ASSERT(a_step_one, $past(rst_ni) && !clear_i && step |=> value_o == $past(value_o) + 1'b1)
   if (SATURATE) begin : g_saturate_check
-    `HF_ASSERT(a_saturated, !clear_i && !dec_i && full_q |=> &value_o)
+    `HF_ASSERT(a_saturated, !clear_i && full_q |=> &value_o)
   end
   `HF_ASSERT_KNOWN(a_value_known, value_o)
   /* verilator lint_on SYNCASYNCNET */

@@ -123,7 +123,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(1'b0),
       .inc_i  (1'b1),
-      .dec_i  (1'b0),
       .value_o(cycle)
   );
 
@@ -147,9 +146,14 @@ module hf_telemetry
   assign summary = rec_i.summary;
   assign latency = rec_i.stamp_over ? '1 : cycle - rec_i.stamp;
 
+  logic [NUM_TABLES-1:0] add_now;
+  logic [NUM_TABLES-1:0] delete_now;
+
   always_comb begin
     for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-      table_hit[t] = cpl_push_i && (summary.tbl == TABLE_W'(t));
+      table_hit[t]  = cpl_push_i && (summary.tbl == TABLE_W'(t));
+      add_now[t]    = table_hit[t] && status_ok && (cpl_i.opcode == OP_ADD);
+      delete_now[t] = table_hit[t] && status_ok && (cpl_i.opcode == OP_DELETE);
     end
   end
 
@@ -194,8 +198,8 @@ module hf_telemetry
       group_q  <= cpl_push_i && status_ok && (cpl_i.opcode == OP_GROUP_WRITE);
       bucket_q <= cpl_push_i && status_ok && (cpl_i.opcode == OP_BUCKET_WRITE);
       for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-        add_q[t]    <= table_hit[t] && status_ok && (cpl_i.opcode == OP_ADD);
-        delete_q[t] <= table_hit[t] && status_ok && (cpl_i.opcode == OP_DELETE);
+        add_q[t]    <= add_now[t];
+        delete_q[t] <= delete_now[t];
         modify_q[t] <= table_hit[t] && status_ok && (cpl_i.opcode == OP_MODIFY);
         route_q[t]  <= table_hit[t] && status_ok && route_op;
         fail_q[t]   <= table_hit[t] && !status_ok && (route_op || !known_op);
@@ -271,18 +275,47 @@ module hf_telemetry
 
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
 
+    // ROUTES is the difference of two counts that never clear. They count a
+    // completion an edge early, so that the difference is registered at the
+    // edge where the other figures change, and no up and down adder sits
+    // in one cycle.
+    count_t routes_added;
+    count_t routes_deleted;
+    count_t routes_q;
+
     hf_event_counter #(
         .WIDTH   (TEL_W),
         .LOW_W   (LOW_W),
         .SATURATE(1'b0)
-    ) u_routes (
+    ) u_routes_added (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(1'b0),
-        .inc_i  (add_q[t]),
-        .dec_i  (delete_q[t]),
-        .value_o(event_count[t][F_ROUTES])
+        .inc_i  (add_now[t]),
+        .value_o(routes_added)
     );
+
+    hf_event_counter #(
+        .WIDTH   (TEL_W),
+        .LOW_W   (LOW_W),
+        .SATURATE(1'b0)
+    ) u_routes_deleted (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .inc_i  (delete_now[t]),
+        .value_o(routes_deleted)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        routes_q <= '0;
+      end else begin
+        routes_q <= routes_added - routes_deleted;
+      end
+    end
+
+    assign event_count[t][F_ROUTES] = routes_q;
 
     hf_event_counter #(
         .WIDTH   (TEL_W),
@@ -293,7 +326,6 @@ module hf_telemetry
         .rst_ni (rst_ni),
         .clear_i(clear_i),
         .inc_i  (add_q[t]),
-        .dec_i  (1'b0),
         .value_o(event_count[t][F_ADDS])
     );
 
@@ -306,7 +338,6 @@ module hf_telemetry
         .rst_ni (rst_ni),
         .clear_i(clear_i),
         .inc_i  (delete_q[t]),
-        .dec_i  (1'b0),
         .value_o(event_count[t][F_DELETES])
     );
 
@@ -319,7 +350,6 @@ module hf_telemetry
         .rst_ni (rst_ni),
         .clear_i(clear_i),
         .inc_i  (modify_q[t]),
-        .dec_i  (1'b0),
         .value_o(event_count[t][F_MODIFIES])
     );
 
@@ -332,7 +362,6 @@ module hf_telemetry
         .rst_ni (rst_ni),
         .clear_i(clear_i),
         .inc_i  (fail_q[t]),
-        .dec_i  (1'b0),
         .value_o(event_count[t][F_FAILED])
     );
 
@@ -347,7 +376,6 @@ module hf_telemetry
         .rst_ni (rst_ni),
         .clear_i(clear_i || interval_write_i || churn_end_q || churn_stop),
         .inc_i  (route_q[t] && !churn_stop),
-        .dec_i  (1'b0),
         .value_o(running[t])
     );
 
@@ -430,7 +458,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (done_q),
-      .dec_i  (1'b0),
       .value_o(block_live[F_CMD_DONE])
   );
 
@@ -443,7 +470,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (failed_q),
-      .dec_i  (1'b0),
       .value_o(block_live[F_CMD_FAILED])
   );
 
@@ -456,7 +482,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (nh_q),
-      .dec_i  (1'b0),
       .value_o(block_live[F_NH_WRITES])
   );
 
@@ -469,7 +494,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (group_q),
-      .dec_i  (1'b0),
       .value_o(block_live[F_GROUP_WRITES])
   );
 
@@ -482,7 +506,6 @@ module hf_telemetry
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .inc_i  (bucket_q),
-      .dec_i  (1'b0),
       .value_o(block_live[F_BUCKET_WRITES])
   );
 
