@@ -605,6 +605,9 @@ class hf_env;
       if (w.header_writes < expect_now.header_min[table_id])
         tel_error(where, "HEADER_WRITES", place, expect_now.header_min[table_id],
                   w.header_writes, "at least");
+      if (longint'(w.entry_writes) + longint'(w.header_writes) < expect_now.words_min[table_id])
+        tel_error(where, "ENTRY_WRITES + HEADER_WRITES", place, expect_now.words_min[table_id],
+                  longint'(w.entry_writes) + longint'(w.header_writes), "at least");
       if (w.latency_max > expect_now.latency_bound[table_id])
         tel_error(where, "LATENCY_MAX", place, expect_now.latency_bound[table_id],
                   w.latency_max, "at most");

@@ -26,6 +26,7 @@ class hf_tel_model;
   bit              route_ok[4];
   int unsigned     entry_min[4];
   int unsigned     header_min[4];
+  int unsigned     words_min[4];
 
   // Route changes with OK, for the churn tests
   churn_event_t    churn[4][$];
@@ -84,6 +85,7 @@ class hf_tel_model;
       route_ok[t] = 0;
       entry_min[t] = 0;
       header_min[t] = 0;
+      words_min[t] = 0;
       churn[t].delete();
     end
     straddle_left = in_flight;
@@ -153,9 +155,12 @@ class hf_tel_model;
     if (cmd.changes) begin
       bit took_chunk = 0;
       for (int level = 1; level < 7; level++) if (cmd.chunk_delta[level] > 0) took_chunk = 1;
+      // A change writes at least one entry word or header; a new chunk takes
+      // at least its own entry word and the parent's link, and a /0 change
+      // the root header
       if (cmd.length == 0) header_min[t]++;
-      else entry_min[t]++;
-      if (took_chunk) header_min[t]++;
+      if (took_chunk) entry_min[t] += 2;
+      words_min[t] += took_chunk ? 2 : 1;
     end
   endfunction
 
