@@ -29,9 +29,11 @@ class hf_coverage;
   localparam int unsigned StBadOpcode = 6;
   localparam int unsigned StOther = 7;
 
-  // Register index: the header's offsets in order, then unmapped
-  localparam int unsigned NumRegs = 26;
+  // Register index: the header's offsets in order, then unmapped, then any
+  // word of the telemetry page
+  localparam int unsigned NumRegs = 28;
   localparam int unsigned RegUnmapped = NumRegs;
+  localparam int unsigned RegPage = NumRegs + 1;
 
   function automatic int unsigned op_index(int unsigned opcode);
     if (opcode == hf_regs::OP_ADD) return OpAdd;
@@ -104,9 +106,14 @@ class hf_coverage;
         hf_regs::POOL_FREE[3],
         hf_regs::POOL_FREE[4],
         hf_regs::POOL_FREE[5],
-        hf_regs::POOL_FREE[6]
+        hf_regs::POOL_FREE[6],
+        hf_regs::CSR_SNAPSHOT,
+        hf_regs::CSR_CHURN_INTERVAL
     };
     foreach (offsets[i]) if (addr == offsets[i]) return i;
+    if (addr >= hf_regs::CSR_TEL_TABLE0 &&
+        addr < hf_regs::CSR_TEL_LEVEL0 + 6 * hf_regs::TEL_LEVEL_STRIDE)
+      return RegPage;
     return RegUnmapped;
   endfunction
 
@@ -264,6 +271,7 @@ class hf_coverage;
     cp_register: coverpoint index {
       bins register[] = {[0 : NumRegs - 1]};
       bins unmapped = {RegUnmapped};
+      bins telemetry_page = {RegPage};
     }
     cp_direction: coverpoint write {bins read = {0}; bins write = {1};}
     cp_response: coverpoint error {bins okay = {0}; bins slverr = {1};}
@@ -317,6 +325,25 @@ class hf_coverage;
     x_source_double: cross cp_source, cp_double;
   endgroup
 
+  // ===========================================================================
+  // Telemetry
+  // ===========================================================================
+
+  // One sample per table and snapshot, after the snapshot's page is read
+  covergroup cg_telemetry with function sample (
+      int signed routes, bit failed, bit latency, bit churn, bit retired
+  );
+    cp_routes: coverpoint routes {
+      bins negative = {[$ : -1]};
+      bins zero = {0};
+      bins positive = {[1 : $]};
+    }
+    cp_failed: coverpoint failed {bins none = {0}; bins some = {1};}
+    cp_latency: coverpoint latency {bins none = {0}; bins some = {1};}
+    cp_churn: coverpoint churn {bins quiet = {0}; bins changes = {1};}
+    cp_retired: coverpoint retired {bins none = {0}; bins some = {1};}
+  endgroup
+
   covergroup cg_reset with function sample (bit in_init, bit commands_pending);
     cp_init: coverpoint in_init {bins after_init = {0}; bins in_init = {1};}
     cp_pending: coverpoint commands_pending {bins idle = {0}; bins mid_command = {1};}
@@ -334,6 +361,7 @@ class hf_coverage;
     cg_interrupt = new();
     cg_window = new();
     cg_errlog = new();
+    cg_telemetry = new();
     cg_reset = new();
   endfunction
 
@@ -377,6 +405,10 @@ class hf_coverage;
 
   function void window_burst(int unsigned beats, bit error, bit stalled, bit read);
     cg_window.sample(beats, error, stalled, read);
+  endfunction
+
+  function void telemetry(int signed routes, bit failed, bit latency, bit churn, bit retired);
+    cg_telemetry.sample(routes, failed, latency, churn, retired);
   endfunction
 
   function void reset(bit in_init, bit commands_pending);

@@ -421,11 +421,11 @@ class hf_env;
   // ===========================================================================
 
   function bit [11:0] tel_table_addr(int unsigned table_id, int unsigned offset);
-    return hf_pkg::CSR_TEL_TABLE0 + table_id * hf_pkg::TEL_TABLE_STRIDE + offset;
+    return hf_regs::CSR_TEL_TABLE0 + table_id * hf_regs::TEL_TABLE_STRIDE + offset;
   endfunction
 
   function bit [11:0] tel_level_addr(int unsigned level, int unsigned offset);
-    return hf_pkg::CSR_TEL_LEVEL0 + (level - 1) * hf_pkg::TEL_LEVEL_STRIDE + offset;
+    return hf_regs::CSR_TEL_LEVEL0 + (level - 1) * hf_regs::TEL_LEVEL_STRIDE + offset;
   endfunction
 
   int unsigned tel_bad_reads;
@@ -451,7 +451,7 @@ class hf_env;
     bit [31:0] value;
     tel_bad_reads = 0;
     tel_first_bad = 0;
-    bfm.csr_write(hf_pkg::CSR_SNAPSHOT, 1, resp, 4'hf, -1, t);
+    bfm.csr_write(hf_regs::CSR_SNAPSHOT, 1, resp, 4'hf, -1, t);
     tel_expect = new model.tel;
     page.snapshot_resp = resp;
     page.snapshot_cycle = t;
@@ -460,48 +460,59 @@ class hf_env;
     for (int table_id = 0; table_id < 4; table_id++) begin
       hf_tel_table_t w;
       w = page.tables[table_id];
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ROUTES), w.routes);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ADDS), w.adds);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_DELETES), w.deletes);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_MODIFIES), w.modifies);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_FAILED), w.failed);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_ENTRY_WRITES), w.entry_writes);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_HEADER_WRITES), w.header_writes);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_LATENCY_MAX), w.latency_max);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHURN_LAST), w.churn_last);
-      tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHURN_MAX), w.churn_max);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_ROUTES), w.routes);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_ADDS), w.adds);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_DELETES), w.deletes);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_MODIFIES), w.modifies);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_FAILED), w.failed);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_ENTRY_WRITES), w.entry_writes);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_HEADER_WRITES), w.header_writes);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_LATENCY_MAX), w.latency_max);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_CHURN_LAST), w.churn_last);
+      tel_read(tel_table_addr(table_id, hf_regs::TEL_CHURN_MAX), w.churn_max);
       for (int level = 1; level <= 6; level++) begin
-        tel_read(tel_table_addr(table_id, hf_pkg::TEL_CHUNKS_L24 + 4 * (level - 1)),
+        tel_read(tel_table_addr(table_id, hf_regs::TEL_CHUNKS_L24 + 4 * (level - 1)),
                  w.chunks[level]);
       end
       page.tables[table_id] = w;
     end
 
     // Block-wide window
-    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_CMD_DONE, value);
+    tel_read(hf_regs::CSR_TEL_BLOCK + hf_regs::TEL_CMD_DONE, value);
     page.cmd_done = value;
-    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_CMD_FAILED, value);
+    tel_read(hf_regs::CSR_TEL_BLOCK + hf_regs::TEL_CMD_FAILED, value);
     page.cmd_failed = value;
-    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_NH_WRITES, value);
+    tel_read(hf_regs::CSR_TEL_BLOCK + hf_regs::TEL_NH_WRITES, value);
     page.nh_writes = value;
-    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_GROUP_WRITES, value);
+    tel_read(hf_regs::CSR_TEL_BLOCK + hf_regs::TEL_GROUP_WRITES, value);
     page.group_writes = value;
-    tel_read(hf_pkg::CSR_TEL_BLOCK + hf_pkg::TEL_BUCKET_WRITES, value);
+    tel_read(hf_regs::CSR_TEL_BLOCK + hf_regs::TEL_BUCKET_WRITES, value);
     page.bucket_writes = value;
 
     // Level windows of the configuration
     for (int level = 1; level < hf_pkg::NUM_LEVELS; level++) begin
       hf_tel_level_t w;
       w = page.levels[level];
-      tel_read(tel_level_addr(level, hf_pkg::TEL_FREE), w.free);
-      tel_read(tel_level_addr(level, hf_pkg::TEL_AWAITING), w.awaiting);
-      tel_read(tel_level_addr(level, hf_pkg::TEL_RETIRED), w.retired);
-      tel_read(tel_level_addr(level, hf_pkg::TEL_LOW_WATER), w.low_water);
+      tel_read(tel_level_addr(level, hf_regs::TEL_FREE), w.free);
+      tel_read(tel_level_addr(level, hf_regs::TEL_AWAITING), w.awaiting);
+      tel_read(tel_level_addr(level, hf_regs::TEL_RETIRED), w.retired);
+      tel_read(tel_level_addr(level, hf_regs::TEL_LOW_WATER), w.low_water);
       page.levels[level] = w;
     end
     page.bad_reads = tel_bad_reads;
     page.first_bad_addr = tel_first_bad;
     page.reset_seen = vif.reset_count != resets;
+
+    // Cover points of a page read whole
+    if (page.bad_reads == 0 && !page.reset_seen) begin
+      bit retired = 0;
+      for (int level = 1; level < hf_pkg::NUM_LEVELS; level++)
+        retired |= page.levels[level].retired != 0;
+      for (int table_id = 0; table_id < 4; table_id++)
+        cov.telemetry(int'(page.tables[table_id].routes), page.tables[table_id].failed != 0,
+                      page.tables[table_id].latency_max != 0,
+                      page.tables[table_id].churn_last != 0, retired);
+    end
   endtask
 
   function void tel_error(string where, string figure, string place, longint expected,

@@ -83,6 +83,28 @@ static const hf_named_t hf_named[] = {
     {"ARR_NH", HF_ARR_NH},
     {"ARR_GROUP", HF_ARR_GROUP},
     {"ARR_BUCKET", HF_ARR_BUCKET},
+    {"REG_SNAPSHOT", HF_REG_SNAPSHOT},
+    {"REG_CHURN_INTERVAL", HF_REG_CHURN_INTERVAL},
+    {"SNAPSHOT_TAKE", HF_SNAPSHOT_TAKE},
+    {"TEL_ROUTES", HF_TEL_ROUTES},
+    {"TEL_ADDS", HF_TEL_ADDS},
+    {"TEL_DELETES", HF_TEL_DELETES},
+    {"TEL_MODIFIES", HF_TEL_MODIFIES},
+    {"TEL_FAILED", HF_TEL_FAILED},
+    {"TEL_ENTRY_WRITES", HF_TEL_ENTRY_WRITES},
+    {"TEL_HEADER_WRITES", HF_TEL_HEADER_WRITES},
+    {"TEL_LATENCY_MAX", HF_TEL_LATENCY_MAX},
+    {"TEL_CHURN_LAST", HF_TEL_CHURN_LAST},
+    {"TEL_CHURN_MAX", HF_TEL_CHURN_MAX},
+    {"REG_TEL_CMD_DONE", HF_REG_TEL_CMD_DONE},
+    {"REG_TEL_CMD_FAILED", HF_REG_TEL_CMD_FAILED},
+    {"REG_TEL_NH_WRITES", HF_REG_TEL_NH_WRITES},
+    {"REG_TEL_GROUP_WRITES", HF_REG_TEL_GROUP_WRITES},
+    {"REG_TEL_BUCKET_WRITES", HF_REG_TEL_BUCKET_WRITES},
+    {"TEL_FREE", HF_TEL_FREE},
+    {"TEL_AWAITING", HF_TEL_AWAITING},
+    {"TEL_RETIRED", HF_TEL_RETIRED},
+    {"TEL_LOW_WATER", HF_TEL_LOW_WATER},
 };
 
 /* Unknown names return all ones, which the testbench refuses. */
@@ -103,6 +125,11 @@ unsigned hf_dpi_cfg_ipv6(unsigned table) { return HF_TABLE_CFG_IPV6(table); }
 unsigned hf_dpi_cfg_miss_punt(unsigned table) { return HF_TABLE_CFG_MISS_PUNT(table); }
 unsigned hf_dpi_arr_ent(unsigned level) { return HF_ARR_ENT(level); }
 unsigned hf_dpi_arr_hdr(unsigned level) { return HF_ARR_HDR(level); }
+unsigned hf_dpi_tel_table(unsigned table) { return HF_TEL_TABLE(table); }
+unsigned hf_dpi_tel_chunks(unsigned level) { return HF_TEL_CHUNKS(level); }
+unsigned hf_dpi_tel_level(unsigned level) { return HF_TEL_LEVEL(level); }
+unsigned hf_dpi_tel_reg(unsigned table, unsigned offset) { return HF_REG_TEL(table, offset); }
+unsigned hf_dpi_tel_pool(unsigned level, unsigned offset) { return HF_REG_TEL_POOL(level, offset); }
 
 /* Field extraction */
 

@@ -8,6 +8,17 @@ import "DPI-C" function int unsigned hf_dpi_cfg_ipv6(input int unsigned table_id
 import "DPI-C" function int unsigned hf_dpi_cfg_miss_punt(input int unsigned table_id);
 import "DPI-C" function int unsigned hf_dpi_arr_ent(input int unsigned level);
 import "DPI-C" function int unsigned hf_dpi_arr_hdr(input int unsigned level);
+import "DPI-C" function int unsigned hf_dpi_tel_table(input int unsigned table_id);
+import "DPI-C" function int unsigned hf_dpi_tel_chunks(input int unsigned level);
+import "DPI-C" function int unsigned hf_dpi_tel_level(input int unsigned level);
+import "DPI-C" function int unsigned hf_dpi_tel_reg(
+  input int unsigned table_id,
+  input int unsigned offset
+);
+import "DPI-C" function int unsigned hf_dpi_tel_pool(
+  input int unsigned level,
+  input int unsigned offset
+);
 import "DPI-C" function int unsigned hf_dpi_fifo_level_cmd(input int unsigned value);
 import "DPI-C" function int unsigned hf_dpi_fifo_level_cpl(input int unsigned value);
 import "DPI-C" function int unsigned hf_dpi_cpl_status(input int unsigned value);
@@ -60,12 +71,66 @@ class hf_regs;
   static int unsigned ACT_FWD, ACT_DROP, ACT_PUNT, ACT_ERR;
   static int unsigned ARR_ENT[7], ARR_HDR[7], ARR_NH, ARR_GROUP, ARR_BUCKET;
 
+  // Telemetry page, named as in the RTL package so that the tests read alike
+  static int unsigned CSR_SNAPSHOT, CSR_CHURN_INTERVAL, SNAPSHOT_TAKE;
+  static int unsigned CSR_TEL_TABLE0, TEL_TABLE_STRIDE, CSR_TEL_BLOCK, CSR_TEL_LEVEL0;
+  static int unsigned TEL_LEVEL_STRIDE;
+  static int unsigned TEL_ROUTES, TEL_ADDS, TEL_DELETES, TEL_MODIFIES, TEL_FAILED;
+  static int unsigned TEL_ENTRY_WRITES, TEL_HEADER_WRITES, TEL_LATENCY_MAX;
+  static int unsigned TEL_CHURN_LAST, TEL_CHURN_MAX, TEL_CHUNKS_L24;
+  static int unsigned TEL_CMD_DONE, TEL_CMD_FAILED, TEL_NH_WRITES, TEL_GROUP_WRITES;
+  static int unsigned TEL_BUCKET_WRITES;
+  static int unsigned TEL_FREE, TEL_AWAITING, TEL_RETIRED, TEL_LOW_WATER;
+
   static bit loaded = 0;
 
   static function int unsigned get(string name);
     int unsigned value = hf_dpi_const(name);
     if (value == 32'hffff_ffff) $fatal(1, "register header lacks %s", name);
     return value;
+  endfunction
+
+  // The header's windows are taken apart into bases, strides and offsets,
+  // and its address macros are checked against them for every table and level
+  static function void load_telemetry();
+    CSR_SNAPSHOT = get("REG_SNAPSHOT");
+    CSR_CHURN_INTERVAL = get("REG_CHURN_INTERVAL");
+    SNAPSHOT_TAKE = get("SNAPSHOT_TAKE");
+    CSR_TEL_TABLE0 = hf_dpi_tel_table(0);
+    TEL_TABLE_STRIDE = hf_dpi_tel_table(1) - hf_dpi_tel_table(0);
+    TEL_ROUTES = get("TEL_ROUTES");
+    TEL_ADDS = get("TEL_ADDS");
+    TEL_DELETES = get("TEL_DELETES");
+    TEL_MODIFIES = get("TEL_MODIFIES");
+    TEL_FAILED = get("TEL_FAILED");
+    TEL_ENTRY_WRITES = get("TEL_ENTRY_WRITES");
+    TEL_HEADER_WRITES = get("TEL_HEADER_WRITES");
+    TEL_LATENCY_MAX = get("TEL_LATENCY_MAX");
+    TEL_CHURN_LAST = get("TEL_CHURN_LAST");
+    TEL_CHURN_MAX = get("TEL_CHURN_MAX");
+    TEL_CHUNKS_L24 = hf_dpi_tel_chunks(1);
+    CSR_TEL_BLOCK = get("REG_TEL_CMD_DONE");
+    TEL_CMD_DONE = 0;
+    TEL_CMD_FAILED = get("REG_TEL_CMD_FAILED") - CSR_TEL_BLOCK;
+    TEL_NH_WRITES = get("REG_TEL_NH_WRITES") - CSR_TEL_BLOCK;
+    TEL_GROUP_WRITES = get("REG_TEL_GROUP_WRITES") - CSR_TEL_BLOCK;
+    TEL_BUCKET_WRITES = get("REG_TEL_BUCKET_WRITES") - CSR_TEL_BLOCK;
+    CSR_TEL_LEVEL0 = hf_dpi_tel_level(1);
+    TEL_LEVEL_STRIDE = hf_dpi_tel_level(2) - hf_dpi_tel_level(1);
+    TEL_FREE = get("TEL_FREE");
+    TEL_AWAITING = get("TEL_AWAITING");
+    TEL_RETIRED = get("TEL_RETIRED");
+    TEL_LOW_WATER = get("TEL_LOW_WATER");
+    for (int t = 0; t < 4; t++) begin
+      if (hf_dpi_tel_reg(t, TEL_FAILED) != CSR_TEL_TABLE0 + t * TEL_TABLE_STRIDE + TEL_FAILED)
+        $fatal(1, "register header: telemetry window of table %0d is not regular", t);
+    end
+    for (int level = 1; level <= 6; level++) begin
+      if (hf_dpi_tel_chunks(level) != TEL_CHUNKS_L24 + 4 * (level - 1) ||
+          hf_dpi_tel_pool(level, TEL_LOW_WATER) !=
+          CSR_TEL_LEVEL0 + (level - 1) * TEL_LEVEL_STRIDE + TEL_LOW_WATER)
+        $fatal(1, "register header: telemetry words of level %0d are not regular", level);
+    end
   endfunction
 
   static function void load();
@@ -91,6 +156,7 @@ class hf_regs;
     LOOKUPS = get("REG_LOOKUPS");
     PLAN_RESTARTS = get("REG_PLAN_RESTARTS");
     for (int level = 1; level <= 6; level++) POOL_FREE[level] = hf_dpi_pool_free(level);
+    load_telemetry();
     ID_VALUE = get("ID_VALUE");
     CTRL_COUNTER_CLEAR = get("CTRL_COUNTER_CLEAR");
     CTRL_ERRLOG_CLEAR = get("CTRL_ERRLOG_CLEAR");

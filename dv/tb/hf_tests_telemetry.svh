@@ -34,28 +34,28 @@ class hf_tests_telemetry extends hf_tests;
   // ===========================================================================
 
   function bit [11:0] table_addr(int unsigned table_id, int unsigned offset);
-    return 12'(hf_pkg::CSR_TEL_TABLE0 + table_id * hf_pkg::TEL_TABLE_STRIDE + offset);
+    return 12'(hf_regs::CSR_TEL_TABLE0 + table_id * hf_regs::TEL_TABLE_STRIDE + offset);
   endfunction
 
   function bit [11:0] chunks_addr(int unsigned table_id, int unsigned level);
-    return table_addr(table_id, hf_pkg::TEL_CHUNKS_L24 + 4 * (level - 1));
+    return table_addr(table_id, hf_regs::TEL_CHUNKS_L24 + 4 * (level - 1));
   endfunction
 
   function bit [11:0] block_addr(int unsigned offset);
-    return 12'(hf_pkg::CSR_TEL_BLOCK + offset);
+    return 12'(hf_regs::CSR_TEL_BLOCK + offset);
   endfunction
 
   function bit [11:0] level_addr(int unsigned level, int unsigned offset);
-    return 12'(hf_pkg::CSR_TEL_LEVEL0 + (level - 1) * hf_pkg::TEL_LEVEL_STRIDE + offset);
+    return 12'(hf_regs::CSR_TEL_LEVEL0 + (level - 1) * hf_regs::TEL_LEVEL_STRIDE + offset);
   endfunction
 
   // Mapped words of the page: four table windows, five block words and one
   // window for each pooled level
   function bit page_mapped(bit [11:0] addr);
-    if (addr >= hf_pkg::CSR_TEL_TABLE0 && addr < hf_pkg::CSR_TEL_BLOCK) return 1;
-    if (addr >= hf_pkg::CSR_TEL_BLOCK && addr <= block_addr(hf_pkg::TEL_BUCKET_WRITES)) return 1;
-    return addr >= hf_pkg::CSR_TEL_LEVEL0 &&
-        addr < hf_pkg::CSR_TEL_LEVEL0 + (hf_pkg::NUM_LEVELS - 1) * hf_pkg::TEL_LEVEL_STRIDE;
+    if (addr >= hf_regs::CSR_TEL_TABLE0 && addr < hf_regs::CSR_TEL_BLOCK) return 1;
+    if (addr >= hf_regs::CSR_TEL_BLOCK && addr <= block_addr(hf_regs::TEL_BUCKET_WRITES)) return 1;
+    return addr >= hf_regs::CSR_TEL_LEVEL0 &&
+        addr < hf_regs::CSR_TEL_LEVEL0 + (hf_pkg::NUM_LEVELS - 1) * hf_regs::TEL_LEVEL_STRIDE;
   endfunction
 
   // SNAPSHOT written with address and data together; edge is the edge at
@@ -63,7 +63,7 @@ class hf_tests_telemetry extends hf_tests;
   task snap(output longint unsigned edge_taken);
     bit [1:0] resp;
     longint unsigned t;
-    bfm.csr_write(hf_pkg::CSR_SNAPSHOT, 1, resp, 4'hf, 0, t);
+    bfm.csr_write(hf_regs::CSR_SNAPSHOT, 1, resp, 4'hf, 0, t);
     env.check(resp == 0, $sformatf("SNAPSHOT write gave response %0d", resp));
     edge_taken = t - 1;
   endtask
@@ -86,7 +86,7 @@ class hf_tests_telemetry extends hf_tests;
   task interval_write(bit [15:0] value, output longint unsigned edge_taken);
     bit [1:0] resp;
     longint unsigned t;
-    bfm.csr_write(hf_pkg::CSR_CHURN_INTERVAL, value, resp, 4'hf, 0, t);
+    bfm.csr_write(hf_regs::CSR_CHURN_INTERVAL, value, resp, 4'hf, 0, t);
     env.check(resp == 0, $sformatf("CHURN_INTERVAL write gave response %0d", resp));
     edge_taken = t - 1;
   endtask
@@ -567,9 +567,9 @@ class hf_tests_telemetry extends hf_tests;
         longint unsigned t;
         s.popped = bfm.completions - base;
         snap(s.edge_taken);
-        page_rd(block_addr(hf_pkg::TEL_CMD_DONE), s.done);
-        page_rd(block_addr(hf_pkg::TEL_NH_WRITES), s.nh);
-        page_rd(block_addr(hf_pkg::TEL_CMD_FAILED), s.failed);
+        page_rd(block_addr(hf_regs::TEL_CMD_DONE), s.done);
+        page_rd(block_addr(hf_regs::TEL_NH_WRITES), s.nh);
+        page_rd(block_addr(hf_regs::TEL_CMD_FAILED), s.failed);
         s.live_popped = bfm.completions - base;
         bfm.csr_read(hf_regs::CMD_DONE, s.live, resp, t);
         s.live_edge = t - 1;
@@ -676,12 +676,12 @@ class hf_tests_telemetry extends hf_tests;
     end
     env.cycles(8);
     if (clear) snap(taken);
-    page_rd(block_addr(hf_pkg::TEL_CMD_DONE), done);
-    page_rd(table_addr(1, hf_pkg::TEL_ROUTES), routes);
-    page_rd(table_addr(1, is_add ? hf_pkg::TEL_ADDS : hf_pkg::TEL_DELETES), changes);
-    page_rd(table_addr(1, hf_pkg::TEL_ENTRY_WRITES), entries);
-    page_rd(table_addr(1, hf_pkg::TEL_LATENCY_MAX), latency);
-    page_rd(table_addr(1, hf_pkg::TEL_FAILED), failed);
+    page_rd(block_addr(hf_regs::TEL_CMD_DONE), done);
+    page_rd(table_addr(1, hf_regs::TEL_ROUTES), routes);
+    page_rd(table_addr(1, is_add ? hf_regs::TEL_ADDS : hf_regs::TEL_DELETES), changes);
+    page_rd(table_addr(1, hf_regs::TEL_ENTRY_WRITES), entries);
+    page_rd(table_addr(1, hf_regs::TEL_LATENCY_MAX), latency);
+    page_rd(table_addr(1, hf_regs::TEL_FAILED), failed);
     env.run(c);
     offset = int'(write_edge) - int'(rise);
 
@@ -817,8 +817,8 @@ class hf_tests_telemetry extends hf_tests;
     longint unsigned taken;
     snap(taken);
     for (int t = 0; t < 4; t++) begin
-      page_rd(table_addr(t, hf_pkg::TEL_CHURN_LAST), last[t]);
-      page_rd(table_addr(t, hf_pkg::TEL_CHURN_MAX), most[t]);
+      page_rd(table_addr(t, hf_regs::TEL_CHURN_LAST), last[t]);
+      page_rd(table_addr(t, hf_regs::TEL_CHURN_MAX), most[t]);
     end
   endtask
 
@@ -997,12 +997,12 @@ class hf_tests_telemetry extends hf_tests;
 
   // Reset value of a page word, prior or after INIT_DONE
   function bit [31:0] reset_value(bit [11:0] addr, bit init_done);
-    if (addr >= hf_pkg::CSR_TEL_LEVEL0 && page_mapped(addr) &&
-        ((addr - hf_pkg::CSR_TEL_LEVEL0) % hf_pkg::TEL_LEVEL_STRIDE) == hf_pkg::TEL_LOW_WATER)
-      return model.pool[1 + (addr - hf_pkg::CSR_TEL_LEVEL0) / hf_pkg::TEL_LEVEL_STRIDE];
-    if (init_done && addr >= hf_pkg::CSR_TEL_LEVEL0 && page_mapped(addr) &&
-        ((addr - hf_pkg::CSR_TEL_LEVEL0) % hf_pkg::TEL_LEVEL_STRIDE) == hf_pkg::TEL_FREE)
-      return model.pool[1 + (addr - hf_pkg::CSR_TEL_LEVEL0) / hf_pkg::TEL_LEVEL_STRIDE];
+    if (addr >= hf_regs::CSR_TEL_LEVEL0 && page_mapped(addr) &&
+        ((addr - hf_regs::CSR_TEL_LEVEL0) % hf_regs::TEL_LEVEL_STRIDE) == hf_regs::TEL_LOW_WATER)
+      return model.pool[1 + (addr - hf_regs::CSR_TEL_LEVEL0) / hf_regs::TEL_LEVEL_STRIDE];
+    if (init_done && addr >= hf_regs::CSR_TEL_LEVEL0 && page_mapped(addr) &&
+        ((addr - hf_regs::CSR_TEL_LEVEL0) % hf_regs::TEL_LEVEL_STRIDE) == hf_regs::TEL_FREE)
+      return model.pool[1 + (addr - hf_regs::CSR_TEL_LEVEL0) / hf_regs::TEL_LEVEL_STRIDE];
     return 0;
   endfunction
 
@@ -1074,12 +1074,12 @@ class hf_tests_telemetry extends hf_tests;
         wait (vif.rst_n === 1'b1);
         while (vif.up_edges < 2) @(posedge vif.clk);
         if (first == 0) begin
-          bfm.csr_read(level_addr(1, hf_pkg::TEL_LOW_WATER), value, resp, t);
+          bfm.csr_read(level_addr(1, hf_regs::TEL_LOW_WATER), value, resp, t);
           env.check(resp == 0 && value == 0 && vif.up_edges == 4, $sformatf(
                     "first read after reset: LOW_WATER shadow %h response %0d, answered at R+%0d",
                     value, resp, vif.up_edges));
         end else begin
-          bfm.csr_write(hf_pkg::CSR_SNAPSHOT, 1, resp, 4'hf, 0, t);
+          bfm.csr_write(hf_regs::CSR_SNAPSHOT, 1, resp, 4'hf, 0, t);
           env.check(resp == 0 && vif.up_edges == 5, $sformatf(
                     "first SNAPSHOT after reset: response %0d at R+%0d", resp, vif.up_edges));
         end
@@ -1090,7 +1090,7 @@ class hf_tests_telemetry extends hf_tests;
       end
     join
     page_expect(first, first == 0 ? "page after reset" : "snapshot in the first cycle");
-    bfm.rd(hf_pkg::CSR_CHURN_INTERVAL, value);
+    bfm.rd(hf_regs::CSR_CHURN_INTERVAL, value);
     env.check(value == 0, $sformatf("CHURN_INTERVAL reads %0d after reset", value));
     env.drain_enabled = 1;
     env.wait_init();
@@ -1220,7 +1220,7 @@ class hf_tests_telemetry extends hf_tests;
     end
 
     snap(taken);
-    page_rd(table_addr(0, hf_pkg::TEL_LATENCY_MAX), latency);
+    page_rd(table_addr(0, hf_regs::TEL_LATENCY_MAX), latency);
     $display("MEASURE tel_latency_max %0d cycles", latency);
     env.note($sformatf("LATENCY_MAX %0d, at least %0d from %0d FIFO_LEVEL samples, at most %0d",
                        latency, lower, samples.size(), upper));
