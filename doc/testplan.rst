@@ -699,9 +699,9 @@ Covergroup          Bins                                        Sampled from
 ``cg_result_ipv6``  Action, matched length by level to 64, one  Lookup result of an
                     or several candidate versions               IPv6 table that
                                                                 matched the model
-``cg_register``     Every register offset and an unmapped one,  Register transfer
-                    crossed with read and write, OKAY and
-                    SLVERR
+``cg_register``     Every register offset, an unmapped one and  Register transfer
+                    the telemetry page, crossed with read and
+                    write, OKAY and SLVERR
 ``cg_interrupt``    Every interrupt cause                       INT_STATUS read
                                                                 with the cause set
 ``cg_window``       Burst length, write with OKAY and SLVERR,   Window burst
@@ -709,6 +709,9 @@ Covergroup          Bins                                        Sampled from
                     OKAY), ``cmd_wready_o`` low in a burst
 ``cg_errlog``       Record source crossed with single and       ERRLOG_LO read
                     double, array group
+``cg_telemetry``    ROUTES negative, zero and positive, FAILED, Page read whole
+                    LATENCY_MAX and CHURN_LAST zero and         after a snapshot,
+                    nonzero, a retired chunk or none            once per table
 ``cg_reset``        Reset during initialization and with        Reset assertion
                     commands pending
 =================== =========================================== ===================
