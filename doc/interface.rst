@@ -648,7 +648,9 @@ and releases none.
 
 An entry-word write is a write of one 88-bit entry word of any level, and a
 header write is a write of one chunk header or of a table's root route. A
-command's writes are those it queued, whether or not a word's value changed.
+command's writes are the words it queued. A word that the command leaves as
+it was is not queued, so a MODIFY to the next hop that the route already has
+counts no write.
 
 The update latency of a command is the number of clock edges from the edge
 at which the command leaves the command FIFO to the edge at which its

@@ -152,7 +152,9 @@ class hf_tel_model;
     end
     if (!sure) return;
     route_ok[t] = 1;
-    if (cmd.changes) begin
+    // A MODIFY to the next hop the route already has changes no word, and
+    // the planner queues no write for it
+    if (cmd.changes && !cmd.same_nh) begin
       bit took_chunk = 0;
       for (int level = 1; level < 7; level++) if (cmd.chunk_delta[level] > 0) took_chunk = 1;
       // A change writes at least one entry word or header; a new chunk takes
@@ -430,6 +432,7 @@ class hf_ref_model;
     cmd.exp_data = 0;
     cmd.data_mask = '1;
     cmd.changes = 0;
+    cmd.same_nh = 0;
     cmd.route_cmd = 0;
     cmds.push_back(cmd);
     foreach (cmd.chunk_delta[level]) cmd.chunk_delta[level] = 0;
@@ -532,6 +535,7 @@ class hf_ref_model;
       if (is_present && !is_full) begin
         cmd.exp_status = hf_regs::S_OK;
         cmd.changes = 1;
+        cmd.same_nh = route_nh(t, l, p) == cmd.nh;
         set_route(t, l, p, 1, cmd.nh);
       end else if (is_full) begin
         cmd.exp_status = hf_regs::S_OK;

@@ -66,6 +66,7 @@ class hf_cmd;
   bit          [31:0] exp_data;
   bit          [31:0] data_mask       = '1;
   bit                 changes;
+  bit                 same_nh;
   bit                 route_cmd;
   bit                 ecc_any_status;
   int                 chunk_delta[7];

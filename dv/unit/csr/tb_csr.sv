@@ -48,13 +48,13 @@ module tb_csr;
   force path.low_q = value[COUNT_LOW_W-1:0]; \
   force path.high_q = value[31:COUNT_LOW_W]; \
   force path.low_ones_q = &value[COUNT_LOW_W-1:0]; \
-  force path.low_zero_q = ~|value[COUNT_LOW_W-1:0]; \
+  force path.high_ones_q = &value[31:COUNT_LOW_W]; \
   force path.full_q = saturate && (&value); \
   #1; \
   release path.low_q; \
   release path.high_q; \
   release path.low_ones_q; \
-  release path.low_zero_q; \
+  release path.high_ones_q; \
   release path.full_q;
 
   // ===========================================================================
