@@ -146,14 +146,9 @@ module hf_telemetry
   assign summary = rec_i.summary;
   assign latency = rec_i.stamp_over ? '1 : cycle - rec_i.stamp;
 
-  logic [NUM_TABLES-1:0] add_now;
-  logic [NUM_TABLES-1:0] delete_now;
-
   always_comb begin
     for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-      table_hit[t]  = cpl_push_i && (summary.tbl == TABLE_W'(t));
-      add_now[t]    = table_hit[t] && status_ok && (cpl_i.opcode == OP_ADD);
-      delete_now[t] = table_hit[t] && status_ok && (cpl_i.opcode == OP_DELETE);
+      table_hit[t] = cpl_push_i && (summary.tbl == TABLE_W'(t));
     end
   end
 
@@ -198,8 +193,8 @@ module hf_telemetry
       group_q  <= cpl_push_i && status_ok && (cpl_i.opcode == OP_GROUP_WRITE);
       bucket_q <= cpl_push_i && status_ok && (cpl_i.opcode == OP_BUCKET_WRITE);
       for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-        add_q[t]    <= add_now[t];
-        delete_q[t] <= delete_now[t];
+        add_q[t]    <= table_hit[t] && status_ok && (cpl_i.opcode == OP_ADD);
+        delete_q[t] <= table_hit[t] && status_ok && (cpl_i.opcode == OP_DELETE);
         modify_q[t] <= table_hit[t] && status_ok && (cpl_i.opcode == OP_MODIFY);
         route_q[t]  <= table_hit[t] && status_ok && route_op;
         fail_q[t]   <= table_hit[t] && !status_ok && (route_op || !known_op);
@@ -271,51 +266,47 @@ module hf_telemetry
   count_t      [NUM_TABLES-1:0]                   latency_max_q;
   count_t      [NUM_TABLES-1:0]                   churn_last_q;
   count_t      [NUM_TABLES-1:0]                   churn_max_q;
+  logic        [NUM_TABLES-1:0]                   above_q;
   pool_count_t [NUM_TABLES-1:0][  NUM_LEVELS-1:0] held_q;
 
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
 
-    // ROUTES is the difference of two counts that never clear. They count a
-    // completion an edge early, so that the difference is registered at the
-    // edge where the other figures change, and no up and down adder sits
-    // in one cycle.
-    count_t routes_added;
-    count_t routes_deleted;
-    count_t routes_q;
-
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_routes_added (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(1'b0),
-        .inc_i  (add_now[t]),
-        .value_o(routes_added)
-    );
-
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_routes_deleted (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(1'b0),
-        .inc_i  (delete_now[t]),
-        .value_o(routes_deleted)
-    );
+    // ROUTES counts up and down in two halves. The high half steps on flags
+    // that say the low half will wrap, formed a cycle ahead from the low
+    // half alone, so the value is exact in every cycle and no adder spans
+    // the whole width.
+    logic [TEL_W/2-1:0] routes_low_q;
+    logic [TEL_W/2-1:0] routes_high_q;
+    logic               routes_ones_q;
+    logic               routes_zero_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        routes_q <= '0;
-      end else begin
-        routes_q <= routes_added - routes_deleted;
+        routes_low_q  <= '0;
+        routes_high_q <= '0;
+        routes_ones_q <= 1'b0;
+        routes_zero_q <= 1'b1;
+      end else if (add_q[t]) begin
+        routes_low_q  <= routes_low_q + 1'b1;
+        routes_ones_q <= (routes_low_q == {{(TEL_W / 2 - 1) {1'b1}}, 1'b0});
+        routes_zero_q <= (routes_low_q == '1);
+        if (routes_ones_q) begin
+          routes_high_q <= routes_high_q + 1'b1;
+        end
+      end else if (delete_q[t]) begin
+        routes_low_q  <= routes_low_q - 1'b1;
+        routes_ones_q <= (routes_low_q == '0);
+        routes_zero_q <= (routes_low_q == (TEL_W / 2)'(1));
+        if (routes_zero_q) begin
+          routes_high_q <= routes_high_q - 1'b1;
+        end
       end
     end
 
-    assign event_count[t][F_ROUTES] = routes_q;
+    assign event_count[t][F_ROUTES] = {routes_high_q, routes_low_q};
+
+    `HF_ASSERT(a_routes_ones, routes_ones_q == (&routes_low_q))
+    `HF_ASSERT(a_routes_zero, routes_zero_q == (routes_low_q == '0))
 
     hf_event_counter #(
         .WIDTH   (TEL_W),
@@ -367,6 +358,14 @@ module hf_telemetry
 
     // A route change at the edge that ends an interval, restarts the timer
     // or clears counts in the next interval
+    logic running_clear;
+    logic running_step;
+    logic max_zero;
+    logic max_zero_next;
+
+    assign running_clear = clear_i || interval_write_i || churn_end_q || churn_stop;
+    assign running_step  = route_q[t] && !churn_stop;
+
     hf_event_counter #(
         .WIDTH   (TEL_W),
         .LOW_W   (LOW_W),
@@ -374,10 +373,26 @@ module hf_telemetry
     ) u_running (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .clear_i(clear_i || interval_write_i || churn_end_q || churn_stop),
-        .inc_i  (route_q[t] && !churn_stop),
+        .clear_i(running_clear),
+        .inc_i  (running_step),
         .value_o(running[t])
     );
+
+    // Whether the running count is above CHURN_MAX, kept step by step so
+    // that the end of an interval needs no wide compare. The count rises by
+    // one at most, so it passes the maximum only from equality.
+    assign max_zero = (churn_max_q[t] == '0);
+    assign max_zero_next = clear_i || (churn_end_q ? (!above_q[t] && max_zero) : max_zero);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        above_q[t] <= 1'b0;
+      end else if (running_clear) begin
+        above_q[t] <= running_step && max_zero_next;
+      end else if (running_step && (running[t] == churn_max_q[t])) begin
+        above_q[t] <= 1'b1;
+      end
+    end
 
   end
 
@@ -411,7 +426,7 @@ module hf_telemetry
           churn_max_q[t]  <= '0;
         end else if (churn_end_q) begin
           churn_last_q[t] <= running[t];
-          if (running[t] > churn_max_q[t]) begin
+          if (above_q[t]) begin
             churn_max_q[t] <= running[t];
           end
         end
@@ -680,6 +695,7 @@ module hf_telemetry
       `HF_ASSERT(a_held_ceiling, held_q[t][l] <= POOL_COUNT_W'(pool_chunks(l)))
     end
     `HF_ASSERT(a_held_level16, held_q[t][0] == '0)
+    `HF_ASSERT(a_above_exact, above_q[t] == (running[t] > churn_max_q[t]))
   end
 
   // Pool figures
