@@ -309,7 +309,8 @@ module hf_sequencer
   logic        [TEL_WRITES_W-1:0] header_writes_q[SLOTS];
   logic        [       SLOTS-1:0] entry_push_q;
   logic        [       SLOTS-1:0] header_push_q;
-  logic        [       SLOTS-1:0] writes_clear;
+  logic        [       SLOTS-1:0] writes_abort;
+  logic        [       SLOTS-1:0] writes_done_q;
   logic        [       TEL_W-1:0] cycle_ahead_q;
   logic        [       SLOTS-1:0] take_hit;
   logic        [      SLOT_W-1:0] take_slot;
@@ -330,7 +331,7 @@ module hf_sequencer
     over_d = over_q;
     for (int s = 0; s < SLOTS; s++) begin
       take_hit[s]     = take_i && (take_slot == SLOT_W'(s));
-      writes_clear[s] = take_hit[s] || (abort_i && (seq_slot == SLOT_W'(s)));
+      writes_abort[s] = abort_i && (seq_slot == SLOT_W'(s));
       if (held_q[s] && (cycle_ahead_q == stamp_q[s])) begin
         over_d[s] = 1'b1;
       end
@@ -348,13 +349,14 @@ module hf_sequencer
 
   // Pushes are registered before they reach the write counts, as for the op
   // counts. A completion waits for the op counts, so it never meets a write
-  // still on its way.
+  // of its own command still on its way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q        <= '0;
       over_q        <= '0;
       entry_push_q  <= '0;
       header_push_q <= '0;
+      writes_done_q <= '0;
       cycle_ahead_q <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         stamp_q[s]         <= '0;
@@ -366,14 +368,21 @@ module hf_sequencer
       over_q        <= over_d;
       cycle_ahead_q <= cycle_i + TEL_W'(OVER_LEAD + 1);
       for (int s = 0; s < SLOTS; s++) begin
+        writes_done_q[s] <= cpl_ready && (next_slot == SLOT_W'(s));
         entry_push_q[s]  <= any_push && (push_slot == SLOT_W'(s)) && push_entry;
         header_push_q[s] <= any_push && (push_slot == SLOT_W'(s)) && push_header;
         if (take_hit[s]) begin
           stamp_q[s] <= cycle_i;
         end
-        if (writes_clear[s]) begin
+        // The counts restart in the cycle after the slot's completion, with
+        // a push of the next command already on its way counted after the
+        // restart. An abort drops the pending push with the ops.
+        if (writes_abort[s]) begin
           entry_writes_q[s]  <= '0;
           header_writes_q[s] <= '0;
+        end else if (writes_done_q[s]) begin
+          entry_writes_q[s]  <= TEL_WRITES_W'(entry_push_q[s]);
+          header_writes_q[s] <= TEL_WRITES_W'(header_push_q[s]);
         end else begin
           entry_writes_q[s]  <= entry_writes_q[s] + TEL_WRITES_W'(entry_push_q[s]);
           header_writes_q[s] <= header_writes_q[s] + TEL_WRITES_W'(header_push_q[s]);
@@ -651,6 +660,9 @@ module hf_sequencer
     `HF_ASSERT(a_started_held, active_q[s] |-> held_q[s])
     `HF_ASSERT(a_entry_writes_fit, entry_push_q[s] |-> entry_writes_q[s] != '1)
     `HF_ASSERT(a_header_writes_fit, header_push_q[s] |-> header_writes_q[s] != '1)
+    `HF_ASSERT(
+        a_free_no_writes,
+        !held_q[s] && !writes_done_q[s] |-> entry_writes_q[s] == '0 && header_writes_q[s] == '0)
     `HF_ASSERT(a_aborted_no_writes,
                aborted_q[s] |-> entry_writes_q[s] == '0 && header_writes_q[s] == '0)
   end
