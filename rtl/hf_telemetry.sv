@@ -308,53 +308,27 @@ module hf_telemetry
     `HF_ASSERT(a_routes_ones, routes_ones_q == (&routes_low_q))
     `HF_ASSERT(a_routes_zero, routes_zero_q == (routes_low_q == '0))
 
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_adds (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(clear_i),
-        .inc_i  (add_q[t]),
-        .value_o(event_count[t][F_ADDS])
-    );
+    // Event counts, in the order of their words
+    logic [F_FAILED:F_ADDS] event_step;
 
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_deletes (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(clear_i),
-        .inc_i  (delete_q[t]),
-        .value_o(event_count[t][F_DELETES])
-    );
+    assign event_step[F_ADDS]     = add_q[t];
+    assign event_step[F_DELETES]  = delete_q[t];
+    assign event_step[F_MODIFIES] = modify_q[t];
+    assign event_step[F_FAILED]   = fail_q[t];
 
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_modifies (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(clear_i),
-        .inc_i  (modify_q[t]),
-        .value_o(event_count[t][F_MODIFIES])
-    );
-
-    hf_event_counter #(
-        .WIDTH   (TEL_W),
-        .LOW_W   (LOW_W),
-        .SATURATE(1'b0)
-    ) u_failed (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(clear_i),
-        .inc_i  (fail_q[t]),
-        .value_o(event_count[t][F_FAILED])
-    );
+    for (genvar f = F_ADDS; f <= F_FAILED; f++) begin : g_event
+      hf_event_counter #(
+          .WIDTH   (TEL_W),
+          .LOW_W   (LOW_W),
+          .SATURATE(1'b0)
+      ) u_count (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .clear_i(clear_i),
+          .inc_i  (event_step[f]),
+          .value_o(event_count[t][f])
+      );
+    end
 
     // A route change at the edge that ends an interval, restarts the timer
     // or clears counts in the next interval
@@ -464,65 +438,27 @@ module hf_telemetry
 
   count_t [BLOCK_COUNTS-1:0] block_live;
 
-  hf_event_counter #(
-      .WIDTH   (TEL_W),
-      .LOW_W   (LOW_W),
-      .SATURATE(1'b0)
-  ) u_cmd_done (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .inc_i  (done_q),
-      .value_o(block_live[F_CMD_DONE])
-  );
+  logic   [BLOCK_COUNTS-1:0] block_step;
 
-  hf_event_counter #(
-      .WIDTH   (TEL_W),
-      .LOW_W   (LOW_W),
-      .SATURATE(1'b0)
-  ) u_cmd_failed (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .inc_i  (failed_q),
-      .value_o(block_live[F_CMD_FAILED])
-  );
+  assign block_step[F_CMD_DONE]      = done_q;
+  assign block_step[F_CMD_FAILED]    = failed_q;
+  assign block_step[F_NH_WRITES]     = nh_q;
+  assign block_step[F_GROUP_WRITES]  = group_q;
+  assign block_step[F_BUCKET_WRITES] = bucket_q;
 
-  hf_event_counter #(
-      .WIDTH   (TEL_W),
-      .LOW_W   (LOW_W),
-      .SATURATE(1'b0)
-  ) u_nh_writes (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .inc_i  (nh_q),
-      .value_o(block_live[F_NH_WRITES])
-  );
-
-  hf_event_counter #(
-      .WIDTH   (TEL_W),
-      .LOW_W   (LOW_W),
-      .SATURATE(1'b0)
-  ) u_group_writes (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .inc_i  (group_q),
-      .value_o(block_live[F_GROUP_WRITES])
-  );
-
-  hf_event_counter #(
-      .WIDTH   (TEL_W),
-      .LOW_W   (LOW_W),
-      .SATURATE(1'b0)
-  ) u_bucket_writes (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .inc_i  (bucket_q),
-      .value_o(block_live[F_BUCKET_WRITES])
-  );
+  for (genvar f = 0; f < BLOCK_COUNTS; f++) begin : g_block
+    hf_event_counter #(
+        .WIDTH   (TEL_W),
+        .LOW_W   (LOW_W),
+        .SATURATE(1'b0)
+    ) u_count (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .inc_i  (block_step[f]),
+        .value_o(block_live[f])
+    );
+  end
 
   assign cmd_done_o   = block_live[F_CMD_DONE];
   assign cmd_failed_o = block_live[F_CMD_FAILED];

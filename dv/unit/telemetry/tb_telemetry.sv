@@ -595,16 +595,21 @@ module tb_telemetry;
     end
   endtask
 
+  // One idle cycle with the whole page read and checked
+  task automatic quiet_sweep();
+    @(negedge clk);
+    idle_inputs();
+    #1;
+    sweep_page();
+    @(posedge clk);
+    model_edge();
+  endtask
+
   task automatic random_phase(int unsigned cycles);
     for (int i = 0; i < cycles; i++) begin
       step();
       if (i % 5000 == 4999) begin
-        @(negedge clk);
-        idle_inputs();
-        #1;
-        sweep_page();
-        @(posedge clk);
-        model_edge();
+        quiet_sweep();
       end
     end
   endtask
@@ -678,12 +683,7 @@ module tb_telemetry;
       idle_inputs();
       snapshot = 1;
       finish_cycle();
-      @(negedge clk);
-      idle_inputs();
-      #1;
-      sweep_page();
-      @(posedge clk);
-      model_edge();
+      quiet_sweep();
     end
   endtask
 
