@@ -548,10 +548,11 @@ Offset       Name           Access     Fields
 
 ``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS,
 ERR_SINGLE, ERR_DOUBLE and ERR_OVFL and the telemetry figures named in the
-Telemetry section, and an event in the same cycle is counted after the
-clear. LOOKUPS, ERR_SINGLE, ERR_DOUBLE, ERR_OVFL and PLAN_RESTARTS count an
-event at the edge after the one at which it happens, and a clear drops an
-event of the cycle before it. Every counter holds a value that it held in
+Telemetry section. It acts at the edge after the one at which its write
+takes effect. LOOKUPS, ERR_SINGLE, ERR_DOUBLE, ERR_OVFL and PLAN_RESTARTS
+count an event at the edge after the one at which it happens, so an event in
+the cycle of the write is counted after the clear and an event of any
+earlier cycle before it. Every counter holds a value that it held in
 one cycle whenever it is read or copied. CMD_DONE and CMD_FAILED change at the edge after the one at
 which the completion's record enters the completion FIFO, together with the
 telemetry figures of that completion. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
@@ -742,8 +743,9 @@ above and the timer then restarts from the write.
 Snapshot, clear and reset
 -------------------------
 
-A snapshot takes effect at the edge at which its write takes effect. Each
-shadow takes the value that its figure held in the cycle before that edge,
+A snapshot takes effect at the edge after the one at which its write takes
+effect. Each shadow takes the value that its figure held in the cycle before
+that edge,
 so a completion or clear whose change lands at the same edge is not in the
 snapshot and is in the next one. A read of the page accepted in the cycle
 that ends at that edge returns the shadow before the snapshot.
@@ -751,9 +753,9 @@ that ends at that edge returns the shadow before the snapshot.
 ``COUNTER_CLEAR`` clears every event count of the tables (ADDS, DELETES,
 MODIFIES, FAILED, ENTRY_WRITES, HEADER_WRITES), LATENCY_MAX, CHURN_LAST,
 CHURN_MAX and the running churn counts, and the block-wide counts. Each
-LOW_WATER restarts from its level's sampled FREE. A completion whose figures
-change at the edge of the clear is counted after the clear, as for the other
-counters. When a clear and the end of an interval land at one edge,
+LOW_WATER restarts from its level's sampled FREE. The clear acts at the
+same edge as on the other counters, and a completion whose figures change at
+that edge is counted after the clear. When a clear and the end of an interval land at one edge,
 CHURN_LAST and CHURN_MAX read 0 after it, and a route change at that edge
 counts in the new running count. The clear does not change ROUTES, CHUNKS,
 FREE, AWAITING or RETIRED, the interval timer or the shadows. A clear before

@@ -218,15 +218,36 @@ module hf_csr
   assign write_bits       = w_data_q & bit_enable;
 
   logic counter_clear;
+  logic counter_clear_q;
+  logic snapshot_q;
   logic errlog_clear;
 
   assign counter_clear = write_ctrl && write_bits[0];
   assign errlog_clear  = write_ctrl && write_bits[1];
 
+  // The counter clear and the snapshot act an edge after their write, so
+  // that the write decode does not reach the many counter and shadow bits in
+  // the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_clear_q <= 1'b0;
+    end else begin
+      counter_clear_q <= counter_clear;
+    end
+  end
+
   // A write to CHURN_INTERVAL restarts the interval timer whatever its
   // strobes, at the edge that stores the value
-  assign tel_clear_o    = counter_clear;
-  assign tel_snapshot_o = write_snapshot && write_bits[0];
+  assign tel_clear_o = counter_clear_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_q <= 1'b0;
+    end else begin
+      snapshot_q <= write_snapshot && write_bits[0];
+    end
+  end
+
+  assign tel_snapshot_o = snapshot_q;
   assign churn_write_o  = write_churn;
 
   // ===========================================================================
@@ -383,8 +404,8 @@ module hf_csr
   ) u_err_single (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (single_q && !counter_clear),
+      .clear_i(counter_clear_q),
+      .inc_i  (single_q),
       .value_o(err_single)
   );
 
@@ -395,8 +416,8 @@ module hf_csr
   ) u_err_double (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (double_q && !counter_clear),
+      .clear_i(counter_clear_q),
+      .inc_i  (double_q),
       .value_o(err_double)
   );
 
@@ -407,8 +428,8 @@ module hf_csr
   ) u_lookups (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (lookup_q && !counter_clear),
+      .clear_i(counter_clear_q),
+      .inc_i  (lookup_q),
       .value_o(lookups)
   );
 
@@ -419,15 +440,15 @@ module hf_csr
   ) u_plan_restarts (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (plan_restart_q && !counter_clear),
+      .clear_i(counter_clear_q),
+      .inc_i  (plan_restart_q),
       .value_o(plan_restarts)
   );
 
   // Reports the scrubber could not take count as lost records too. The
   // increment of a cycle is registered and added in the next one, because the
-  // scrubber forms its lost count from its registers in the same cycle. A
-  // clear drops the increment of the cycle before it and keeps its own.
+  // scrubber forms its lost count from its registers in the same cycle. The
+  // increment of the clear's write cycle is counted after the clear.
   // The increment is added to the low bits only, and their carry selects the
   // high bits or their increment, which is formed from the register alone.
   localparam int unsigned OVFL_LOW_W = LOST_W + 1;
@@ -454,8 +475,8 @@ module hf_csr
   assign ovfl_high_full = &ovfl_high;
 
   always_comb begin
-    if (counter_clear) begin
-      ovfl_next = '0;
+    if (counter_clear_q) begin
+      ovfl_next = COUNTER_W'(ovfl_add_q);
     end else if (!ovfl_low[OVFL_LOW_W]) begin
       ovfl_next = {ovfl_high, ovfl_low[OVFL_LOW_W-1:0]};
     end else if (ovfl_high_full) begin

@@ -144,7 +144,19 @@ module hf_telemetry
   assign known_op = (cpl_i.opcode >= OP_ADD) && (cpl_i.opcode <= OP_BARRIER);
   assign status_ok = (cpl_i.status == ST_OK);
   assign summary = rec_i.summary;
-  assign latency = rec_i.stamp_over ? '1 : cycle - rec_i.stamp;
+  // The latency subtract is split at its middle, with both high results
+  // formed beside the low half's borrow, so no borrow runs the whole width
+  localparam int unsigned HALF_W = TEL_W / 2;
+
+  logic [  HALF_W:0] latency_low;
+  logic [HALF_W-1:0] latency_high_borrow;
+  logic [HALF_W-1:0] latency_high;
+
+  assign latency_low = {1'b0, cycle[HALF_W-1:0]} - {1'b0, rec_i.stamp[HALF_W-1:0]};
+  assign latency_high_borrow = cycle[TEL_W-1:HALF_W] + ~rec_i.stamp[TEL_W-1:HALF_W];
+  assign latency_high = cycle[TEL_W-1:HALF_W] - rec_i.stamp[TEL_W-1:HALF_W];
+  assign latency = rec_i.stamp_over ? '1 :
+      {latency_low[HALF_W] ? latency_high_borrow : latency_high, latency_low[HALF_W-1:0]};
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TABLES; t++) begin

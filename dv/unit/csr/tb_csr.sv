@@ -293,6 +293,8 @@ module tb_csr;
   endfunction
 
   function automatic void reset_model();
+    clear_delay    = 1'b0;
+    snapshot_delay = 1'b0;
     foreach (m_table[t]) m_table[t] = '0;
     m_enable    = '0;
     m_sticky    = '0;
@@ -405,9 +407,15 @@ module tb_csr;
     return (value == '1) ? value : value + 32'(inc);
   endfunction
 
+  // A clear or snapshot written at one edge, acting at the next
+  bit clear_delay = 1'b0;
+  bit snapshot_delay = 1'b0;
+
   // Applies the events of one edge to the model
   function automatic void apply_edge(edge_t ev, bit write_done);
     bit log_full;
+    bit clear_act;
+    bit snapshot_act;
     bit counter_clear;
     bit log_clear;
     bit snapshot;
@@ -472,48 +480,49 @@ module tb_csr;
       end
     end
 
-    // Telemetry actions act at the edge of the write
-    if (ev.tel_clear !== counter_clear) begin
-      fail($sformatf("tel_clear %0b, expected %0b", ev.tel_clear, counter_clear));
+    // A clear and a snapshot act at the edge after their write, and an
+    // interval write at the edge of the write
+    clear_act       = clear_delay;
+    snapshot_act    = snapshot_delay;
+    clear_delay     = counter_clear;
+    snapshot_delay  = snapshot;
+    if (ev.tel_clear !== clear_act) begin
+      fail($sformatf("tel_clear %0b, expected %0b", ev.tel_clear, clear_act));
     end
-    if (ev.tel_snapshot !== snapshot) begin
-      fail($sformatf("tel_snapshot %0b, expected %0b", ev.tel_snapshot, snapshot));
+    if (ev.tel_snapshot !== snapshot_act) begin
+      fail($sformatf("tel_snapshot %0b, expected %0b", ev.tel_snapshot, snapshot_act));
     end
     if (ev.churn_write !== churn_write) begin
       fail($sformatf("churn_write %0b, expected %0b", ev.churn_write, churn_write));
     end
-    snapshots_seen += 32'(snapshot);
+    snapshots_seen += 32'(snapshot_act);
     churn_writes_seen += 32'(churn_write);
 
-    // Lost records reach ERR_OVFL one edge after they are lost, and a clear
-    // drops those of the edge before it
-    if (!counter_clear) begin
-      for (int unsigned count = 0; count < m_ovfl_pend; count++) begin
-        m_ovfl = saturating(m_ovfl, 1'b1);
-      end
-    end
-    m_ovfl_pend = 0;
-
-    // Restarts, lookups and single and double errors are counted one edge
-    // later in the same way
-    if (!counter_clear) begin
-      m_restarts += 32'(m_restart_pend);
-      m_lookups += 32'(m_lookup_pend);
-      m_single = saturating(m_single, m_single_pend);
-      m_double = saturating(m_double, m_double_pend);
-    end
-    m_restart_pend = 1'b0;
-    m_lookup_pend  = 1'b0;
-    m_single_pend  = 1'b0;
-    m_double_pend  = 1'b0;
-
-    if (counter_clear) begin
+    // The counters clear first, and the events they register one edge late
+    // are counted after the clear
+    if (clear_act) begin
       m_single  = '0;
       m_double  = '0;
       m_ovfl    = '0;
       m_lookups = '0;
       m_restarts = '0;
     end
+
+    // Lost records reach ERR_OVFL one edge after they are lost
+    for (int unsigned count = 0; count < m_ovfl_pend; count++) begin
+      m_ovfl = saturating(m_ovfl, 1'b1);
+    end
+    m_ovfl_pend = 0;
+
+    // Restarts, lookups and single and double errors likewise
+    m_restarts += 32'(m_restart_pend);
+    m_lookups += 32'(m_lookup_pend);
+    m_single = saturating(m_single, m_single_pend);
+    m_double = saturating(m_double, m_double_pend);
+    m_restart_pend = 1'b0;
+    m_lookup_pend  = 1'b0;
+    m_single_pend  = 1'b0;
+    m_double_pend  = 1'b0;
     if (log_clear) begin
       m_log.delete();
     end
