@@ -1336,18 +1336,29 @@ Counters
 
 Every counter that steps by one, new and old, is built from one module,
 ``hf_event_counter``. Its high part steps on a registered flag that says the
-low part will be all ones at the next event, formed a cycle ahead from the
-low part and the event. The value is exact in every cycle, so a read or a
-snapshot never meets a high part waiting for its carry, and the take stamp
-needs no correction. Each increment enters the register block or the
-telemetry unit through a register, so the counter's own cycle holds only the
-low step, the flag and the clear. Counts that add a command's writes use a
-full 32-bit adder whose inputs are both registers.
+low part is all ones, formed a cycle ahead from the low part and the event,
+and a saturating counter knows it is full a step ahead in the same way. The
+value is exact in every cycle, so a read or a snapshot never meets a high
+part waiting for its carry, and the take stamp needs no correction. Each
+increment enters the register block or the telemetry unit through a
+register, and ``COUNTER_CLEAR`` and ``SNAPSHOT`` act an edge after their
+write, so the counter's own cycle holds only the low step, the flag and a
+registered clear.
+
+Synthesis builds a wide add as a ripple of full adders, so no figure has an
+add, subtract or compare across all 32 bits in one cycle. ROUTES counts up
+and down in two 16-bit halves, the high half stepping on wrap flags formed
+a cycle ahead. The write counts add a command's 16-bit count to the low
+half and select the high half or its increment by the carry. The latency
+subtract is split at its middle with both high results formed beside the
+low half's borrow. CHURN_MAX follows a flag that says the running count is
+above it, kept step by step, because the running count rises by one at most
+and passes the maximum only from equality.
 
 Snapshot and read
 -----------------
 
-Every figure has a shadow, loaded from it at the edge of a ``SNAPSHOT``
+Every figure has a shadow, loaded from it an edge after a ``SNAPSHOT``
 write, and the telemetry page reads only the shadows. The read path is a
 multiplexer tree over the word index of the read address, between the
 register port's address input and the read data register of the register
