@@ -1346,7 +1346,8 @@ write, so the counter's own cycle holds only the low step, the flag and a
 registered clear.
 
 Synthesis builds a wide add as a ripple of full adders, so no figure has an
-add, subtract or compare across all 32 bits in one cycle. ROUTES counts up
+add or subtract across all 32 bits in one cycle, and the one full-width
+compare, of LATENCY_MAX, runs between two registers. ROUTES counts up
 and down in two 16-bit halves, the high half stepping on wrap flags formed
 a cycle ahead. The write counts add a command's 16-bit count to the low
 half and select the high half or its increment by the carry. The latency
