@@ -74,6 +74,12 @@ reason in `dv/known_issues.list`.
 - AXI4 64-bit command window with a 512-entry command FIFO, AXI4-Lite
   registers, a 256-entry completion FIFO and an interrupt.
 - SECDED on every memory, a scrubber and an error log.
+- Per-table telemetry: route count, chunks held at each level, adds,
+  deletes, modifies and failures, entry-word and header writes, the longest
+  update latency and route changes per churn interval, with block-wide
+  command, next-hop and ECMP write counts and each pool's free, awaiting,
+  retired and low-water figures, all copied at one instant by a snapshot
+  register.
 
 The specification of the ports and registers is `doc/interface.rst`, the
 microarchitecture `doc/architecture.rst`, and the review of the plan
@@ -268,7 +274,7 @@ group by 96.0 ps or more but the register block's 32-bit counters, at
 
 ### Layout
 
-The reduced configuration synthesizes to 685,104 cells. `make pnr` lays it
+The reduced configuration synthesizes to 705,858 cells. `make pnr` lays it
 out unit by unit, each unit synthesized on its own from one config
 (`pnr/config.mk`, with the parameters of each laid-out unit in
 `pnr/units.mk`) and the block's constraints. The planner is laid out as its
@@ -277,18 +283,17 @@ and the push engine both as a whole and as one level. Each unit below had
 every net routed and no router DRC violation, met both corners, and had its
 routed netlist proved equal to its RTL by `make eqcheck`, whose reference had
 no unknown value left. Slacks are those of the final report at 1,667 ps,
-measured by `make pnr-UNIT`. The units whose RTL the timing changes touched
-were laid out again on the final RTL (level-56 array, level-16 bank
-scheduler, planner front, read port, walk, emitter, back and plan, level-24
-allocator and its drain wait); the other rows are of earlier RTL that these
-changes did not touch.
+measured by `make pnr-UNIT`. The units whose RTL the telemetry changed were
+laid out again on the final RTL (the telemetry unit, register block,
+sequencer, level-24 allocator, and planner front, back, plan and end); the
+other rows are of earlier RTL that the telemetry did not touch.
 
 | Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|
 | `hf_array`, level-56 entries (8 macros) | 5,034 | 42.8 / 49.6 | 302.8 / 16.5 |
 | `hf_bank_sched`, level-16 entries | 2,933 | 120.1 / 23.7 | 332.5 / 4.7 |
 | `hf_write_queue` | 18,633 | 68.9 / 29.5 | 313.8 / 26.3 |
-| `hf_sequencer` | 4,694 | 102.8 / 46.9 | 329.6 / 6.0 |
+| `hf_sequencer` | 8,122 | 108.5 / 41.5 | 331.8 / 20.5 |
 | `hf_ecmp` | 2,085 | 301.3 / 34.9 | 498.9 / 2.1 |
 | `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
 | `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
@@ -299,20 +304,21 @@ changes did not touch.
 | `hf_level_stage`, level 48 | 2,120 | 200.6 / 16.8 | 472.7 / 2.2 |
 | `hf_level_stage`, level 56 | 2,116 | 212.4 / 28.3 | 474.3 / 2.1 |
 | `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
-| `hf_chunk_alloc`, level 24 | 13,327 | 235.8 / 53.5 | 629.3 / 19.1 |
+| `hf_chunk_alloc`, level 24 | 13,453 | 178.7 / 55.4 | 606.6 / 19.7 |
 | `hf_reclaim_wait`, level 24 | 905 | 468.6 / 42.8 | 739.2 / 8.6 |
 | `hf_scrubber` | 30,178 | 262.3 / 30.8 | 640.5 / 22.8 |
 | `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
-| `hf_csr` (two single-port RAM macros) | 6,137 | 303.7 / 27.2 | 669.6 / 22.0 |
+| `hf_csr` (two single-port RAM macros) | 6,080 | 383.4 / 32.6 | 505.7 / 19.1 |
+| `hf_telemetry` | 18,394 | 72.2 / 54.8 | 307.5 / 24.8 |
 | `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
 | `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
 | `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
-| `hf_planner_front` | 43,753 | 54.3 / 46.8 | 294.3 / 19.8 |
+| `hf_planner_front` | 43,358 | 45.7 / 29.4 | 292.3 / 23.1 |
 | `hf_planner_walk` | 3,936 | 94.6 / 38.7 | 319.9 / 5.2 |
 | `hf_planner_port` | 5,616 | 422.1 / 36.6 | 481.4 / 3.4 |
-| `hf_planner_back` | 1,123 | 113.0 / 34.1 | 331.9 / 4.4 |
-| `hf_planner_plan` | 8,325 | 89.5 / 28.5 | 315.9 / 27.2 |
-| `hf_planner_end` | 491 | 442.4 / 30.5 | 493.2 / 5.6 |
+| `hf_planner_back` | 1,154 | 92.2 / 34.9 | 323.3 / 3.6 |
+| `hf_planner_plan` | 8,407 | 91.5 / 26.6 | 318.3 / 24.8 |
+| `hf_planner_end` | 541 | 442.4 / 26.4 | 493.1 / 5.2 |
 | `hf_planner_emit` | 1,069 | 165.7 / 25.6 | 352.6 / 6.1 |
 | `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
 | `hf_planner_meta` | 7,041 | 151.6 / 10.0 | 335.5 / 10.0 |
