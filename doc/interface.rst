@@ -608,11 +608,11 @@ Figures
 
 Each figure of a table changes when a command of that table completes. The
 figures of a completion change at the edge after the one at which its record
-enters the completion FIFO, and so do CMD_DONE and CMD_FAILED. Figures change
-in completion order. The route commands are ADD, DELETE and MODIFY, and a
-command with an undefined opcode counts as a failed route command of the
-table named by its ``table`` field. The effect of each completion is given
-below.
+enters the completion FIFO, and so do CMD_DONE and CMD_FAILED. Figures
+change in completion order. The route commands are ADD, DELETE and MODIFY,
+and a command with an undefined opcode counts as a failed route command of
+the table named by its ``table`` field. The effect of each completion is
+given below.
 
 =============================== ==============================================
 Completion                      Effect on the figures
@@ -639,13 +639,13 @@ entry, yet its ADD and its DELETE each complete with OK and each count
 control plane holds in the table, as long as software never adds a prefix
 that it already holds.
 
-A table holds one chunk at the level of depth D (24 to 64) for every
-(D - 8)-bit value that begins at least one prefix of the table longer than
-D - 8 bits, counting only prefixes added with OK and not deleted since. An
-ADD that makes such a value new takes one chunk at each level where it is
-new, and a DELETE that removes the last prefix under such a value releases
-its chunk. The chunk figures are exact. A command that fails takes no chunk
-and releases none.
+A table holds one chunk at the level of depth D (24 to 64) for every (D -
+8)-bit value that begins at least one prefix of the table longer than D - 8
+bits, counting only prefixes added with OK and not deleted since. An ADD
+that makes such a value new takes one chunk at each level where it is new,
+and a DELETE that removes the last prefix under such a value releases its
+chunk. The chunk figures are exact. A command that fails takes no chunk and
+releases none.
 
 An entry-word write is a write of one 88-bit entry word of any level, and a
 header write is a write of one chunk header or of a table's root route. A
@@ -708,9 +708,8 @@ Offset Name              Bits    Figure
 
 A level window and a CHUNKS register exist only for the levels of the
 configuration, and a read of any other address of the page returns 0 with
-SLVERR. FREE, AWAITING and
-RETIRED are sampled from the chunk allocators in every cycle, one cycle late,
-and the snapshot copies the sampled values.
+SLVERR. FREE, AWAITING and RETIRED are sampled from the chunk allocators in
+every cycle, one cycle late, and the snapshot copies the sampled values.
 
 Pool identity
 -------------
@@ -745,28 +744,26 @@ Snapshot, clear and reset
 
 A snapshot takes effect at the edge after the one at which its write takes
 effect. Each shadow takes the value that its figure held in the cycle before
-that edge,
-so a completion or clear whose change lands at the same edge is not in the
-snapshot and is in the next one. A read of the page accepted in the cycle
-that ends at that edge returns the shadow before the snapshot.
+that edge, so a completion or clear whose change lands at the same edge is
+not in the snapshot and is in the next one. A read of the page accepted in
+the cycle that ends at that edge returns the shadow before the snapshot.
 
 ``COUNTER_CLEAR`` clears every event count of the tables (ADDS, DELETES,
 MODIFIES, FAILED, ENTRY_WRITES, HEADER_WRITES), LATENCY_MAX, CHURN_LAST,
 CHURN_MAX and the running churn counts, and the block-wide counts. Each
-LOW_WATER restarts from its level's sampled FREE. The clear acts at the
-same edge as on the other counters, and a completion whose figures change at
-that edge is counted after the clear. When a clear and the end of an interval land at one edge,
-CHURN_LAST and CHURN_MAX read 0 after it, and a route change at that edge
-counts in the new running count. The clear does not change ROUTES, CHUNKS,
-FREE, AWAITING or RETIRED, the interval timer or the shadows. A clear before
-``INIT_DONE`` leaves LOW_WATER at the pool size.
+LOW_WATER restarts from its level's sampled FREE. The clear acts at the same
+edge as on the other counters, and a completion whose figures change at that
+edge is counted after the clear. When a clear and the end of an interval
+land at one edge, CHURN_LAST and CHURN_MAX read 0 after it, and a route
+change at that edge counts in the new running count. The clear does not
+change ROUTES, CHUNKS, FREE, AWAITING or RETIRED, the interval timer or the
+shadows. A clear before ``INIT_DONE`` leaves LOW_WATER at the pool size.
 
 A reset sets every figure and every shadow to 0, except LOW_WATER, which
 holds its level's pool size until ``INIT_DONE`` is set and then follows FREE
-down. A snapshot written in the first cycle that the register port accepts
-after reset therefore returns 0 in every figure but LOW_WATER, and a read of
-the page in that cycle returns 0.
-
+down. A snapshot written as the first transfer that the register port
+accepts after reset therefore copies 0 into every shadow but those of
+LOW_WATER, and a page read as the first transfer returns 0.
 
 Error handling
 ==============

@@ -177,23 +177,24 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Single-word /16 modify in a hammered level-16 bank, with reads of seven later commands offered just before each idle slot | 784 cycles (400, and one idle period for each of its three accesses in the hammered bank) | 378 cycles | `make test` (`hammer_modify16_reads_before_slot`) |
 | Error report of a level-16 word read by the sweep, header arrays hammered | 64 cycles from the read | 8 cycles (up to 264 before the sweep reported at its read) | `make test` (`sweep_report_bound`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,450 cycles (2,420 in Verilator) | `make test` (`meas_default_change`) |
-| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,076 cycles | long list in the simulator (`meas_default_change.full`) |
+| The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,063 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 648 cycles (639 in Verilator) | `make test` (`meas_change8`) |
-| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,251 cycles | long list in the simulator (`meas_change8.full`) |
+| The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,250 cycles | long list in the simulator (`meas_change8.full`) |
 | /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,110 and 639 cycles | `make test` (`meas_change_short`) |
-| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,193 and 5,234 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
+| The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,084 and 5,281 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
 | Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.36 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
 | Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.28, 11.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
-| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.20 and 9.22, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | MODRATES | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
+| Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 171 s) and 48 of 48 in the simulator (the longest 109 s) | the two runs of `make sweep`, side by side, five and three runs at a time |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | met: 676,927 cells (144,300 registers), worst setup slack +69.4 ps (register block), every path group at +69.4 ps or more (table below), no failing endpoint | `make synth` |
+| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 701,005 cells (149,682 registers), worst setup slack -19.6 ps on 5 endpoints of the write queues, every other group at +53.9 ps or more (table below; known issues, `timing.full_setup`) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 247 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 99.0% of lines (3,901 of 3,940) and 94.2% of branches (22,748 of 24,151) over 114 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
-| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (685,104 cells) | `make gls` |
+| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (705,858 cells) | `make gls` |
 
 The cells and registers of each unit of the full-size design, from a
 synthesis run that keeps module borders (`make synth-units`, 677,841 cells
@@ -233,43 +234,46 @@ the sequencer's pop counts, which a flat run optimises across, so `make synth`
 stays flat.
 
 Synthesis charges each further reader of a net the wire that the netlist
-timing's load model gives it (`tools/README.rst`). With its lighter default,
-synthesis reported the clock met by 55 ps on a netlist that the timing then
-failed by 90.8 ps, and groups whose RTL did not change moved by up to about
-150 ps between runs, because synthesis stopped sizing as soon as its own
-estimate was met. With that setting alone the RTL before the timing changes
-met the clock with 22.9 ps to spare, and 0.3 ps with another draw of
-synthesis (another seed, run by hand), on the named planner and
-allocator paths that the RTL changes then cut. The final RTL gives the groups
-below (676,927 cells, 144,300 registers). The same RTL with another draw of
-synthesis (another seed, run by hand) also met the clock, every
-group by 96.0 ps or more but the register block's 32-bit counters, at
-26.6 ps (known issues, `timing.counter_margin`).
+timing's load model gives it (`tools/README.rst`). Even so, the slack of a
+path group whose RTL did not change moves by up to about 150 ps between runs
+of different RTL, because synthesis sizes the whole netlist anew. In this
+work the planner front's head select (-1.4 ps), the telemetry's ROUTES
+count (-93.1 ps) and its churn maximum (-33.2 ps) missed in turn and were
+cut in the RTL, and the revision before the last register-block, sequencer
+and telemetry changes met the clock in every group, the smallest by +35.0
+ps. The final RTL gives the groups below (701,005 cells, 149,682
+registers). It misses the clock by 19.6 ps on five endpoints of the write
+queues, on the abort path from the planner's sequence register to the
+queue counts, whose RTL the telemetry did not change (known issues,
+`timing.full_setup`). Every other group meets the clock, and the register
+block's 32-bit counters, whose clear and snapshot are now registered, have
++164.1 ps.
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `registers` | 69.4 | 0 |
-| `sched_header` | 78.9 | 0 |
-| `sched_entry` | 114.7 | 0 |
-| `planner_port` | 118.2 | 0 |
-| `write_queues` | 125.5 | 0 |
-| `allocators` | 127.0 | 0 |
-| `cpl_fifo` | 130.8 | 0 |
-| `push_engine` | 130.9 | 0 |
-| `planner_front` | 138.3 | 0 |
-| `cmd_window` | 141.4 | 0 |
-| `sequencer` | 143.7 | 0 |
-| `planner_plan` | 168.1 | 0 |
-| `scrubber` | 170.5 | 0 |
-| `planner_split` | 172.3 | 0 |
-| `arrays` | 212.9 | 0 |
-| `sched_bucket` | 239.0 | 0 |
-| `planner_meta` | 246.7 | 0 |
-| `sched_group` | 248.8 | 0 |
-| `errlog` | 248.9 | 0 |
-| `lookup` | 263.3 | 0 |
-| `sched_nexthop` | 284.7 | 0 |
-| `outputs` | 745.4 | 0 |
+| `write_queues` | -19.6 | 5 |
+| `telemetry` | 53.9 | 0 |
+| `planner_front` | 79.2 | 0 |
+| `planner_port` | 80.1 | 0 |
+| `allocators` | 90.1 | 0 |
+| `errlog` | 118.5 | 0 |
+| `sequencer` | 148.7 | 0 |
+| `cmd_window` | 150.6 | 0 |
+| `sched_header` | 151.6 | 0 |
+| `push_engine` | 154.9 | 0 |
+| `sched_entry` | 158.4 | 0 |
+| `arrays` | 159.5 | 0 |
+| `registers` | 164.1 | 0 |
+| `cpl_fifo` | 189.7 | 0 |
+| `planner_plan` | 194.8 | 0 |
+| `scrubber` | 216.9 | 0 |
+| `lookup` | 264.0 | 0 |
+| `sched_nexthop` | 296.6 | 0 |
+| `sched_group` | 314.9 | 0 |
+| `planner_split` | 385.6 | 0 |
+| `sched_bucket` | 396.6 | 0 |
+| `planner_meta` | 404.8 | 0 |
+| `outputs` | 750.9 | 0 |
 | `reset_sync` | 1,467.2 | 0 |
 
 ### Layout
