@@ -188,7 +188,7 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | MODRATES | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 171 s) and 48 of 48 in the simulator (the longest 109 s) | the two runs of `make sweep`, side by side, five and three runs at a time |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 177 s) and 48 of 48 in the simulator (the longest 66 s) | the two runs of `make sweep`, side by side, four and two runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 701,005 cells (149,682 registers), worst setup slack -19.6 ps on 5 endpoints of the write queues, every other group at +53.9 ps or more (table below; known issues, `timing.full_setup`) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 247 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
@@ -197,8 +197,8 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (705,858 cells) | `make gls` |
 
 The cells and registers of each unit of the full-size design, from a
-synthesis run that keeps module borders (`make synth-units`, 677,841 cells
-and 144,415 registers in all), are given below. A row includes its
+synthesis run that keeps module borders (`make synth-units`, 699,731 cells
+and 149,792 registers in all), are given below. A row includes its
 submodules. The 16 arrays dominate because each is split into eight banks
 with a lookup port and an update port, and every bank of 4,096 bits or less
 is built from flops with its read multiplexers. The six chunk allocators come
@@ -208,19 +208,20 @@ one registered write port and one read port each.
 
 | Unit | Instances | Cells | Registers |
 |---|---|---|---|
-| Arrays `hf_array` (banked RAMs 175,514 cells and schedulers 33,886 among them) | 16 | 226,522 | 43,150 |
-| Chunk allocators `hf_chunk_alloc` (metadata ports 45,944 cells among them) | 6 | 149,296 | 32,973 |
-| Write queues `hf_write_queue` | 8 | 122,892 | 32,564 |
-| Planner `hf_planner` (push engine 41,953 and front 34,248 cells among them) | 1 | 106,343 | 25,265 |
-| Scrubber `hf_scrubber` | 1 | 28,996 | 4,143 |
-| Level stages `hf_level_stage` | 7 | 9,541 | 2,314 |
-| Registers `hf_csr` (completion FIFO and error log among them) | 1 | 5,890 | 1,389 |
-| Reclaim waits `hf_reclaim_wait` | 6 | 5,153 | 1,305 |
-| Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,999 | 897 |
-| Sequencer `hf_sequencer` | 1 | 3,350 | 847 |
-| ECMP `hf_ecmp` | 1 | 1,828 | 493 |
-| Resolver `hf_resolver` | 1 | 617 | 186 |
-| Root headers `hf_root_hdr` | 1 | 286 | 93 |
+| Arrays `hf_array` (banked RAMs 175,702 cells and schedulers 33,779 among them) | 16 | 226,376 | 43,151 |
+| Chunk allocators `hf_chunk_alloc` (metadata ports 46,470 cells among them) | 6 | 150,289 | 33,044 |
+| Write queues `hf_write_queue` | 8 | 122,471 | 32,564 |
+| Planner `hf_planner` (push engine 42,334 and front 34,884 cells among them) | 1 | 107,700 | 25,297 |
+| Scrubber `hf_scrubber` | 1 | 28,215 | 4,136 |
+| Telemetry `hf_telemetry` | 1 | 15,909 | 4,543 |
+| Level stages `hf_level_stage` | 7 | 9,478 | 2,314 |
+| Registers `hf_csr` (completion FIFO and error log among them) | 1 | 7,245 | 1,353 |
+| Sequencer `hf_sequencer` | 1 | 6,697 | 1,620 |
+| Reclaim waits `hf_reclaim_wait` | 6 | 5,277 | 1,305 |
+| Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,908 | 897 |
+| ECMP `hf_ecmp` | 1 | 1,853 | 493 |
+| Resolver `hf_resolver` | 1 | 640 | 186 |
+| Root headers `hf_root_hdr` | 1 | 271 | 93 |
 | Lookup front end `hf_lookup_fe` | 1 | 107 | 99 |
 
 The full-size netlist is timed by `make synth`, which prints the worst setup
