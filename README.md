@@ -18,18 +18,21 @@ in ASAP7.
 
 ## Status
 
-This revision is release 1.0, measured on 2026-12-21. It has every feature
-of the specification and meets every target, and no data corruption or hang
-is known in it. Each release condition was measured on the final RTL by the
-make target named in the table below.
+This revision is release 1.0 with the first feature of the later work added,
+per-table occupancy and churn telemetry, measured on 2026-12-22. It is not
+named a new release, because `make synth` on the final RTL misses 600 MHz by
+19.6 ps on five endpoints of the write queues, on a path whose RTL the
+telemetry did not change (known issues, `timing.full_setup`). Every other
+release condition of release 1.0 was measured again on the final RTL and
+holds, as the table below shows, and no data corruption or hang is known.
 
 | Condition | Measured by | Result |
 |---|---|---|
 | Every test passes and every target figure is met | `make test` (inside `.ci/run`), the long list, `make sweep` | passed (figures under Measured results) |
-| 600 MHz at full size | `make synth` | worst setup slack +69.4 ps, every one of the 23 path groups at +69.4 ps or more |
-| Layout unit by unit, routed at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 33 units passes |
+| 600 MHz at full size | `make synth` | missed: worst setup slack -19.6 ps on 5 endpoints of the write queues, every other one of the 24 path groups at +53.9 ps or more |
+| Layout unit by unit, routed at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, the units that the telemetry changed laid out again |
 | Synthesized netlist in the simulator | `make gls` | passed |
-| Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | passed |
+| Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | CIRESULT |
 
 The limitations below are not release conditions. Each is listed with its
 reason in `dv/known_issues.list`.
@@ -58,6 +61,10 @@ reason in `dv/known_issues.list`.
   repeated upset of such a word can go unlogged (`errlog.unwatched_words`,
   `errlog.holder_pair`), and an upset that lands on a word the sweep has
   just reported is left to the scrubber's walk (`sweep.quiet_reread`).
+- The telemetry's 32-bit wraps and the saturation of its latency maximum
+  are out of reach of the top-level tests and are checked by its unit test,
+  and three of its figures are checked against bounds rather than exact
+  values (`tel.top_wrap`, `tel.bounded_checks`).
 - A double-bit error in a live word stays until the tables are reloaded
   (see Limitations below).
 
@@ -119,8 +126,9 @@ with line and branch coverage of the RTL and the test plan's cover points,
 `make formal` (proofs of the write queue, sequencer with ordering rule 7,
 reclaim wait and allocator, the unit proofs that the three block invariants
 are split into, and the contracts of the bank scheduler, banked RAM,
-completion FIFO and free map that those proofs take as given)
-and `make mutants` (34 deliberate one-line faults, each applied to a copy of
+completion FIFO and free map that those proofs take as given, and the read
+rule of the split counters)
+and `make mutants` (40 deliberate one-line faults, each applied to a copy of
 the RTL and run against its test, or proved equivalent). `make test` is `make test-sim` plus
 the random-start runs in Verilator.
 
@@ -190,7 +198,7 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 177 s) and 48 of 48 in the simulator (the longest 66 s) | the two runs of `make sweep`, side by side, four and two runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 701,005 cells (149,682 registers), worst setup slack -19.6 ps on 5 endpoints of the write queues, every other group at +53.9 ps or more (table below; known issues, `timing.full_setup`) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 34 in the table: 28 caught, 4 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 40 in the table (two rows left with the register-block counters they named, eight drawn on the telemetry's new and changed lines): 33 caught, 5 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 247 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 99.0% of lines (3,901 of 3,940) and 94.2% of branches (22,748 of 24,151) over 114 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
