@@ -1163,6 +1163,10 @@ class hf_tests;
     env.check(value == 0, "SCRUB_RATE reset value");
     bfm.rd(hf_regs::CTRL, value);
     env.check(value == 0, "CTRL reads 0");
+    bfm.csr_read(hf_regs::CSR_SNAPSHOT, value, resp, t);
+    env.check(value == 0 && resp == 0, $sformatf("SNAPSHOT reads %h resp %0d", value, resp));
+    bfm.rd(hf_regs::CSR_CHURN_INTERVAL, value);
+    env.check(value == 0, "CHURN_INTERVAL reset value");
     bfm.rd(hf_regs::ERRLOG_LO, value);
     env.check(value == 0, "ERRLOG_LO on an empty log");
 

@@ -179,21 +179,21 @@ side. An earlier run on the same RTL, with the progress head proof still in
 |---|---|---|---|
 | Lookup latency | exactly 32 cycles | 32 in every test | `make test` |
 | /24 insert with a new level-24 chunk | 400 cycles | 49 cycles | `make test` (`meas_insert24`) |
-| The same, one bank of every level hammered | 1,200 cycles | 500 cycles (494 in Verilator) | `make test` (`meas_insert24_hammer`) |
+| The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
 | The same, one level-16 and one level-24 bank hammered, with level-16 and level-24 reads of seven later commands offered just before each idle slot | 1,200 cycles | 503 cycles | `make test` (`hammer_insert24_reads_before_slot`) |
 | The same, level-16 bank hammered, with a later /1 change whose range read covers 1,024 rows of that bank | 1,200 cycles | 512 cycles (132,096 before the scheduler's aging rule) | `make test` (`hammer_insert24_behind_range`) |
 | Single-word /16 modify in a hammered level-16 bank, with reads of seven later commands offered just before each idle slot | 784 cycles (400, and one idle period for each of its three accesses in the hammered bank) | 378 cycles | `make test` (`hammer_modify16_reads_before_slot`) |
 | Error report of a level-16 word read by the sweep, header arrays hammered | 64 cycles from the read | 8 cycles (up to 264 before the sweep reported at its read) | `make test` (`sweep_report_bound`) |
-| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,450 cycles (2,420 in Verilator) | `make test` (`meas_default_change`) |
+| /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,417 cycles | `make test` (`meas_default_change`) |
 | The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,063 cycles | long list in the simulator (`meas_default_change.full`) |
-| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 648 cycles (639 in Verilator) | `make test` (`meas_change8`) |
+| /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 640 cycles | `make test` (`meas_change8`) |
 | The same, full-size pools (256 level-24 and 3,584 level-32 chunks) | 20,000 cycles | 5,250 cycles | long list in the simulator (`meas_change8.full`) |
-| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,110 and 639 cycles | `make test` (`meas_change_short`) |
+| /1 change with 64 inheriting level-24 chunks, and a /8 change in the same run, reduced pools (no target for /1 to /15; the specification gives an expected time) | none; expected 32,077 and 730 cycles | 29,057 and 639 cycles | `make test` (`meas_change_short`) |
 | The same at full size, 1,024 inheriting chunks under the /1 | none; expected 33,997 and 7,418 cycles | 32,084 and 5,281 cycles (known issues, `range.short_prefix_time`) | long list in the simulator (`meas_change_short.full`) |
 | /0 change with one level-16 bank hammered (no target; the specification gives the expected time under Progress under hammering) | none; about 262,000 cycles | passes within the testbench's hammered budget (known issues, `sweep.hammered_default`) | `make test` (`sweep_hammered_scrub`) |
-| Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.36 and 8.39 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
-| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.20, 9.28, 11.59 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
-| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.35, 11.26 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
+| Single-entry modify, IPv4 /24 and /32 | 16 cycles each | 8.35 and 8.54 cycles | `make test` (`meas_modify_rate_short`, `meas_modify_rate32_short`) |
+| Single-entry modify, IPv6 /48 (IPv4 lookups, IPv6 lookups, key order) | 16 cycles each | 9.28, 9.39, 11.57 cycles | `make test` (`meas_modify_rate_v6_short`, `meas_modify_rate48_short`, `meas_modify_rate_v6_sorted`) |
+| Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.43, 11.28 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.22 and 9.23, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 177 s) and 48 of 48 in the simulator (the longest 66 s) | the two runs of `make sweep`, side by side, four and two runs at a time |
