@@ -32,7 +32,7 @@ holds, as the table below shows, and no data corruption or hang is known.
 | 600 MHz at full size | `make synth` | missed: worst setup slack -19.6 ps on 5 endpoints of the write queues, every other one of the 24 path groups at +53.9 ps or more |
 | Layout unit by unit, routed at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, the units that the telemetry changed laid out again |
 | Synthesized netlist in the simulator | `make gls` | passed |
-| Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | CIRESULT |
+| Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | passed |
 
 The limitations below are not release conditions. Each is listed with its
 reason in `dv/known_issues.list`.
@@ -169,11 +169,16 @@ pattern. Simulator figures are from the regression simulator, and a figure
 from Verilator names it.
 
 `make ci` (lint, elab, test-sim, coverage, formal and mutants) passed on a
-clean clone of the final revision with an empty home folder in 17 min 26 s on
-eight cores (`.ci/run`). Its steps took 120 s (lint), 3 s (elab), 596 s
-(test-sim), 1,046 s (coverage), 247 s (formal) and 363 s (mutants) side by
-side. An earlier run on the same RTL, with the progress head proof still in
-`make formal` and the long runs beside it, passed in 23 min 6 s.
+clean clone of the final RTL with an empty home folder in 14 min 44 s on
+eight cores (`.ci/run`), beside the last long runs. Its steps took 91 s
+(lint), 5 s (elab), 724 s (test-sim), 883 s (coverage), 255 s (formal) and
+530 s (mutants) side by side.
+
+The update figures of the short runs below moved from release 1.0 by up to
+0.15 cycles per command and 33 cycles, every one within its target. The
+testbench now holds its command stream behind every barrier until the
+telemetry check is done, and the planner front's head select was rebuilt,
+so the command timing of those runs differs.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
@@ -199,9 +204,9 @@ side. An earlier run on the same RTL, with the progress head proof still in
 | Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 177 s) and 48 of 48 in the simulator (the longest 66 s) | the two runs of `make sweep`, side by side, four and two runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 701,005 cells (149,682 registers), worst setup slack -19.6 ps on 5 endpoints of the write queues, every other group at +53.9 ps or more (table below; known issues, `timing.full_setup`) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 40 in the table (two rows left with the register-block counters they named, eight drawn on the telemetry's new and changed lines): 33 caught, 5 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | `make formal` passes in 247 s inside `make ci`; `make formal-deep` passes as a whole, every one of its 26 runs, in 1,931 s with three jobs beside other long runs (the progress head proof, moved from `make formal` into it afterwards because its run time depends on the load, passed on the same RTL in 106 s, known issues `formal.progress_head_time`), among them the sequencer k-induction (1,327 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Formal proofs | every property proved | `make formal` passes in 255 s inside `make ci`, the split counter's read rule among its proofs (`hf_event_counter`, wrapping and saturating); `make formal-deep` passes as a whole, every one of its 27 runs, in 2,192 s with two jobs beside other long runs, among them the progress head proof (354 s, known issues `formal.progress_head_time`), the sequencer k-induction (341 s), the plan part's runs (454 to 573 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
-| Line and branch coverage of the RTL | 90% each | 99.0% of lines (3,901 of 3,940) and 94.2% of branches (22,748 of 24,151) over 114 Verilator runs in the reduced configuration; test plan cover point bins 100% (627 of 627) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.1% of lines (4,293 of 4,331) and 94.4% of branches (23,825 of 25,246) over 123 Verilator runs in the reduced configuration; test plan cover point bins 100% (647 of 647, the telemetry's among them) | `make coverage` |
 | Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (705,858 cells) | `make gls` |
 
 The cells and registers of each unit of the full-size design, from a
