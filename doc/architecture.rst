@@ -126,7 +126,8 @@ Resolver tables
 ---------------
 
 A next-hop entry is 20 bits with 6 check bits: a type (FORWARD, ECMP, DROP,
-PUNT) and an 18-bit value (adjacency, or group in the low 12 bits). A group
+PUNT) and an 18-bit value (adjacency or group). A group number is checked in
+all 18 bits when it is written, so the resolver reads only the low 12. A group
 entry is 29 bits with 7 check bits: an 11-bit count (0, or 16 to 1,024) and
 an 18-bit base. A bucket is an 18-bit adjacency with 6 check bits. The bucket
 of a lookup is ``base + ((hash * count) >> 16)``, which shares the hash space
@@ -290,8 +291,9 @@ is decided from the root header alone.
 An add whose walk ends on a leaf above P's level splits. It takes one chunk
 per level from below the leaf down to P's level. Every new chunk gets the
 leaf's route as its header, each new chunk above P's level gets one pivot to
-the next, and the last gets P's entries. The new chunks are written in full
-(as FRESH operations) before the leaf is rewritten as a pivot (a LIVE
+the next, and the last gets P's entries. A new chunk is clean when popped, so
+only its header and the words that hold the pivot or P's entries are written
+(as FRESH operations), before the leaf is rewritten as a pivot (a LIVE
 operation). An add that splits under an inheriting leaf takes the
 leaf's route from the header of the leaf's chunk (the root header at level
 16), read through the read port, because the metadata record keeps no copy of
@@ -526,7 +528,9 @@ port instead, as a split under an inheriting leaf reads the header of the
 leaf's chunk (the root header for a leaf at level 16), so a header push never
 has to write a record. Completions stay in sequence order and are posted
 once, a failed command still queues nothing, and a barrier waits in the back
-for every older command to complete.
+until every older command has completed, the lookups that could see their
+last write have left the pipeline and every chunk they freed is back in its
+free list.
 
 The walk registers each evaluated range or sweep word, together with its
 write lanes, header lanes, address, index and the word as read, and the back
@@ -1301,16 +1305,17 @@ enough. A failed command has returned what it popped and queued nothing, so
 its masks are zero. The planner also marks the cycle in which it takes each
 command, with the sequence number it gives it.
 
-The sequencer keeps, in each of its eight slots, the take stamp, the
-summary, and the numbers of entry-word and header writes of the command.
-These write counts are formed in the sequencer from the pushes themselves,
-and not in the planner as first planned. Every push carries its command's
-sequence number, and the sequencer already counts each slot's pushes by
-class, so the counts are exact whichever engine (emitter, split, collapse or
-push engine) queued the write, and the planner's emit path gains no adder.
-An abort clears them with the slot's op counts. The record of a slot leaves
-the sequencer in the same register stage as the completion record, so it is
-valid exactly when the completion is pushed into the completion FIFO.
+The sequencer keeps, in each of its eight slots, the take stamp, the summary,
+and the numbers of entry-word and header writes of the command. These write
+counts are formed in the sequencer from the pushes themselves. Every push
+carries its command's sequence number, and the sequencer already counts each
+slot's pushes by class, so the counts are exact whichever engine (emitter,
+split, collapse or push engine) queued the write, and the planner's emit path
+gains no adder. An abort clears them with the slot's op counts. The cleaning
+writes of a released chunk reach the bank schedulers without a push, so no
+command counts them. The record of a slot leaves the sequencer in the same
+register stage as the completion record, so it is valid exactly when the
+completion is pushed into the completion FIFO.
 
 Figures
 -------

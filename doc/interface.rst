@@ -44,17 +44,18 @@ Command FIFO entries        512          512            4
 Completion FIFO entries     256          256            4
 =========================== ============ ============== ======================
 
-The formal configuration exists for proofs and has no register port
-behaviour of its own. Its first level indexes two key bits and its second
-level is a pool of four-entry chunks indexed by the next two bits, so a chunk
-is one word. The key is ``lookup_key_i[3:0]`` and a command's prefix is bits
-63 to 60 of its prefix field. IPv4 and IPv6 tables both hold prefixes of 0 to
-4 bits. The lookup still leaves the resolver and the result port at the
-cycles of the full configuration, so a result is returned exactly 32 cycles
-after its lookup. The part proofs of the planner's split and push engine add
-the define HF_FORMAL_LEVELS=3, which gives a third level of four-entry chunks,
-6-bit keys and IPv6 prefixes of up to 6 bits. The block is never built that
-way.
+The formal configuration exists for proofs and has no register port behaviour
+of its own. Its first level indexes two key bits and its second level is a
+pool of four-entry chunks indexed by the next two bits, so a chunk is one
+word. The key is ``lookup_key_i[3:0]`` and a command's prefix is bits 63 to 60
+of its prefix field. IPv4 and IPv6 tables both hold prefixes of 0 to 4 bits,
+and a longer length gives BAD_ARG. A READBACK index is the 2-bit key value at
+the first level, and chunk × 4 + entry at the second. The lookup still leaves
+the resolver and the result port at the cycles of the full configuration, so a
+result is returned exactly 32 cycles after its lookup. The part proofs of the
+planner's split and push engine add the define HF_FORMAL_LEVELS=3, which gives
+a third level of four-entry chunks, 6-bit keys and IPv6 prefixes of up to 6
+bits. The block is never built that way.
 
 Every lookup-visible array has eight banks in every configuration. An entry
 word has a linear number made of its table (first level) or chunk ID above
@@ -109,14 +110,15 @@ Register port       a handshake sampled at edge R+3 or later
 Initialization
 --------------
 
-After reset the block writes the clean pattern into every word of every
-array and fills the chunk free lists. This takes one cycle per row of the
-deepest bank (8,192 cycles in the reduced configuration and 65,536 in the
-full configuration, plus a few cycles). The end is shown by ``INIT_DONE`` in
-the ``STATUS`` register and by the ``INIT_DONE`` interrupt cause. During
-initialization lookups are accepted and return ``DROP`` with length 0 and
-adjacency 0, exactly 32 cycles later. Commands are accepted into the command
-FIFO and are executed after initialization ends.
+After reset the block writes the clean pattern into every word of every array
+and fills the chunk free lists. Every next-hop, group and bucket entry is
+then 0. The sweep takes one cycle per row of the deepest bank (8,192 cycles
+in the reduced configuration and 65,536 in the full configuration, plus a few
+cycles). The end is shown by ``INIT_DONE`` in the ``STATUS`` register and by
+the ``INIT_DONE`` interrupt cause. During initialization lookups are accepted
+and return ``DROP`` with length 0 and adjacency 0, exactly 32 cycles later.
+Commands are accepted into the command FIFO and are executed after
+initialization ends.
 
 Lookup and result ports
 =======================
@@ -188,11 +190,15 @@ Single-bit errors are corrected and never change a result.
 Hitless updates
 ---------------
 
-Let the table version after command k be the table contents once commands 1
-to k have completed, in command order. Every result equals the longest match
-of some version that existed between the lookup's sampling edge and its
-result edge. A result never mixes two versions, for example the entry of one
-version with the next-hop content of another.
+Let version k be the table after commands 1 to k, in command order. Version k
+exists from the edge at which command k leaves the command FIFO until the
+completion record of command k+1 enters the completion FIFO. A lookup can
+therefore see a change before its completion, and every lookup sampled after
+the completion sees it. Every result equals the longest match of a version
+that existed between the lookup's sampling edge and its result edge, and it is
+never older than the result of a lookup of the same table, key and flow hash
+sampled before it. A result never mixes two versions, for example the entry of
+one version with the next-hop content of another.
 
 Command window
 ==============
@@ -368,8 +374,8 @@ group and ECMP bucket tables. Their fields are given below.
 Command        ``index``            ``data``
 ============== ==================== ==========================================
 NH_WRITE       next-hop index       [19:18] type (0 FORWARD, 1 ECMP, 2 DROP,
-                                    3 PUNT), [17:0] adjacency, or the group
-                                    in [11:0] for ECMP
+                                    3 PUNT), [17:0] adjacency, or for ECMP
+                                    the group
 GROUP_WRITE    group number         [28:18] bucket count, [17:0] base
 BUCKET_WRITE   bucket index         [17:0] adjacency
 ============== ==================== ==========================================
@@ -402,16 +408,25 @@ Code      Array                   ``index``                Data bits
 ========= ======================= ======================== ===================
 
 An entry is ``{child, inherited, length[4:0], payload[14:0]}`` and a header
-is ``{valid, length[6:0], next_hop[14:0]}``, most significant bit first. A
-readback sees every earlier command. An uncorrectable item gives ECC_ERROR
+is ``{valid, length[6:0], next_hop[14:0]}``, most significant bit first.
+``child`` means that longer prefixes exist below, and ``payload`` is then the
+child chunk. ``inherited`` means that no prefix of the level covers the
+entry, so its route is the chunk header (the root route at level 16).
+``length`` is the length of the entry's own route less the depth of the level
+above (at level 16, the prefix length), and ``payload`` of a leaf is its next
+hop. A pivot keeps the ``inherited`` flag of its own route, and its length
+when it has one. The length of an inherited entry and the payload of an
+inherited leaf hold no meaning.
+
+A readback sees every earlier command. An uncorrectable item gives ECC_ERROR
 with data 0.
 
 Barrier
 -------
 
 A BARRIER completes once every earlier command has completed, every lookup
-sampled before that point has left the pipeline, and every chunk freed by an
-earlier command is back in its free list.
+sampled before the last write of an earlier command has left the pipeline,
+and every chunk freed by an earlier command is back in its free list.
 
 Completions
 ===========
@@ -482,11 +497,13 @@ Port                Dir   Width Description
 
 One read and one write are handled at a time. The write address and data may
 arrive in either order or together. A write takes effect at the edge after
-both have been accepted, and its response follows one cycle later. A read is
-answered in the cycle after its address is accepted. A read of an unmapped
-address returns 0 with SLVERR, and a write to one is ignored with SLVERR. A
-write to a read-only register is ignored with OKAY. Bits that act on a write
-of 1 (in ``CTRL`` and ``INT_STATUS``) act only when byte strobe 0 is set.
+both have been accepted, and ``csr_bvalid_o`` is high from that edge. A read
+is answered in the cycle after its address is accepted, and returns the value
+that the register held in the cycle in which its address is accepted. A read
+of an unmapped address returns 0 with SLVERR, and a write to one is ignored
+with SLVERR. A write to a read-only register is ignored with OKAY. Bits that
+act on a write of 1 (in ``CTRL``, ``INT_STATUS`` and ``SNAPSHOT``) act only
+when byte strobe 0 is set.
 
 Register map
 ------------
@@ -546,19 +563,25 @@ Offset       Name           Access     Fields
                                        figures (Telemetry)
 ============ ============== ========== =======================================
 
+A ``POOL_FREE`` register of a level that the configuration lacks is unmapped.
+
 ``COUNTER_CLEAR`` clears CMD_DONE, CMD_FAILED, LOOKUPS, PLAN_RESTARTS,
 ERR_SINGLE, ERR_DOUBLE and ERR_OVFL and the telemetry figures named in the
-Telemetry section. It acts at the edge after the one at which its write
-takes effect. LOOKUPS, ERR_SINGLE, ERR_DOUBLE, ERR_OVFL and PLAN_RESTARTS
-count an event at the edge after the one at which it happens, so an event in
-the cycle of the write is counted after the clear and an event of any
-earlier cycle before it. Every counter holds a value that it held in
-one cycle whenever it is read or copied. CMD_DONE and CMD_FAILED change at the edge after the one at
-which the completion's record enters the completion FIFO, together with the
-telemetry figures of that completion. ``ERRLOG_CLEAR`` empties the error log, and a record logged in the
-same cycle is kept. A record that arrives while the log is full is lost and
-counted in ERR_OVFL, even when a pop happens in the same cycle. ERR_OVFL also
-counts error reports that the scrubber could not take in their cycle.
+Telemetry section. It acts at the edge after the one at which its write takes
+effect. LOOKUPS counts a lookup at the second edge after the one at which it
+is sampled, so a lookup sampled at or after the edge at which the clearing
+write's address and data have both been accepted is counted after the clear,
+and an earlier one before it. ERR_SINGLE, ERR_DOUBLE, ERR_OVFL and
+PLAN_RESTARTS count an event at the edge after the one at which it happens, so
+an event in the cycle of the write is counted after the clear and an event of
+any earlier cycle before it. Every counter holds a value that it held in one
+cycle whenever it is read or copied. CMD_DONE and CMD_FAILED change at the
+edge after the one at which the completion's record enters the completion
+FIFO, together with the telemetry figures of that completion. ``ERRLOG_CLEAR``
+empties the error log, and a record logged in the same cycle is kept. A record
+that arrives while the log is full is lost and counted in ERR_OVFL, even when
+a pop happens in the same cycle. ERR_OVFL also counts error reports that the
+scrubber could not take in their cycle.
 
 ``CPL_LO`` shows the head completion without removing it, and reads 0 when
 the FIFO is empty. A read of ``CPL_HI`` returns the head's data and removes
@@ -566,11 +589,11 @@ the head. When the FIFO is empty it returns 0 and removes nothing. Software
 reads ``CPL_LO`` and then ``CPL_HI`` for each record. ``ERRLOG_LO`` and
 ``ERRLOG_HI`` work the same way on the error log.
 
-A ``TABLE_CFG`` write takes effect for lookups sampled and commands started
-after the edge at which its write response is given. Lookups in flight keep
-the configuration they were sampled with. The family of a table must be
-changed only while the table holds no route. A lookup in an IPv4 table that
-meets a chunk pointer below level 32 returns ERROR.
+A ``TABLE_CFG`` write applies to lookups sampled and commands started after
+the edge at which the write takes effect. Lookups in flight keep the
+configuration they were sampled with. The family of a table must be changed
+only while the table holds no route. A lookup in an IPv4 table that meets a
+chunk pointer below level 32 returns ERROR.
 
 Interrupt
 ---------
@@ -585,8 +608,9 @@ Bit   Cause        Kind   Set when
 1     ERRLOG       level  the error log is not empty
 2     CMD_ERROR    W1C    a completion with a status other than OK is posted
 3     INIT_DONE    W1C    initialization ends
-4     WIN_ERROR    W1C    the command window gives SLVERR, on a write
-                          response or the last beat of a read burst
+4     WIN_ERROR    W1C    at the edge after the handshake of a window
+                          write response with SLVERR or of the last beat
+                          of a window read burst
 ===== ============ ====== ====================================================
 
 Level causes follow their condition and ignore writes. Writing 1 to a W1C
@@ -650,8 +674,14 @@ releases none.
 An entry-word write is a write of one 88-bit entry word of any level, and a
 header write is a write of one chunk header or of a table's root route. A
 command's writes are the words it queued. A word that the command leaves as
-it was is not queued, so a MODIFY to the next hop that the route already has
-counts no write.
+it was is not queued, except that a MODIFY rewrites every header that carries
+its route (the root route of a /0, and each chunk header that holds or
+inherits the route) even when the next hop is unchanged. A MODIFY to the next
+hop that the route already has therefore counts no entry write, and one
+header write for each such header. A new chunk is written only where it
+differs from a clean chunk, which is its header and the words that hold its
+pivot or the command's entries. The writes that clean a released chunk are
+counted for no command.
 
 The update latency of a command is the number of clock edges from the edge
 at which the command leaves the command FIFO to the edge at which its
@@ -981,7 +1011,8 @@ A partial-strobe beat                       Accepted, not used, SLVERR for
                                             the burst
 A completion pop when the FIFO is empty     Returns 0 and removes nothing
 A CSR write during traffic                  Takes effect at the edge after
-                                            its write response
+                                            its address and data have both
+                                            been accepted
 A lookup during initialization              Returns DROP, length 0
 A command during initialization             Held in the FIFO until
                                             initialization ends
