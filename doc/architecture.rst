@@ -1392,6 +1392,25 @@ all eight banks per cycle because lookups make no accesses until then, and
 each allocator fills its free list and metadata. ``INIT_DONE`` is set when
 all of them finish.
 
+``rst_ni`` asserts every reset at once and is released through two register
+stages. The first stage is one register. The second stage is one register per
+reset branch, and every unit instance of ``hf_top`` has a branch of its own
+(47 in the full configuration), so no register drives the set and clear pins
+of the whole block across the die. Every copy loads the first stage at the
+same edge, so all units leave reset together and the release edges at the
+ports are those of a single two-stage synchronizer. The copies are kept apart
+in synthesis by an attribute, because they are equal registers. The first
+stage's path to the copies is timed, and its slack is the time that a
+metastable first stage has to settle.
+
+Recovery and removal of the set and clear pins are timed as setup and hold
+are, in the netlist timing and in every layout. Only the arcs from ``rst_ni``
+to the synchronizer's own registers are untimed. The first register may go
+metastable there by design, and a copy loads the first register's low output
+in the cycle of the release, so its value cannot change. A unit laid out
+alone takes its ``rst_ni`` as a branch of the synchronized reset, with the
+input delay of every other port.
+
 Budgets
 =======
 

@@ -81,13 +81,41 @@ module hf_top
   // Reset
   // ===========================================================================
 
-  logic rst_n;
+  // Shared arrays: next hops, ECMP groups and ECMP buckets
+  localparam int unsigned NUM_SHARED = 3;
 
-  hf_rst_sync u_rst_sync (
+  // Reset branches, one second synchronizer stage each
+  localparam int unsigned RST_COMMAND = 0;
+  localparam int unsigned RST_REGISTERS = 1;
+  localparam int unsigned RST_TELEMETRY = 2;
+  localparam int unsigned RST_PLANNER = 3;
+  localparam int unsigned RST_SEQUENCER = 4;
+  localparam int unsigned RST_ROOT = 5;
+  localparam int unsigned RST_FRONT_END = 6;
+  localparam int unsigned RST_RESOLVER = 7;
+  localparam int unsigned RST_ECMP = 8;
+  localparam int unsigned RST_SCRUBBER = 9;
+  localparam int unsigned RST_ALLOC = 10;
+  localparam int unsigned RST_WQ = RST_ALLOC + NUM_LEVELS - 1;
+  localparam int unsigned RST_STAGE = RST_WQ + NUM_WQ;
+  localparam int unsigned RST_ENTRY = RST_STAGE + NUM_LEVELS;
+  localparam int unsigned RST_HEADER = RST_ENTRY + NUM_LEVELS;
+  localparam int unsigned RST_SHARED = RST_HEADER + NUM_LEVELS - 1;
+  localparam int unsigned RST_BRANCHES = RST_SHARED + NUM_SHARED;
+
+  logic [RST_BRANCHES-1:0] branch_rst_n;
+  logic                    rst_n;
+
+  hf_rst_sync #(
+      .COPIES(RST_BRANCHES)
+  ) u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(branch_rst_n)
   );
+
+  // Block-level checks follow the front end's branch
+  assign rst_n = branch_rst_n[RST_FRONT_END];
 
   // ===========================================================================
   // Shared signals
@@ -248,7 +276,7 @@ module hf_top
 
   hf_cmd_axi u_cmd_axi (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (branch_rst_n[RST_COMMAND]),
       .awid_i     (cmd_awid_i),
       .awaddr_i   (cmd_awaddr_i),
       .awlen_i    (cmd_awlen_i),
@@ -288,7 +316,7 @@ module hf_top
 
   hf_csr u_csr (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (branch_rst_n[RST_REGISTERS]),
       .awaddr_i        (csr_awaddr_i),
       .awvalid_i       (csr_awvalid_i),
       .awready_o       (csr_awready_o),
@@ -339,7 +367,7 @@ module hf_top
 
   hf_telemetry u_telemetry (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (branch_rst_n[RST_TELEMETRY]),
       .init_done_i     (init_done),
       .cpl_push_i      (cpl_push),
       .cpl_i           (cpl),
@@ -369,7 +397,7 @@ module hf_top
 
   hf_planner u_planner (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (branch_rst_n[RST_PLANNER]),
       .init_done_i      (init_done),
       .table_cfg_i      (table_cfg),
       .cmd_valid_i      (cmd_valid),
@@ -464,7 +492,7 @@ module hf_top
         .LEVEL(l)
     ) u_alloc (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (branch_rst_n[RST_ALLOC+l-1]),
         .pop_req_i       (alloc_pop_req[l]),
         .pop_valid_o     (alloc_pop_valid[l]),
         .pop_id_o        (alloc_pop_id[l]),
@@ -524,7 +552,7 @@ module hf_top
         .DEPTH(WQ_DEPTH)
     ) u_wq (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (branch_rst_n[RST_WQ+q]),
         .push_i         (wq_push[q]),
         .push_op_i      (wq_op),
         .full_o         (wq_full[q]),
@@ -559,7 +587,7 @@ module hf_top
 
   hf_sequencer u_sequencer (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (branch_rst_n[RST_SEQUENCER]),
       .wq_push_i      (wq_push),
       .wq_op_i        (wq_op),
       .head_valid_i   (wq_head_valid),
@@ -587,7 +615,7 @@ module hf_top
 
   hf_root_hdr u_root_hdr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (branch_rst_n[RST_ROOT]),
       .op_valid_i   (wq_head_valid[0]),
       .op_i         (wq_head[0]),
       .op_eligible_i(head_eligible[0]),
@@ -601,7 +629,7 @@ module hf_top
 
   hf_lookup_fe u_lookup_fe (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (branch_rst_n[RST_FRONT_END]),
       .valid_i    (lookup_valid_i),
       .table_i    (lookup_table_i),
       .key_i      (lookup_key_i),
@@ -618,7 +646,7 @@ module hf_top
         .LEVEL(l)
     ) u_stage (
         .clk_i      (clk_i),
-        .rst_ni     (rst_n),
+        .rst_ni     (branch_rst_n[RST_STAGE+l]),
         .ctx_i      (level_ctx[l]),
         .ctx_o      (level_ctx[l+1]),
         .root_hdr_i (root_hdr),
@@ -644,8 +672,8 @@ module hf_top
   if (LEVEL_PAD > 0) begin : g_level_pad
     hf_lk_ctx_t pad_q[LEVEL_PAD];
 
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk_i or negedge branch_rst_n[RST_RESOLVER]) begin
+      if (!branch_rst_n[RST_RESOLVER]) begin
         pad_q <= '{default: '0};
       end else begin
         pad_q[0] <= level_ctx[NUM_LEVELS];
@@ -662,7 +690,7 @@ module hf_top
 
   hf_resolver u_resolver (
       .clk_i     (clk_i),
-      .rst_ni    (rst_n),
+      .rst_ni    (branch_rst_n[RST_RESOLVER]),
       .ctx_i     (resolver_ctx),
       .nh_acc_o  (lk_acc[SCHED_NH]),
       .nh_rdata_i(nh_lk_rdata),
@@ -674,7 +702,7 @@ module hf_top
 
   hf_ecmp u_ecmp (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_ni        (branch_rst_n[RST_ECMP]),
       .ctx_i         (ecmp_req),
       .ctx_o         (ecmp_rsp),
       .group_acc_o   (lk_acc[SCHED_GROUP]),
@@ -706,7 +734,7 @@ module hf_top
         .LK_OUT_REG(1'b1)
     ) u_array (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (branch_rst_n[RST_ENTRY+l]),
         .lk_acc_i       (lk_acc[l]),
         .lk_rdata_o     (ent_lk_rdata[l]),
         .op_valid_i     (wq_head_valid[l]),
@@ -754,7 +782,7 @@ module hf_top
         .LK_OUT_REG(1'b1)
     ) u_array (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (branch_rst_n[RST_HEADER+l-1]),
         .lk_acc_i       (lk_acc[S]),
         .lk_rdata_o     (hdr_lk_rdata[l]),
         .op_valid_i     (wq_head_valid[l]),
@@ -792,7 +820,6 @@ module hf_top
   // Next-hop, ECMP group and bucket tables, on the shared queue. The resolver
   // corrects the next-hop and group words in the cycle after the access, so
   // only the bucket table registers its lookup output.
-  localparam int unsigned NUM_SHARED = 3;
   localparam int unsigned SHARED_CODE_W = (NH_W > GROUPE_W) ?
       ((NH_W > BUCKETE_W) ? NH_W : BUCKETE_W) : ((GROUPE_W > BUCKETE_W) ? GROUPE_W : BUCKETE_W);
 
@@ -816,7 +843,7 @@ module hf_top
         .LK_OUT_REG(i == 2)
     ) u_array (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (branch_rst_n[RST_SHARED+i]),
         .lk_acc_i       (lk_acc[S]),
         .lk_rdata_o     (lk_rdata),
         .op_valid_i     (wq_head_valid[WQ_SHARED]),
@@ -865,7 +892,7 @@ module hf_top
 
   hf_scrubber u_scrubber (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (branch_rst_n[RST_SCRUBBER]),
       .init_done_i (init_done),
       .scrub_rate_i(scrub_rate),
       .err_i       (err_rpt),
