@@ -199,6 +199,7 @@ module hf_chunk_alloc
   logic         [       ID_W-1:0] hdr_id_q;
   logic                           hdr_late_d;
   logic                           hdr_late_q;
+  logic                           free_rd_hdr_q;
   logic                           free_rd_hdr;
   logic         [       ID_W-1:0] free_rd_id;
   logic                           free_rd_bit;
@@ -589,7 +590,10 @@ module hf_chunk_alloc
   // that window.
   assign hdr_late_d = scrub_hdr_i.req && ent_req_q && !hdr_late_q &&
       !(hdr_req_q && hdr_id_q == scrub_hdr_id);
-  assign free_rd_hdr = hdr_late_q || !ent_req_q;
+
+  // The select is hdr_late_q || !ent_req_q, formed a cycle ahead so that the
+  // map's read address starts at a register
+  assign free_rd_hdr = free_rd_hdr_q;
   assign free_rd_id = free_rd_hdr ? scrub_hdr_id : scrub_ent_id;
   assign free_rd_bit = free_bit(free_map_q, free_wr_q, free_wr_id_q, free_wr_set_q, free_rd_id);
 
@@ -599,13 +603,15 @@ module hf_chunk_alloc
       hdr_req_q        <= 1'b0;
       hdr_id_q         <= '0;
       hdr_late_q       <= 1'b0;
+      free_rd_hdr_q    <= 1'b1;
       scrub_ent_free_o <= 1'b0;
       scrub_hdr_free_o <= 1'b0;
     end else begin
-      ent_req_q  <= scrub_ent_i.req;
-      hdr_req_q  <= scrub_hdr_i.req;
-      hdr_id_q   <= scrub_hdr_id;
-      hdr_late_q <= hdr_late_d;
+      ent_req_q     <= scrub_ent_i.req;
+      hdr_req_q     <= scrub_hdr_i.req;
+      hdr_id_q      <= scrub_hdr_id;
+      hdr_late_q    <= hdr_late_d;
+      free_rd_hdr_q <= hdr_late_d || !scrub_ent_i.req;
       if (!free_rd_hdr && scrub_ent_i.req) begin
         scrub_ent_free_o <= free_rd_bit;
       end
@@ -865,6 +871,7 @@ module hf_chunk_alloc
   `HF_ASSERT(a_release_was_taken, meta_clean_wr_gnt |-> !release_map_free)
   `HF_ASSERT(a_pop_from_map, pop_valid_o && !pop_err_o |-> popped_free_q)
   `HF_ASSERT(a_hdr_scrub_held, hdr_late_q && scrub_hdr_i.req |-> scrub_hdr_id == hdr_id_q)
+  `HF_ASSERT(a_read_select, free_rd_hdr_q == (hdr_late_q || !ent_req_q))
   `HF_ASSERT(a_ent_answer_safe, scrub_ent_i.req && $past(scrub_ent_i.req) && $past
                                 (scrub_ent_i.req, 2) && $stable(scrub_ent_id) && $past(scrub_ent_id)
                                 == $past(scrub_ent_id, 2) && scrub_ent_free_o |-> ent_map_free)
