@@ -3,7 +3,8 @@
 # check_pnr.py : pass or fail on the layout flow's reports
 # ==============================================================================
 """Reads the flow's reports of one layout run and fails on a missing report or
-section, an unrouted net, a router DRC violation or a negative slack.
+section, an unrouted net, a router DRC violation, a negative setup, hold,
+recovery or removal slack, or recovery and removal left untimed.
 
   check_pnr.py REPORT_DIR      one unit
   check_pnr.py --block WORK    the whole block, stage by stage
@@ -61,6 +62,33 @@ def read_slack(path):
     return slacks, good
 
 
+def read_async(path):
+    """Recovery and removal lines of a timing summary, as {corner: (recovery,
+    removal)}. A corner without a timed recovery or removal path fails."""
+    text = path.read_text()
+    slacks = {}
+    good = True
+    for corner in CORNERS:
+        match = re.search(rf"^async {corner}\s+pins (\d+) recovery_ps (\S+) removal_ps (\S+)$",
+                          text, re.M)
+        if not match:
+            good = fail(f"no recovery and removal line for corner {corner} in {path.name}")
+            continue
+        if int(match.group(1)) == 0:
+            good = fail(f"no register set or clear pin at corner {corner} in {path.name}")
+            continue
+        if "untimed" in (match.group(2), match.group(3)):
+            good = fail(f"recovery or removal not timed at corner {corner} in {path.name}")
+            continue
+        try:
+            recovery, removal = float(match.group(2)), float(match.group(3))
+        except ValueError:
+            good = fail(f"unparsed recovery and removal line for corner {corner} in {path.name}")
+            continue
+        slacks[corner] = (recovery, removal)
+    return slacks, good
+
+
 def check_slack(path, label):
     if not path.is_file():
         return fail(f"no {path.name}")
@@ -71,6 +99,15 @@ def check_slack(path, label):
             good = fail(f"{label}setup slack {setup:.1f} ps at corner {corner}")
         if hold < 0:
             good = fail(f"{label}hold slack {hold:.1f} ps at corner {corner}")
+    slacks, async_good = read_async(path)
+    good = good and async_good
+    for corner, (recovery, removal) in slacks.items():
+        print(f"{label}corner {corner}: recovery slack {recovery:.1f} ps, "
+              f"removal slack {removal:.1f} ps")
+        if recovery < 0:
+            good = fail(f"{label}recovery slack {recovery:.1f} ps at corner {corner}")
+        if removal < 0:
+            good = fail(f"{label}removal slack {removal:.1f} ps at corner {corner}")
     return good
 
 

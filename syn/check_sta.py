@@ -2,7 +2,8 @@
 # ==============================================================================
 # check_sta.py : pass or fail on the netlist timing summary
 # ==============================================================================
-"""Fails on a missing or unparsed summary, or on a negative setup slack."""
+"""Fails on a missing or unparsed summary, on a negative setup, hold, recovery
+or removal slack, or on recovery and removal left untimed."""
 
 import re
 import sys
@@ -55,11 +56,55 @@ def main(path):
     groups = group_table(text)
     if groups is None:
         return 1
-    if slack < 0:
-        print(f"FAIL timing: worst setup slack {slack:.1f} ps")
+    checks = release_checks(text)
+    if checks is None:
         return 1
-    print(f"PASS timing: worst setup slack {slack:.1f} ps")
+    hold, recovery, removal = checks
+    good = True
+    for name, value in (("setup", slack), ("hold", hold), ("recovery", recovery),
+                        ("removal", removal)):
+        if value < 0:
+            print(f"FAIL timing: worst {name} slack {value:.1f} ps")
+            good = False
+    if not good:
+        return 1
+    print(f"PASS timing: worst setup slack {slack:.1f} ps, hold {hold:.1f} ps, "
+          f"recovery {recovery:.1f} ps, removal {removal:.1f} ps")
     return 0
+
+
+def release_checks(text):
+    """Worst hold, recovery and removal slack, None when missing or unparsed."""
+    match = re.search(r"^worst_hold_ps\s+(\S+)$", text, re.M)
+    if not match:
+        print("FAIL timing: no worst hold slack in the report")
+        return None
+    try:
+        hold = float(match.group(1))
+    except ValueError:
+        print(f"FAIL timing: unparsed hold slack '{match.group(1)}'")
+        return None
+    trees = re.search(r"^reset_trees\s+(.*)$", text, re.M)
+    if trees:
+        print(f"reset trees: {trees.group(1)}")
+    values = []
+    for check in ("recovery", "removal"):
+        match = re.search(rf"^worst_{check}_ps\s+(.*)$", text, re.M)
+        if not match:
+            print(f"FAIL timing: no worst {check} slack in the report")
+            return None
+        fields = match.group(1).split()
+        if fields == ["untimed"]:
+            print(f"FAIL timing: {check} not timed at any register set or clear pin")
+            return None
+        try:
+            worst, failing = float(fields[0]), int(fields[1])
+        except (IndexError, ValueError):
+            print(f"FAIL timing: unparsed {check} line '{match.group(1)}'")
+            return None
+        print(f"worst {check} slack {worst:.1f} ps, {failing} failing pins")
+        values.append(worst)
+    return hold, values[0], values[1]
 
 
 if __name__ == "__main__":

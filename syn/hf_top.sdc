@@ -1,5 +1,5 @@
 # ==============================================================================
-# hf_top.sdc : one 600 MHz clock, port delays
+# hf_top.sdc : one 600 MHz clock, port delays, drive and load
 # ==============================================================================
 
 # Times in picoseconds
@@ -27,7 +27,9 @@ set_clock_latency -source -max $io_latency_max [get_clocks clk_io]
 set_clock_uncertainty -setup $setup_margin [get_clocks {clk clk_io}]
 set_clock_uncertainty -hold  $hold_margin  [get_clocks {clk clk_io}]
 
-# Every port but the clock has a late and an early delay
+# Every port but the clock has a late and an early delay. In a unit laid out
+# alone this includes rst_ni, which is then a branch of the synchronized reset
+# from a register of the block, so its recovery and removal are timed.
 set inputs [all_inputs -no_clocks]
 
 set_input_delay  -clock clk_io -max $input_max  $inputs
@@ -35,9 +37,24 @@ set_input_delay  -clock clk_io -min $input_min  $inputs
 set_output_delay -clock clk_io -max $output_max [all_outputs]
 set_output_delay -clock clk_io -min $output_min [all_outputs]
 
+# Port drive and load. An input is driven as by a neighbour's output buffer.
+# An output carries a neighbour's input pin (about 0.5 fF) at the end of
+# 20 um of routing (3.5 fF at the platform's 0.173 fF/um).
+set drive_cell  BUFx2_ASAP7_75t_R
+set output_load 4.0
+
+set_driving_cell -lib_cell $drive_cell -pin Y $inputs
+set_load $output_load [all_outputs]
+
 # Buffer trees for wide nets
 set_max_fanout 24 [current_design]
 
-# The reset input only clears and releases the two-stage synchronizer, whose
-# first register may go metastable by design, so no path from it is timed.
-set_false_path -from [get_ports rst_ni]
+# In the block, rst_ni reaches only the reset synchronizer. Its first register
+# may go metastable on the release by design. Every second-stage copy loads
+# the first register's low output in that cycle, so its release cannot change
+# its value. Only these arcs are untimed. A unit has no synchronizer, and no
+# exception is set there.
+set sync_registers [get_cells -quiet u_rst_sync.*]
+if {[llength $sync_registers] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $sync_registers
+}

@@ -28,9 +28,66 @@ read_sdc $root/syn/hf_top.sdc
 set_wire_load_mode top
 set_wire_load_model -name hf_estimate -library hf_wire_load
 
-# The reset tree is built in layout, so its recovery and removal checks are
-# left to the timing after routing.
-set sta_recovery_removal_checks_enabled 0
+# ------------------------------------------------------------------------------
+# Reset trees
+# ------------------------------------------------------------------------------
+
+# Synthesis leaves every net of the register set and clear pins to layout, so
+# a reset branch reaches thousands of pins through one cell. Each such net
+# that drives more pins than the fan-out limit of the constraints gets a
+# balanced tree of buffers here, as layout's repair builds it, before recovery
+# and removal are timed. Pins are grouped in name order, which keeps the
+# registers of one unit together. Nets from tie cells carry no timing.
+set tree_fanout 24
+set tree_buffer BUFx4_ASAP7_75t_R
+set tree_count  0
+
+proc hf_reset_tree {net} {
+  set loads {}
+  set driven 0
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] eq "input"} {
+      lappend loads [list [get_full_name $pin] $pin]
+    } elseif {![string match TIE* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      set driven 1
+    }
+  }
+  if {!$driven} { return 0 }
+  set loads [lmap entry [lsort -index 0 $loads] {lindex $entry 1}]
+  set added 0
+  while {[llength $loads] > $::tree_fanout} {
+    set next {}
+    for {set first 0} {$first < [llength $loads]} {incr first $::tree_fanout} {
+      set name hf_reset_tree_[incr ::tree_count]
+      make_net $name
+      make_instance ${name}_buf $::tree_buffer
+      foreach pin [lrange $loads $first [expr {$first + $::tree_fanout - 1}]] {
+        disconnect_pin $net $pin
+        connect_pin $name $pin
+      }
+      connect_pin $net ${name}_buf/A
+      connect_pin $name ${name}_buf/Y
+      lappend next [get_pins ${name}_buf/A]
+      incr added
+    }
+    set loads $next
+  }
+  return $added
+}
+
+set async_pins [all_registers -async_pins]
+set async_nets {}
+foreach pin $async_pins {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net ne ""} { dict set async_nets [get_full_name $net] $net }
+}
+set tree_buffers 0
+dict for {name net} $async_nets {
+  incr tree_buffers [hf_reset_tree $net]
+}
+
+# Release of the asynchronous resets, timed as setup and hold are
+set sta_recovery_removal_checks_enabled 1
 
 # Path groups by the unit of the capturing register, first match wins
 set unit_groups {
@@ -98,6 +155,25 @@ puts $out "endpoints        [llength [all_registers -data_pins]] register data p
 puts $out "worst_setup_ps   [format %.1f $setup]"
 puts $out "total_setup_ps   [format %.1f [total_negative_slack -max]]"
 puts $out "worst_hold_ps    [format %.1f $hold]"
+
+# Recovery and removal at every register set and clear pin, with the count of
+# failing pins
+puts $out "async_endpoints  [llength $async_pins] register set and clear pins"
+puts $out "reset_trees      [dict size $async_nets] nets, $tree_buffers buffers added"
+foreach {check delay} {recovery max removal min} {
+  set worst {}
+  if {[llength $async_pins] > 0} {
+    set worst [find_timing_paths -path_delay $delay -to $async_pins -sort_by_slack]
+  }
+  if {[llength $worst] == 0} {
+    puts $out "worst_${check}_ps untimed"
+    continue
+  }
+  set worst_slack [get_property [lindex $worst 0] slack]
+  set failing [llength [find_timing_paths -path_delay $delay -to $async_pins \
+                          -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]
+  puts $out [format "worst_%s_ps %.1f %d" $check $worst_slack $failing]
+}
 foreach name $group_names {
   if {[llength $group_cells($name)] == 0} { continue }
   set worst [find_timing_paths -path_delay max -path_group $name -group_path_count 1 -sort_by_slack]
@@ -119,3 +195,7 @@ report_checks -path_delay max -group_path_count 300 \
   -fields {fanout cap slew} -digits 1 > $report.paths
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $report.drv
+report_checks -path_delay max -to $async_pins -group_path_count 20 \
+  -fields {fanout cap slew} -digits 1 > $report.recovery
+report_checks -path_delay min -to $async_pins -group_path_count 20 \
+  -fields {fanout cap slew} -digits 1 > $report.removal
