@@ -357,8 +357,12 @@ Test                       Checks                                       Cover po
                            entry words
 ``reset_traffic``          Reset with commands and lookups in flight,   Reset in mid-command, reset
                            a second reset during initialization         in initialization
-``reset_first_access``     Requests on every port waiting at the        First lookup at R+2, first
-                           release, and raised for edge R+3             handshakes at R+3
+``reset_first_access``     Reset asserted between clock edges in mid-   Outputs low at the next edge,
+                           traffic, first requests from edges R+1, R+2  no result for the R+1 lookup,
+                           and R+3, a register read and a register      the R+2 lookup's result at R+34
+                           write                                        as the model gives, handshakes
+                                                                        at R+3 and the first write
+                                                                        beat after its address
 ``meas_*``                 Budgets under Measured targets               MEASURE lines
 ========================== ============================================ ===============================
 

@@ -41,6 +41,9 @@ class hf_cpu_bfm;
   bit hold_at_barrier;
   hf_cmd held_barrier;
 
+  // No burst is presented before the edge of this index
+  longint unsigned start_edge;
+
   // Completions
   int unsigned poll_interval = 16;
   int unsigned completions;
@@ -117,7 +120,9 @@ class hf_cpu_bfm;
       int unsigned start_resets;
       hf_cmd last;
       @(posedge vif.clk);
-      if (vif.rst_n !== 1'b1 || beat_q.size() == 0 || held_barrier != null) continue;
+      if (vif.rst_n !== 1'b1 || vif.cycle + 1 < start_edge || beat_q.size() == 0 ||
+          held_barrier != null)
+        continue;
       count = min_burst_beats + $urandom_range(max_burst_beats - min_burst_beats);
       if (count > beat_q.size()) count = beat_q.size();
       if (count > 256) count = 256;

@@ -27,6 +27,11 @@ class hf_tests;
   virtual hf_dut_if vif;
   hf_route_t routes[$];
 
+  // Register reads of reset_in_traffic run while this is set. It is a member
+  // and not a local of that task, because Verilator gives a join_none
+  // process its own copy of the task's locals.
+  bit reading;
+
   function new(hf_env env);
     this.env = env;
     model = env.model;
@@ -1956,54 +1961,230 @@ class hf_tests;
     env.cycles(500);
   endtask
 
+  // Each round asserts rst_ni in mid-traffic and presents the first window
+  // command and register access from edge R+1, R+2 or R+3. The last round
+  // writes a register instead of reading one.
   task reset_first_access();
-    bit [31:0] value;
-    bit [1:0] resp;
-    longint unsigned t;
-    hf_cmd c;
+    int unsigned request_offsets[4] = '{1, 2, 3, 2};
+    hf_route_gen gen;
     lookups_on();
     src.idle_mode = IDLE_MINIMUM;
     src.hold_after_reset = 0;
     env.bring_up();
-    env.cycles(100);
 
-    // Transfers waiting on every port while reset ends
-    for (int round = 0; round < 2; round++) begin
-      @(negedge vif.clk);
-      vif.rst_n = 0;
-      model.reset();
-      env.sb.reset();
-      bfm.flush();
-      bfm.idle_outputs();
-      env.cycles(5);
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned release_edge;
+      longint unsigned request_edge;
+      bit register_write = round == 3;
+      bit [31:0] value;
+      bit [1:0] resp;
+      longint unsigned t;
+      hf_cmd c;
+
+      // Routes streaming into the window
+      env.setup_next_hops(32, 1);
+      gen = new(0, 0, env.reduced);
+      routes.delete();
+      src.hot.delete();
+      add_generated(gen, 200);
+      env.cycles(100 + $urandom_range(300));
+
+      // Round 1 holds the reset for the shortest time allowed, two periods
+      reset_in_traffic((round == 1) ? 2 : 4 + $urandom_range(12), release_edge);
+      request_edge = release_edge + request_offsets[round];
+      env.note($sformatf("round %0d: edge R is %0d, requests from R+%0d", round, release_edge,
+                         request_offsets[round]));
+
+      // Requests for the first edges after the release
+      env.drain_enabled = 0;
+      bfm.start_edge = request_edge;
+      c = env.nh_write(3 + round, hf_regs::NH_FORWARD, 33 + round);
       fork
+        watch_release(release_edge, request_offsets[round], register_write);
         begin
-          // Round 0 holds the request from original the release, round 1 raises it
-          // so that it is first sampled at edge R+3.
-          if (round == 1) begin
-            wait (vif.rst_n === 1'b1);
-            while (vif.up_edges < 2) @(posedge vif.clk);
+          @(posedge vif.clk);
+          while (vif.cycle + 1 < request_edge) @(posedge vif.clk);
+          if (register_write) begin
+            bfm.csr_write(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL, resp, 4'hf, 0, t);
+            env.check(resp == 0, "first register write after reset");
+          end else begin
+            bfm.csr_read(hf_regs::ID, value, resp, t);
+            env.check(value == hf_regs::ID_VALUE && resp == 0, "first register read after reset");
           end
-          c = env.nh_write(3, hf_regs::NH_FORWARD, 33);
-        end
-        begin
-          if (round == 1) begin
-            wait (vif.rst_n === 1'b1);
-            while (vif.up_edges < 2) @(posedge vif.clk);
-          end
-          bfm.csr_read(hf_regs::ID, value, resp, t);
-          env.check(value == hf_regs::ID_VALUE && resp == 0, "first register read after reset");
-        end
-        begin
-          @(negedge vif.clk);
-          vif.rst_n = 1;
         end
       join
+      env.drain_enabled = 1;
+
       env.wait_init();
       env.run(c);
-      expect_readback(env.readback(hf_regs::ARR_NH, 3), "next hop written in the first cycle");
+      expect_readback(env.readback(hf_regs::ARR_NH, 3 + round), "next hop written first");
+      if (register_write) begin
+        bfm.rd(hf_regs::INT_ENABLE, value);
+        env.check(value == hf_regs::INT_CPL_AVAIL, $sformatf(
+                  "INT_ENABLE reads %h after the first write, %h written", value,
+                  hf_regs::INT_CPL_AVAIL));
+      end
       env.set_table_cfg(0);
       bfm.wr(hf_regs::INT_ENABLE, hf_regs::INT_CPL_AVAIL);
+    end
+  endtask
+
+  function logic [10:0] transfer_outputs();
+    return {vif.result_valid, vif.cmd_awready, vif.cmd_wready, vif.cmd_bvalid, vif.cmd_arready,
+            vif.cmd_rvalid, vif.csr_awready, vif.csr_wready, vif.csr_bvalid, vif.csr_arready,
+            vif.csr_rvalid};
+  endfunction
+
+  // Asserts rst_ni at a falling edge, half a cycle from the rising edges,
+  // once a result, a window beat and a register read are all in flight, and
+  // holds it for the given number of rising edges. A registered reset would
+  // still show the result at the next rising edge, so the outputs are checked
+  // there. The lookup source is set up before the release so that edges R+1
+  // and R+2 carry lookups, the second under a route loaded before the reset.
+  task reset_in_traffic(int unsigned hold, output longint unsigned release_edge);
+    int unsigned waited = 0;
+    hf_route_t route;
+    bit [127:0] key;
+
+    // Register reads running
+    reading = 1;
+    fork
+      while (reading) begin
+        bit [31:0] value;
+        bfm.rd(hf_regs::FIFO_LEVEL, value);
+      end
+    join_none
+    do begin
+      @(negedge vif.clk);
+      waited++;
+    end while (!(vif.result_valid === 1'b1 && vif.lookup_valid === 1'b1 &&
+                 vif.cmd_wvalid === 1'b1 && vif.csr_rready === 1'b1) && waited < 4000);
+    env.check(waited < 4000, "no cycle with a result, a window beat and a register read in flight");
+    env.note($sformatf("reset with %0d beats and %0d commands pending", bfm.beat_q.size(),
+                       bfm.outstanding.size()));
+
+    // Assertion between rising edges, where vif.cycle already holds the index
+    // of the next rising edge
+    env.cov.reset(!env.sb.init_seen, bfm.outstanding.size() != 0);
+    release_edge = vif.cycle + hold;
+    vif.rst_n = 0;
+    reading = 0;
+    model.reset();
+    env.sb.reset();
+    bfm.flush();
+    bfm.idle_outputs();
+
+    // Lookup source for edges R to R+2
+    route = pick_route();
+    key = src.random_key();
+    key[127:64] = route.prefix | (key[127:64] & ~prefix_mask(route.length));
+    src.idle_at = release_edge;
+    src.probe_at = release_edge + 2;
+    src.probe_table = route.table_id;
+    src.probe_key = key;
+
+    @(posedge vif.clk);
+    env.check(transfer_outputs() === '0, $sformatf(
+              "transfer outputs %b at the first rising edge after rst_ni fell",
+              transfer_outputs()));
+    repeat (hold - 1) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+  endtask
+
+  // Edges R to R+34, and on until the first handshakes are taken. Only a
+  // lookup from edge R+2 may return, exactly 32 cycles later. The handshakes
+  // are taken at R+3, or at the edge they are presented if later, and the
+  // window's first beat at the edge after its address.
+  task watch_release(longint unsigned release_edge, int unsigned request_offset,
+                     bit register_write);
+    string names[5] = '{"window write address", "window write data", "register read address",
+                        "register write address", "register write data"};
+    int presented[5] = '{-1, -1, -1, -1, -1};
+    int ready[5] = '{-1, -1, -1, -1, -1};
+    int taken[5] = '{-1, -1, -1, -1, -1};
+    bit wanted[5] = '{1, 1, !register_write, register_write, register_write};
+    tb_lookup_t first;
+    tb_outcome_t expected;
+    int offset = 0;
+    bit waiting = 1;
+
+    while (offset <= 34 || (waiting && offset < 2000)) begin
+      logic valid[5];
+      logic ready_now[5];
+      @(posedge vif.clk);
+      offset = int'(vif.cycle - release_edge);
+      valid = '{vif.cmd_awvalid, vif.cmd_wvalid, vif.csr_arvalid, vif.csr_awvalid,
+                vif.csr_wvalid};
+      ready_now = '{vif.cmd_awready, vif.cmd_wready, vif.csr_arready, vif.csr_awready,
+                    vif.csr_wready};
+
+      // Handshakes
+      foreach (valid[i]) begin
+        if (valid[i] === 1'b1 && presented[i] < 0) presented[i] = offset;
+        if (ready_now[i] === 1'b1 && ready[i] < 0) ready[i] = offset;
+        if (valid[i] !== 1'b1 || ready_now[i] !== 1'b1 || taken[i] >= 0) continue;
+        taken[i] = offset;
+        env.check(offset >= 3, $sformatf("%s taken at edge R+%0d", names[i], offset));
+      end
+      if (offset < 3) begin
+        env.check({vif.cmd_awready, vif.cmd_wready, vif.cmd_arready} === 3'b000, $sformatf(
+                  "window ready high at edge R+%0d", offset));
+      end
+      waiting = 0;
+      foreach (wanted[i]) if (wanted[i] && taken[i] < 0) waiting = 1;
+
+      // Lookups at R+1 and R+2 and their result edges
+      if (offset == 1) env.check(vif.lookup_valid === 1'b1, "no lookup presented at edge R+1");
+      if (offset == 2) begin
+        env.check(vif.lookup_valid === 1'b1 &&
+                  vif.lookup_key === src.probe_key[127-:hf_pkg::KEY_W],
+                  "probe lookup not presented at edge R+2");
+        first.cycle = vif.cycle;
+        first.table_id = vif.lookup_table;
+        first.key = 128'(vif.lookup_key) << (128 - hf_pkg::KEY_W);
+        first.hash = vif.lookup_hash;
+        first.tag = vif.lookup_tag;
+      end
+      if (offset <= 33) begin
+        env.check(vif.result_valid === 1'b0, $sformatf(
+                  "result at edge R+%0d, before the lookup of edge R+2 can return", offset));
+      end
+      // No command completes during initialization, so the lookup sees the
+      // emptied tables of version 0
+      if (offset == 34) begin
+        expected = model.eval(first.table_id, first.key, first.hash, 0, model.table_cfg);
+        env.check(vif.result_valid === 1'b1 && vif.result_tag === first.tag, $sformatf(
+                  "result valid %b tag %h at edge R+34, lookup of edge R+2 has tag %h",
+                  vif.result_valid, vif.result_tag, first.tag));
+        env.check(vif.result_action === expected.action && vif.result_adj === expected.adj &&
+                  vif.result_length === expected.length, $sformatf(
+                  "lookup of edge R+2 returned %0d/%0d/%0d, the model gives %0d/%0d/%0d",
+                  vif.result_action, vif.result_adj, vif.result_length, expected.action,
+                  expected.adj, expected.length));
+      end
+    end
+
+    // Edges relative to R of the first valid, ready and handshake
+    foreach (wanted[i]) begin
+      if (!wanted[i]) continue;
+      env.note($sformatf("%s: valid from R+%0d, ready from R+%0d, taken at R+%0d", names[i],
+                         presented[i], ready[i], taken[i]));
+      env.check(presented[i] == int'(request_offset), $sformatf(
+                "%s presented from edge R+%0d, the test asked for R+%0d", names[i], presented[i],
+                request_offset));
+    end
+
+    // Every ready but the window's write data is high at R+3, and a beat
+    // follows its burst's address by at least one edge
+    foreach (wanted[i]) begin
+      int first_edge;
+      if (!wanted[i]) continue;
+      first_edge = (int'(request_offset) > 3) ? int'(request_offset) : 3;
+      if (i == 1 && first_edge <= taken[0]) first_edge = taken[0] + 1;
+      env.check(taken[i] == first_edge, $sformatf(
+                "%s taken at edge R+%0d, the first edge allowed is R+%0d", names[i], taken[i],
+                first_edge));
     end
   endtask
 
