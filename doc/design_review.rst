@@ -48,7 +48,12 @@ last two rows were found by reasoning, and each now has a test that failed
 before its fix (132,096 cycles against the 1,200 allowed, and 264 cycles
 against 64) and passes after it. The three rows after those come from the
 review of the telemetry plan, whose fixes are in the architecture (Telemetry)
-and the specification (Telemetry).
+and the specification (Telemetry). The five rows after those come from the
+review of the reset branches and of the constraints that time the release of
+the reset, whose fixes are in the architecture (Reset and initialization),
+the specification (Reset behaviour) and the constraints. The reviewer checked
+the release edges, assertion in every state of the synchronizer, removal at
+the fast corner and the port drive and load, and found no fault there.
 
 ================================= ======== =============================== ===============================
 Failing case                      Severity Fix                             Test or run
@@ -315,4 +320,36 @@ its low part wrapped, and a take           and snapshot sees a value it    ``uni
 stamp taken then gave a latency            held; the take stamp comes      proofs ``hf_event_counter``
 near 2^32 that stuck in the                from such a count                (make formal)
 maximum
+A netlist that keeps hierarchy    medium   the registers are matched under ``make synth``, ``make pnr``
+names the synchronizer's cells             flat and hierarchical names,    (units take no exception)
+``u_rst_sync/...``, so the                 and the block's constraints
+constraints found none, set no             stop with an error when none
+exception and timed the release            is found
+into the first register against
+the port clock
+The netlist timing's reset trees  medium   every set and clear net but a   ``make synth``
+passed over a net driven through           tied one gets its tree, and a   (``reset_wide_nets`` 0)
+a hierarchical port, so one                net still over the fan-out
+inverter drove 2,000 clear pins            limit afterwards fails the
+and recovery failed by 8.4 ns              check
+where layout would buffer it
+A ``rst_ni`` pulse near the clear medium   ``rst_ni`` must stay low for at ``reset_first_access``; a
+pins' minimum width could clear            least two clock periods         partial clear cannot be shown
+some branch copies and not                 (interface specification,       in simulation
+others, so part of the block               Reset behaviour)
+restarted while the planner kept
+its chunks
+With the release into the         low      a delay limit brings the        ``make synth`` (path group
+synchronizer untimed, a copy far           release to every synchronizer   ``reset_sync``)
+from the first register could be           register within half a period
+released a period late and                 of the port; only removal into
+release its unit a cycle after             them is untimed
+the others
+Laid out unit by unit, the block  medium   none in the units: the whole    known issues
+places no top-level reset                  block's layout is the check     ``pnr.reset_branches``
+segment, so the path from the              that covers it, and it is not
+first register to each copy and            finished
+the 500 ps that each unit
+assumes on ``rst_ni`` are timed
+only without wires
 ================================= ======== =============================== ===============================

@@ -82,14 +82,15 @@ Port         Dir   Width Description
 Reset behaviour
 ---------------
 
-``rst_ni`` may be asserted at any time. While it is low, every output that
-signals a transfer is low (``result_valid_o``, every AXI ``*ready`` and
-``*valid`` output, and ``irq_o``). Lookups and bus transfers presented during
-reset are ignored. Every lookup and command in flight is lost, the command and
-completion FIFOs are emptied, the error log and counters are cleared, and all
-registers return to their reset values. The route tables, next-hop table and
-ECMP tables are cleared by the initialization sweep that follows every reset,
-so every route is lost and software must reload the tables.
+``rst_ni`` may be asserted at any time and must stay low for at least two
+``clk_i`` periods. While it is low, every output that signals a transfer is
+low (``result_valid_o``, every AXI ``*ready`` and ``*valid`` output, and
+``irq_o``). Lookups and bus transfers presented during reset are ignored.
+Every lookup and command in flight is lost, the command and completion FIFOs
+are emptied, the error log and counters are cleared, and all registers return
+to their reset values. The route tables, next-hop table and ECMP tables are
+cleared by the initialization sweep that follows every reset, so every route
+is lost and software must reload the tables.
 
 The block has a single clock domain, so no reset of a part of the block alone
 exists.
@@ -106,6 +107,11 @@ Command window      a handshake sampled at edge R+3 or later (every
                     ``*ready`` output is low before that)
 Register port       a handshake sampled at edge R+3 or later
 =================== ========================================================
+
+``cmd_awready_o``, ``cmd_arready_o``, ``csr_awready_o``, ``csr_wready_o`` and
+``csr_arready_o`` are high at edge R+3, so a request presented by then is
+accepted at R+3. The first write beat of the window is accepted at R+4 at the
+earliest, after its burst's address (Command window).
 
 Initialization
 --------------
@@ -251,7 +257,8 @@ if every beat had a strobe low. Every other burst gets OKAY. ``cmd_bid_o``
 returns the burst's ID.
 
 One write burst is handled at a time, so the next write address is accepted
-after the previous write response has been accepted. When the command FIFO
+after the previous write response has been accepted. A write beat is accepted
+only after the address of its burst has been accepted. When the command FIFO
 is full and three beats of the next command are held, ``cmd_wready_o`` is
 low until an entry frees, so no beat is ever lost. Read bursts are answered
 with ``cmd_arlen_i`` + 1 beats of data 0 with SLVERR, the last with
