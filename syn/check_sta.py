@@ -85,8 +85,14 @@ def release_checks(text):
         print(f"FAIL timing: unparsed hold slack '{match.group(1)}'")
         return None
     trees = re.search(r"^reset_trees\s+(.*)$", text, re.M)
-    if trees:
-        print(f"reset trees: {trees.group(1)}")
+    wide = re.search(r"^reset_wide_nets\s+(\d+)$", text, re.M)
+    if not trees or not wide:
+        print("FAIL timing: no reset tree summary in the report")
+        return None
+    print(f"reset trees: {trees.group(1)}")
+    if int(wide.group(1)) != 0:
+        print(f"FAIL timing: {wide.group(1)} reset nets over the fan-out limit after the trees")
+        return None
     values = []
     for check in ("recovery", "removal"):
         match = re.search(rf"^worst_{check}_ps\s+(.*)$", text, re.M)

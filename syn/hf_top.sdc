@@ -50,11 +50,23 @@ set_load $output_load [all_outputs]
 set_max_fanout 24 [current_design]
 
 # In the block, rst_ni reaches only the reset synchronizer. Its first register
-# may go metastable on the release by design. Every second-stage copy loads
-# the first register's low output in that cycle, so its release cannot change
-# its value. Only these arcs are untimed. A unit has no synchronizer, and no
-# exception is set there.
-set sync_registers [get_cells -quiet u_rst_sync.*]
-if {[llength $sync_registers] > 0} {
-  set_false_path -from [get_ports rst_ni] -to $sync_registers
+# may go metastable on the release by design, and every second-stage copy
+# loads the first register's low output at the edge after the release, so a
+# copy's own release can only keep its value. Removal into these registers is
+# therefore not timed. Recovery is replaced by a limit that brings the release
+# to every one of them within half a period of the port, so that no copy is
+# still held when the first register's 1 arrives. A unit has no synchronizer
+# and no exception. The block is known by its lookup and register ports, and
+# it stops here when the synchronizer's registers are not found under either
+# naming, because the exception would then be missing.
+set reset_spread [expr {$period / 2}]
+
+if {[llength [get_ports -quiet lookup_valid_i]] > 0 && [llength [get_ports -quiet csr_awvalid_i]] > 0} {
+  set sync_registers [get_cells -quiet {u_rst_sync.* u_rst_sync/*}]
+  if {[llength $sync_registers] < 2} {
+    error "hf_top.sdc: no reset synchronizer registers found"
+  }
+  set_max_delay [expr {$input_max + $io_latency_max + $reset_spread}] \
+    -from [get_ports rst_ni] -to $sync_registers
+  set_false_path -hold -from [get_ports rst_ni] -to $sync_registers
 }

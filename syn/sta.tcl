@@ -37,22 +37,39 @@ set_wire_load_model -name hf_estimate -library hf_wire_load
 # that drives more pins than the fan-out limit of the constraints gets a
 # balanced tree of buffers here, as layout's repair builds it, before recovery
 # and removal are timed. Pins are grouped in name order, which keeps the
-# registers of one unit together. Nets from tie cells carry no timing.
+# registers of one unit together. Nets from tie cells carry no timing. The
+# netlist must be flat, and a net that is still over the limit afterwards
+# fails the check.
 set tree_fanout 24
 set tree_buffer BUFx4_ASAP7_75t_R
 set tree_count  0
 
-proc hf_reset_tree {net} {
+proc hf_async_loads {net} {
   set loads {}
-  set driven 0
   foreach pin [get_pins -quiet -of_objects $net] {
     if {[get_property $pin direction] eq "input"} {
-      lappend loads [list [get_full_name $pin] $pin]
-    } elseif {![string match TIE* [get_property [get_cells -of_objects $pin] ref_name]]} {
-      set driven 1
+      lappend loads $pin
     }
   }
-  if {!$driven} { return 0 }
+  return $loads
+}
+
+proc hf_tied {net} {
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] ne "input" &&
+        [string match TIE* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+proc hf_reset_tree {net} {
+  if {[hf_tied $net]} { return 0 }
+  set loads {}
+  foreach pin [hf_async_loads $net] {
+    lappend loads [list [get_full_name $pin] $pin]
+  }
   set loads [lmap entry [lsort -index 0 $loads] {lindex $entry 1}]
   set added 0
   while {[llength $loads] > $::tree_fanout} {
@@ -84,6 +101,12 @@ foreach pin $async_pins {
 set tree_buffers 0
 dict for {name net} $async_nets {
   incr tree_buffers [hf_reset_tree $net]
+}
+set tree_wide 0
+dict for {name net} $async_nets {
+  if {![hf_tied $net] && [llength [hf_async_loads $net]] > $tree_fanout} {
+    incr tree_wide
+  }
 }
 
 # Release of the asynchronous resets, timed as setup and hold are
@@ -160,6 +183,7 @@ puts $out "worst_hold_ps    [format %.1f $hold]"
 # failing pins
 puts $out "async_endpoints  [llength $async_pins] register set and clear pins"
 puts $out "reset_trees      [dict size $async_nets] nets, $tree_buffers buffers added"
+puts $out "reset_wide_nets  $tree_wide"
 foreach {check delay} {recovery max removal min} {
   set worst {}
   if {[llength $async_pins] > 0} {
