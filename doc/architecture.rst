@@ -1404,12 +1404,16 @@ stage's path to the copies is timed, and its slack is the time that a
 metastable first stage has to settle.
 
 Recovery and removal of the set and clear pins are timed as setup and hold
-are, in the netlist timing and in every layout. Only the arcs from ``rst_ni``
-to the synchronizer's own registers are untimed. The first register may go
-metastable there by design, and a copy loads the first register's low output
-in the cycle of the release, so its value cannot change. A unit laid out
-alone takes its ``rst_ni`` as a branch of the synchronized reset, with the
-input delay of every other port.
+are, in the netlist timing and in every layout. The arcs from ``rst_ni`` to
+the synchronizer's own registers are the exception. The first register may
+go metastable there by design, and a copy loads the first register's low
+output at the edge after the release, so its own release cannot change its
+value. Removal is therefore not timed there, and a delay limit of half a
+period from the port replaces recovery, so that no copy is still held when
+the first register's 1 reaches it. A unit laid out alone takes its
+``rst_ni`` as a branch of the synchronized reset, with the input delay of
+every other port. ``rst_ni`` must stay low for at least two clock periods,
+because a shorter pulse could clear some copies and not others.
 
 Budgets
 =======
