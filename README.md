@@ -19,18 +19,17 @@ in ASAP7.
 ## Status
 
 This revision is release 1.0 with the first feature of the later work added,
-per-table occupancy and churn telemetry, measured on 2026-12-22. It is not
-named a new release, because `make synth` on the final RTL misses 600 MHz by
-19.6 ps on five endpoints of the write queues, on a path whose RTL the
-telemetry did not change (known issues, `timing.full_setup`). Every other
-release condition of release 1.0 was measured again on the final RTL and
-holds, as the table below shows, and no data corruption or hang is known.
+per-table occupancy and churn telemetry, measured on 2026-12-22. The release
+of the reset is timed in the netlist timing and in every layout, and every
+port has a drive and a load. Every release condition of release 1.0 was
+measured again on this RTL, as the table below shows, and holds, and no data
+corruption or hang is known.
 
 | Condition | Measured by | Result |
 |---|---|---|
-| Every test passes and every target figure is met | `make test` (inside `.ci/run`), the long list, `make sweep` | passed (figures under Measured results) |
-| 600 MHz at full size | `make synth` | missed: worst setup slack -19.6 ps on 5 endpoints of the write queues, every other one of the 24 path groups at +53.9 ps or more |
-| Layout unit by unit, routed at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, the units that the telemetry changed laid out again |
+| Every test passes and every target figure is met | `make test` (inside `.ci/run`), `make sweep`, the long list | passed; the long list ran on the RTL before the reset branches and the allocator's registered read select, which change no cycle of the block (assertions `a_copies_agree` and `a_read_select` in every test), and was not run again |
+| 600 MHz at full size, setup, hold, recovery and removal | `make synth` | met: worst setup +62.1 ps, hold +17.2 ps, recovery +721.0 ps, removal +141.7 ps, every one of the 24 path groups met |
+| Layout unit by unit, routed, setup, hold, recovery and removal at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, all laid out again on this RTL and constraints |
 | Synthesized netlist in the simulator | `make gls` | passed |
 | Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | passed |
 
@@ -52,9 +51,10 @@ reason in `dv/known_issues.list`.
 - The whole reduced block is laid out by `make pnr-block` only as a probe of
   the wiring between units. It reached global routing, and its findings
   (planner to level-16 array wires, the level-16 read multiplexer, the
-  clock-tree latency at the ports and one reset synchronizer for 35,000
-  registers) are notes for the floorplan of the block (`pnr.block` and the
-  rows after it).
+  clock-tree latency at the ports and, before the reset branches, one reset
+  register for 35,000 registers) are notes for the floorplan of the block
+  (`pnr.block` and the rows after it). Laid out unit by unit, the block times
+  the reset's top-level segments only without wires (`pnr.reset_branches`).
 - A /0 change with one level-16 bank hammered takes about 262,000 cycles, for
   which the specification sets no limit (`sweep.hammered_default`).
 - The error log sees no writes of the free lists and metadata arrays, so a
@@ -161,7 +161,8 @@ listed in `tools/README.rst`.
 ## Measured results
 
 Figures are given only where a make target measured them, and every figure
-below was measured on the current RTL unless its row says otherwise. The
+below was measured on the current RTL, except those of the long list, whose
+rows name it. The
 targets are those of the specification (interface specification, section on
 timing budgets). The lookup-rate figures use uniformly random lookups at one
 per clock, and the modify rates also the specification's minimum idle
@@ -169,16 +170,19 @@ pattern. Simulator figures are from the regression simulator, and a figure
 from Verilator names it.
 
 `make ci` (lint, elab, test-sim, coverage, formal and mutants) passed on a
-clean clone of the final RTL with an empty home folder in 14 min 44 s on
-eight cores (`.ci/run`), beside the last long runs. Its steps took 91 s
-(lint), 5 s (elab), 724 s (test-sim), 883 s (coverage), 255 s (formal) and
-530 s (mutants) side by side.
+clean clone of the final RTL with an empty home folder in 20 min 58 s on
+eight cores (`.ci/run`), beside the seed sweep. Its steps took 151 s
+(lint), 5 s (elab), 1,036 s (test-sim), 1,245 s (coverage), 329 s (formal)
+and 793 s (mutants) side by side.
 
 The update figures of the short runs below moved from release 1.0 by up to
 0.15 cycles per command and 33 cycles, every one within its target. The
 testbench now holds its command stream behind every barrier until the
 telemetry check is done, and the planner front's head select was rebuilt,
-so the command timing of those runs differs.
+so the command timing of those runs differs. The reset branches and the
+allocator's registered read select changed none of the figures of
+`make test`. The long-list rows were measured on the RTL before those two
+changes and were not run again.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
@@ -201,17 +205,17 @@ so the command timing of those runs differs.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.43, 11.28 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.22 and 9.23, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 177 s) and 48 of 48 in the simulator (the longest 66 s) | the two runs of `make sweep`, side by side, four and two runs at a time |
-| Full-size synthesis, netlist timed at the slow corner | worst setup slack of 0 or more at 1,667 ps | missed: 701,005 cells (149,682 registers), worst setup slack -19.6 ps on 5 endpoints of the write queues, every other group at +53.9 ps or more (table below; known issues, `timing.full_setup`) | `make synth` |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 447 s beside `.ci/run`) and 48 of 48 in the simulator (the longest 288 s) | the two runs of `make sweep`, side by side, three and two runs at a time |
+| Full-size synthesis, netlist timed at the slow corner | worst setup, hold, recovery and removal slack of 0 or more at 1,667 ps | met: 702,929 cells (150,064 registers), worst setup +62.1 ps (`sched_entry`), hold +17.2 ps, recovery +721.0 ps (the delay limit into the synchronizer; +1,159.3 ps at the branches' clear pins), removal +141.7 ps over 124,016 set and clear pins, with the reset trees that the timing script builds (table below; known issues, `timing.reset_tree_estimate`) | `make synth` |
 | Mutants | every one caught or proved equivalent, at most 2 waived | 40 in the table (two rows left with the register-block counters they named, eight drawn on the telemetry's new and changed lines): 33 caught, 5 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
 | Formal proofs | every property proved | `make formal` passes in 255 s inside `make ci`, the split counter's read rule among its proofs (`hf_event_counter`, wrapping and saturating); `make formal-deep` passes as a whole, every one of its 27 runs, in 2,192 s with two jobs beside other long runs, among them the progress head proof (354 s, known issues `formal.progress_head_time`), the sequencer k-induction (341 s), the plan part's runs (454 to 573 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
-| Line and branch coverage of the RTL | 90% each | 99.1% of lines (4,293 of 4,331) and 94.4% of branches (23,825 of 25,246) over 123 Verilator runs in the reduced configuration; test plan cover point bins 100% (647 of 647, the telemetry's among them) | `make coverage` |
-| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (705,858 cells) | `make gls` |
+| Line and branch coverage of the RTL | 90% each | 99.1% of lines (4,297 of 4,335) and 94.4% of branches (23,840 of 25,262) over 123 Verilator runs in the reduced configuration; test plan cover point bins 100% (647 of 647, the telemetry's among them) | `make coverage` |
+| Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (698,524 cells) | `make gls` |
 
 The cells and registers of each unit of the full-size design, from a
-synthesis run that keeps module borders (`make synth-units`, 699,731 cells
-and 149,792 registers in all), are given below. A row includes its
+synthesis run that keeps module borders (`make synth-units`, 701,654 cells
+and 150,087 registers in all), are given below. A row includes its
 submodules. The 16 arrays dominate because each is split into eight banks
 with a lookup port and an update port, and every bank of 4,096 bits or less
 is built from flops with its read multiplexers. The six chunk allocators come
@@ -221,20 +225,21 @@ one registered write port and one read port each.
 
 | Unit | Instances | Cells | Registers |
 |---|---|---|---|
-| Arrays `hf_array` (banked RAMs 175,702 cells and schedulers 33,779 among them) | 16 | 226,376 | 43,151 |
-| Chunk allocators `hf_chunk_alloc` (metadata ports 46,470 cells among them) | 6 | 150,289 | 33,044 |
-| Write queues `hf_write_queue` | 8 | 122,471 | 32,564 |
-| Planner `hf_planner` (push engine 42,334 and front 34,884 cells among them) | 1 | 107,700 | 25,297 |
-| Scrubber `hf_scrubber` | 1 | 28,215 | 4,136 |
-| Telemetry `hf_telemetry` | 1 | 15,909 | 4,543 |
-| Level stages `hf_level_stage` | 7 | 9,478 | 2,314 |
-| Registers `hf_csr` (completion FIFO and error log among them) | 1 | 7,245 | 1,353 |
-| Sequencer `hf_sequencer` | 1 | 6,697 | 1,620 |
-| Reclaim waits `hf_reclaim_wait` | 6 | 5,277 | 1,305 |
-| Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,908 | 897 |
-| ECMP `hf_ecmp` | 1 | 1,853 | 493 |
-| Resolver `hf_resolver` | 1 | 640 | 186 |
-| Root headers `hf_root_hdr` | 1 | 271 | 93 |
+| Arrays `hf_array` (banked RAMs 176,159 cells and schedulers 34,363 among them) | 16 | 227,531 | 43,250 |
+| Chunk allocators `hf_chunk_alloc` (metadata ports 46,510 cells among them) | 6 | 150,516 | 33,143 |
+| Write queues `hf_write_queue` | 8 | 122,760 | 32,564 |
+| Planner `hf_planner` (push engine 42,011 and front 34,423 cells among them) | 1 | 106,952 | 25,292 |
+| Scrubber `hf_scrubber` | 1 | 28,646 | 4,172 |
+| Telemetry `hf_telemetry` | 1 | 16,051 | 4,551 |
+| Level stages `hf_level_stage` | 7 | 9,633 | 2,319 |
+| Registers `hf_csr` (completion FIFO and error log among them) | 1 | 7,030 | 1,355 |
+| Sequencer `hf_sequencer` | 1 | 6,581 | 1,622 |
+| Reclaim waits `hf_reclaim_wait` | 6 | 5,372 | 1,350 |
+| Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,973 | 898 |
+| ECMP `hf_ecmp` | 1 | 1,851 | 494 |
+| Resolver `hf_resolver` | 1 | 619 | 187 |
+| Root headers `hf_root_hdr` | 1 | 201 | 93 |
+| Reset synchronizer `hf_rst_sync` (47 branch registers) | 1 | 97 | 48 |
 | Lookup front end `hf_lookup_fe` | 1 | 107 | 99 |
 
 The full-size netlist is timed by `make synth`, which prints the worst setup
@@ -250,98 +255,110 @@ stays flat.
 Synthesis charges each further reader of a net the wire that the netlist
 timing's load model gives it (`tools/README.rst`). Even so, the slack of a
 path group whose RTL did not change moves by up to about 150 ps between runs
-of different RTL, because synthesis sizes the whole netlist anew. In this
-work the planner front's head select (-1.4 ps), the telemetry's ROUTES
-count (-93.1 ps) and its churn maximum (-33.2 ps) missed in turn and were
-cut in the RTL, and the revision before the last register-block, sequencer
-and telemetry changes met the clock in every group, the smallest by +35.0
-ps. The final RTL gives the groups below (701,005 cells, 149,682
-registers). It misses the clock by 19.6 ps on five endpoints of the write
-queues, on the abort path from the planner's sequence register to the
-queue counts, whose RTL the telemetry did not change (known issues,
-`timing.full_setup`). Every other group meets the clock, and the register
-block's 32-bit counters, whose clear and snapshot are now registered, have
-+164.1 ps.
+of different RTL, because synthesis sizes the whole netlist anew. With the
+port drive and load and the reset branches, the write queues' abort path,
+which missed by 19.6 ps before, met the clock with +125.9 ps (+133.9 ps on
+the final RTL), and one endpoint of the level-24 allocator missed by 9.9 ps, from the register that
+marks a late header scrub through the free-map read select. That select is
+now a register of its own, formed a cycle ahead. The final RTL gives the
+groups below (702,929 cells, 150,064 registers), every one met.
+
+Synthesis leaves the nets of the register set and clear pins unbuffered, so
+the timing script first builds on each a balanced tree of BUFx4 at the
+constraints' fan-out limit of 24, as layout's repair does (49 nets, 2,702
+buffers), and then times recovery and removal at all 124,016 set and clear
+pins (recovery +1,159.3 ps at the branches' clear pins, removal +141.7 ps).
+Only removal from `rst_ni` into the synchronizer's own registers is untimed,
+and a delay limit of half a period replaces recovery there (+721.0 ps in the
+`reset_sync` group). The same netlist of the RTL before the reset branches,
+timed without the trees, gave recovery -554,201.0 ps on 61,688 pins through
+one inverter, and with the trees +1,167.7 ps. The `outputs` group now drives
+4.0 fF on every output (+750.9 ps before, with no load).
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
-| `write_queues` | -19.6 | 5 |
-| `telemetry` | 53.9 | 0 |
-| `planner_front` | 79.2 | 0 |
-| `planner_port` | 80.1 | 0 |
-| `allocators` | 90.1 | 0 |
-| `errlog` | 118.5 | 0 |
-| `sequencer` | 148.7 | 0 |
-| `cmd_window` | 150.6 | 0 |
-| `sched_header` | 151.6 | 0 |
-| `push_engine` | 154.9 | 0 |
-| `sched_entry` | 158.4 | 0 |
-| `arrays` | 159.5 | 0 |
-| `registers` | 164.1 | 0 |
-| `cpl_fifo` | 189.7 | 0 |
-| `planner_plan` | 194.8 | 0 |
-| `scrubber` | 216.9 | 0 |
-| `lookup` | 264.0 | 0 |
-| `sched_nexthop` | 296.6 | 0 |
-| `sched_group` | 314.9 | 0 |
-| `planner_split` | 385.6 | 0 |
-| `sched_bucket` | 396.6 | 0 |
-| `planner_meta` | 404.8 | 0 |
-| `outputs` | 750.9 | 0 |
-| `reset_sync` | 1,467.2 | 0 |
+| `sched_entry` | 62.1 | 0 |
+| `telemetry` | 66.5 | 0 |
+| `allocators` | 69.8 | 0 |
+| `push_engine` | 79.8 | 0 |
+| `registers` | 95.4 | 0 |
+| `sequencer` | 100.2 | 0 |
+| `sched_header` | 101.8 | 0 |
+| `arrays` | 104.0 | 0 |
+| `planner_split` | 121.0 | 0 |
+| `planner_plan` | 126.5 | 0 |
+| `write_queues` | 133.9 | 0 |
+| `lookup` | 136.4 | 0 |
+| `errlog` | 157.6 | 0 |
+| `planner_port` | 169.9 | 0 |
+| `cmd_window` | 179.1 | 0 |
+| `planner_front` | 181.5 | 0 |
+| `cpl_fifo` | 239.1 | 0 |
+| `scrubber` | 241.9 | 0 |
+| `planner_meta` | 297.4 | 0 |
+| `sched_group` | 311.2 | 0 |
+| `sched_bucket` | 318.6 | 0 |
+| `sched_nexthop` | 358.2 | 0 |
+| `outputs` | 559.1 | 0 |
+| `reset_sync` | 721.0 | 0 |
 
 ### Layout
 
-The reduced configuration synthesizes to 705,858 cells. `make pnr` lays it
+The reduced configuration synthesizes to 698,524 cells. `make pnr` lays it
 out unit by unit, each unit synthesized on its own from one config
 (`pnr/config.mk`, with the parameters of each laid-out unit in
 `pnr/units.mk`) and the block's constraints. The planner is laid out as its
 front, walk, read port, back, plan, end, emitter, split and metadata parts,
-and the push engine both as a whole and as one level. Each unit below had
-every net routed and no router DRC violation, met both corners, and had its
-routed netlist proved equal to its RTL by `make eqcheck`, whose reference had
-no unknown value left. Slacks are those of the final report at 1,667 ps,
-measured by `make pnr-UNIT`. The units whose RTL the telemetry changed were
-laid out again on the final RTL (the telemetry unit, register block,
-sequencer, level-24 allocator, and planner front, back, plan and end); the
-other rows are of earlier RTL that the telemetry did not touch.
+and the push engine both as a whole and as one level. Every port of a unit
+has the block's input or output delay, every input but the clock is driven
+by a BUFx2 and every output carries 4.0 fF. A unit's `rst_ni` is a branch of
+the synchronized reset and is timed like any other input, so recovery and
+removal are timed at every set and clear pin. Each unit below had every net
+routed and no router DRC violation, met setup, hold, recovery and removal at
+both corners, and had its routed netlist proved equal to its RTL by `make
+eqcheck`, whose reference had no unknown value left. Cells are those of the
+unit's synthesis, and slacks those of the final report at 1,667 ps, measured
+by `make pnr-UNIT`. Every unit was laid out again on this RTL and these
+constraints. With the constraints before them, the lookup front end's
+layout times no recovery or removal at all, which the report check now
+fails.
 
-| Unit | Cells | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
+| Unit | Cells | Slow corner setup / hold / recovery / removal (ps) | Fast corner setup / hold / recovery / removal (ps) |
 |---|---|---|---|
-| `hf_array`, level-56 entries (8 macros) | 5,034 | 42.8 / 49.6 | 302.8 / 16.5 |
-| `hf_bank_sched`, level-16 entries | 2,933 | 120.1 / 23.7 | 332.5 / 4.7 |
-| `hf_write_queue` | 18,633 | 68.9 / 29.5 | 313.8 / 26.3 |
-| `hf_sequencer` | 8,122 | 108.5 / 41.5 | 331.8 / 20.5 |
-| `hf_ecmp` | 2,085 | 301.3 / 34.9 | 498.9 / 2.1 |
-| `hf_lookup_fe` | 376 | 910.8 / 25.5 | 947.0 / 6.2 |
-| `hf_resolver` | 603 | 316.8 / 15.7 | 450.0 / 4.9 |
-| `hf_level_stage`, level 16 | 2,109 | 218.4 / 27.6 | 493.9 / 3.4 |
-| `hf_level_stage`, level 24 | 2,124 | 190.5 / 12.2 | 480.2 / 3.3 |
-| `hf_level_stage`, level 32 | 2,187 | 206.5 / 16.2 | 475.3 / 2.9 |
-| `hf_level_stage`, level 40 | 2,125 | 197.7 / 27.6 | 473.8 / 2.5 |
-| `hf_level_stage`, level 48 | 2,120 | 200.6 / 16.8 | 472.7 / 2.2 |
-| `hf_level_stage`, level 56 | 2,116 | 212.4 / 28.3 | 474.3 / 2.1 |
-| `hf_level_stage`, level 64 | 2,127 | 209.0 / 25.5 | 474.1 / 3.0 |
-| `hf_chunk_alloc`, level 24 | 13,453 | 178.7 / 55.4 | 606.6 / 19.7 |
-| `hf_reclaim_wait`, level 24 | 905 | 468.6 / 42.8 | 739.2 / 8.6 |
-| `hf_scrubber` | 30,178 | 262.3 / 30.8 | 640.5 / 22.8 |
-| `hf_errlog` | 2,213 | 413.6 / 53.7 | 475.6 / 12.8 |
-| `hf_csr` (two single-port RAM macros) | 6,080 | 383.4 / 32.6 | 505.7 / 19.1 |
-| `hf_telemetry` | 18,394 | 72.2 / 54.8 | 307.5 / 24.8 |
-| `hf_cpl_fifo` (two single-port RAM macros) | 2,192 | 349.1 / 39.2 | 693.6 / 15.6 |
-| `hf_cmd_axi` | 6,065 | 229.7 / 53.2 | 667.4 / 13.8 |
-| `hf_cmd_fifo` | 5,045 | 119.5 / 54.9 | 586.1 / 23.1 |
-| `hf_planner_front` | 43,358 | 45.7 / 29.4 | 292.3 / 23.1 |
-| `hf_planner_walk` | 3,936 | 94.6 / 38.7 | 319.9 / 5.2 |
-| `hf_planner_port` | 5,616 | 422.1 / 36.6 | 481.4 / 3.4 |
-| `hf_planner_back` | 1,154 | 92.2 / 34.9 | 323.3 / 3.6 |
-| `hf_planner_plan` | 8,407 | 91.5 / 26.6 | 318.3 / 24.8 |
-| `hf_planner_end` | 541 | 442.4 / 26.4 | 493.1 / 5.2 |
-| `hf_planner_emit` | 1,069 | 165.7 / 25.6 | 352.6 / 6.1 |
-| `hf_planner_split` | 3,477 | 36.4 / 10.0 | 297.5 / 4.5 |
-| `hf_planner_meta` | 7,041 | 151.6 / 10.0 | 335.5 / 10.0 |
-| `hf_push_level`, level 24 | 6,725 | 410.7 / 10.0 | 537.0 / 10.0 |
-| `hf_push`, the whole push engine | 43,590 | 284.1 / 10.0 | 408.1 / 10.0 |
+| `hf_array`, level-56 entries (8 macros) | 5,023 | 42.4 / 46.7 / 668.8 / 107.8 | 340.5 / 19.5 / 837.4 / 100.4 |
+| `hf_bank_sched`, level-16 entries | 2,934 | 105.9 / 37.2 / 789.0 / 60.9 | 327.7 / 6.7 / 897.6 / 76.4 |
+| `hf_write_queue` | 18,039 | 46.9 / 31.3 / 947.1 / 56.6 | 302.9 / 24.5 / 969.0 / 74.4 |
+| `hf_sequencer` | 8,135 | 92.7 / 28.8 / 764.5 / 35.3 | 323.6 / 25.4 / 890.5 / 61.9 |
+| `hf_ecmp` | 2,082 | 319.1 / 12.0 / 883.8 / 44.9 | 488.9 / 5.2 / 939.2 / 68.9 |
+| `hf_lookup_fe` | 376 | 898.3 / 7.6 / 995.9 / 38.7 | 941.0 / 7.6 / 990.4 / 69.8 |
+| `hf_resolver` | 597 | 250.4 / 9.9 / 976.3 / 59.2 | 435.0 / 5.2 / 981.8 / 78.3 |
+| `hf_level_stage`, level 16 | 2,092 | 213.8 / 14.5 / 769.2 / 40.3 | 484.7 / 5.8 / 886.9 / 66.3 |
+| `hf_level_stage`, level 24 | 2,119 | 205.4 / 17.4 / 755.5 / 75.5 | 470.8 / 2.2 / 884.7 / 82.1 |
+| `hf_level_stage`, level 32 | 2,208 | 203.8 / 17.8 / 870.5 / 48.6 | 471.1 / 5.2 / 935.3 / 68.9 |
+| `hf_level_stage`, level 40 | 2,145 | 194.0 / 17.9 / 726.5 / 41.3 | 461.8 / 6.0 / 865.2 / 64.4 |
+| `hf_level_stage`, level 48 | 2,101 | 204.8 / 15.6 / 814.2 / 38.9 | 465.0 / 6.8 / 911.2 / 62.1 |
+| `hf_level_stage`, level 56 | 2,114 | 191.6 / 18.2 / 852.6 / 74.3 | 463.8 / 5.1 / 925.9 / 82.7 |
+| `hf_level_stage`, level 64 | 2,138 | 186.0 / 16.2 / 772.5 / 101.4 | 463.7 / 7.3 / 890.6 / 94.2 |
+| `hf_chunk_alloc`, level 24 | 13,399 | 169.8 / 52.0 / 505.7 / 141.2 | 603.9 / 18.9 / 766.1 / 112.1 |
+| `hf_reclaim_wait`, level 24 | 903 | 459.3 / 45.6 / 959.9 / 67.7 | 732.4 / 11.1 / 974.4 / 81.0 |
+| `hf_scrubber` | 29,810 | 297.3 / 33.6 / 642.1 / 64.0 | 656.6 / 26.4 / 826.1 / 71.0 |
+| `hf_errlog` | 2,218 | 388.9 / 63.5 / 975.5 / 63.5 | 465.3 / 21.2 / 982.2 / 78.6 |
+| `hf_csr` (two single-port RAM macros) | 6,086 | 420.8 / 18.8 / 745.5 / 64.8 | 497.1 / 12.9 / 884.1 / 62.2 |
+| `hf_telemetry` | 18,419 | 62.7 / 39.5 / 462.6 / 68.9 | 299.7 / 24.8 / 747.6 / 77.3 |
+| `hf_cpl_fifo` (two single-port RAM macros) | 2,216 | 301.4 / 61.5 / 806.7 / 67.9 | 672.2 / 9.6 / 902.6 / 78.1 |
+| `hf_cmd_axi` | 6,145 | 115.6 / 56.1 / 714.2 / 140.4 | 626.5 / 20.8 / 861.0 / 101.6 |
+| `hf_cmd_fifo` | 5,073 | 171.0 / 41.5 / 688.5 / 74.7 | 651.3 / 22.9 / 862.1 / 61.0 |
+| `hf_planner_front` | 43,076 | 21.1 / 36.7 / 361.1 / 62.8 | 279.0 / 24.3 / 703.9 / 73.5 |
+| `hf_planner_walk` | 3,903 | 90.9 / 41.2 / 868.4 / 41.8 | 314.4 / 13.8 / 940.5 / 58.9 |
+| `hf_planner_port` | 5,615 | 391.0 / 39.6 / 927.6 / 85.1 | 466.3 / 9.0 / 967.8 / 78.2 |
+| `hf_planner_back` | 1,175 | 100.9 / 40.0 / 957.3 / 64.1 | 332.8 / 10.3 / 975.2 / 78.7 |
+| `hf_planner_plan` | 8,403 | 74.7 / 26.4 / 675.4 / 41.1 | 312.9 / 26.2 / 836.2 / 66.4 |
+| `hf_planner_end` | 541 | 423.1 / 32.5 / 973.8 / 48.0 | 483.9 / 7.5 / 980.4 / 74.5 |
+| `hf_planner_emit` | 1,074 | 148.4 / 32.6 / 937.3 / 86.6 | 350.8 / 7.3 / 964.3 / 87.4 |
+| `hf_planner_split` | 3,467 | 40.0 / 33.1 / 938.6 / 88.5 | 293.5 / 10.3 / 965.2 / 89.5 |
+| `hf_planner_meta` | 7,026 | 106.7 / 44.2 / 495.6 / 79.5 | 303.4 / 21.5 / 759.7 / 82.7 |
+| `hf_push_level`, level 24 | 6,766 | 400.9 / 22.3 / 739.7 / 24.8 | 530.6 / 16.1 / 876.7 / 58.1 |
+| `hf_push`, the whole push engine | 43,496 | 235.1 / 22.6 / 440.8 / 106.2 | 387.2 / 12.1 / 736.7 / 95.2 |
 
 The whole reduced block (679,489 cells and 262 RAM macros) is laid out by
 `make pnr-block`, one flow stage per make call on the block's netlist as
