@@ -27,7 +27,7 @@ corruption or hang is known.
 
 | Condition | Measured by | Result |
 |---|---|---|
-| Every test passes and every target figure is met | `make test` (inside `.ci/run`), `make sweep`, the long list | passed; the long list ran on the RTL before the reset branches and the allocator's registered read select, which change no cycle of the block (assertions `a_copies_agree` and `a_read_select` in every test), and was not run again |
+| Every test passes and every target figure is met | `make test` (inside `.ci/run`), `make sweep`, the long list | passed; the long list ran on the RTL before the reset branches and the allocator's registered read select, whose equivalence to the earlier logic the assertions `a_copies_agree` and `a_read_select` check in every test, and every figure of `make test` is unchanged; it was not run again |
 | 600 MHz at full size, setup, hold, recovery and removal | `make synth` | met: worst setup +62.1 ps, hold +17.2 ps, recovery +721.0 ps, removal +141.7 ps, every one of the 24 path groups met |
 | Layout unit by unit, routed, setup, hold, recovery and removal at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, all laid out again on this RTL and constraints |
 | Synthesized netlist in the simulator | `make gls` | passed |
