@@ -1313,7 +1313,9 @@ slot's pushes by class, so the counts are exact whichever engine (emitter,
 split, collapse or push engine) queued the write, and the planner's emit path
 gains no adder. An abort clears them with the slot's op counts. The cleaning
 writes of a released chunk reach the bank schedulers without a push, so no
-command counts them. The record of a slot leaves the sequencer in the same
+command counts them. A DELETE's writes of its range and of each unlink are
+pushes, so the DELETE counts them, also where they lie in a chunk that it then
+releases. The record of a slot leaves the sequencer in the same
 register stage as the completion record, so it is valid exactly when the
 completion is pushed into the completion FIFO.
 

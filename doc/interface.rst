@@ -688,7 +688,10 @@ hop that the route already has therefore counts no entry write, and one
 header write for each such header. A new chunk is written only where it
 differs from a clean chunk, which is its header and the words that hold its
 pivot or the command's entries. The writes that clean a released chunk are
-counted for no command.
+counted for no command. A DELETE counts the writes of its range and of each
+unlink, also where they lie in a chunk that it then releases. An unlink is one
+entry-word write, which turns the parent's pivot to the released chunk into a
+leaf.
 
 The update latency of a command is the number of clock edges from the edge
 at which the command leaves the command FIFO to the edge at which its
