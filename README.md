@@ -20,16 +20,16 @@ in ASAP7.
 
 This revision is release 1.0 with the first feature of the later work added,
 per-table occupancy and churn telemetry, measured on 2026-12-22. The release
-of the reset is timed in the netlist timing and in every layout, and every
-port has a drive and a load. Every release condition of release 1.0 was
-measured again on this RTL, as the table below shows, and holds, and no data
-corruption or hang is known.
+of the reset is timed in the netlist timing and in every unit layout, and
+every port has a drive and a load. Every release condition of release 1.0 but
+the long list was measured again on this RTL, as the table below shows, and
+holds. No data corruption or hang is known.
 
 | Condition | Measured by | Result |
 |---|---|---|
-| Every test passes and every target figure is met | `make test` (inside `.ci/run`), `make sweep`, the long list | passed; the long list ran on the RTL before the reset branches and the allocator's registered read select, whose equivalence to the earlier logic the assertions `a_copies_agree` and `a_read_select` check in every test, and every figure of `make test` is unchanged; it was not run again |
+| Every test passes and every target figure is met | `make test` (inside `.ci/run`), `make sweep`, the long list | passed. The long list was run on the RTL before the reset branches and the allocator's registered read select, and not on this RTL. |
 | 600 MHz at full size, setup, hold, recovery and removal | `make synth` | met: worst setup +62.1 ps, hold +17.2 ps, recovery +721.0 ps, removal +141.7 ps, every one of the 24 path groups met |
-| Layout unit by unit, routed, setup, hold, recovery and removal at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, all laid out again on this RTL and constraints |
+| Layout unit by unit, routed, setup, hold, recovery and removal at both corners, routed netlist equal to the RTL | `make pnr` | every one of the 34 units passes, each laid out on this RTL and constraints |
 | Synthesized netlist in the simulator | `make gls` | passed |
 | Lint, elaboration, tests, coverage, proofs and mutants | `.ci/run` on a clean clone with an empty home folder | passed |
 
@@ -49,14 +49,15 @@ reason in `dv/known_issues.list`.
   the push engine's `p_push_wake` is proved at two levels and checked at
   three only by its testbench. The bounded runs are in `make formal-deep`.
 - The whole reduced block is laid out by `make pnr-block` only as a probe of
-  the wiring between units. It reached global routing, and its findings
+  the wiring between units. Its last run, on an RTL before release 1.0,
+  reached global routing, and its findings
   (planner to level-16 array wires, the level-16 read multiplexer, the
-  clock-tree latency at the ports and, before the reset branches, one reset
-  register for 35,000 registers) are notes for the floorplan of the block
+  clock-tree latency at the ports) are notes for the floorplan of the block
   (`pnr.block` and the rows after it). Laid out unit by unit, the block times
   the reset's top-level segments only without wires (`pnr.reset_branches`).
-- A /0 change with one level-16 bank hammered takes about 262,000 cycles, for
-  which the specification sets no limit (`sweep.hammered_default`).
+- The specification expects a /0 change with one level-16 bank hammered to
+  take about 262,000 cycles and sets no limit for it
+  (`sweep.hammered_default`).
 - The error log sees no writes of the free lists and metadata arrays, so a
   repeated upset of such a word can go unlogged (`errlog.unwatched_words`,
   `errlog.holder_pair`), and an upset that lands on a word the sweep has
@@ -121,29 +122,28 @@ formal configurations for latches, loops, undriven and multiply driven nets,
 and reads past the end of an array), `make test-sim` (every unit, top-level
 and random-start test in the simulator), `make coverage` (every unit,
 top-level and random-start test in Verilator on the reduced configuration,
-with line and branch coverage of the RTL and the test plan's cover points,
-90% of lines and branches and every reachable cover point bin required),
-`make formal` (proofs of the write queue, sequencer with ordering rule 7,
-reclaim wait and allocator, the unit proofs that the three block invariants
-are split into, and the contracts of the bank scheduler, banked RAM,
-completion FIFO and free map that those proofs take as given, and the read
-rule of the split counters)
-and `make mutants` (40 deliberate one-line faults, each applied to a copy of
-the RTL and run against its test, or proved equivalent). `make test` is `make test-sim` plus
-the random-start runs in Verilator.
+with line and branch coverage of the RTL and the test plan's cover points, 90%
+of lines and branches and every reachable cover point bin required), `make
+formal` (proofs of the write queue, sequencer with ordering rule 7, reclaim
+wait and allocator, the unit proofs that the three block invariants are split
+into, and the contracts of the bank scheduler, banked RAM, completion FIFO and
+free map that those proofs take as given, and the read rule of the split
+counters) and `make mutants` (40 deliberate one-line faults, each applied to a
+copy of the RTL and run against its test, or proved equivalent). `make test`
+is `make test-sim` plus the random-start runs in Verilator.
 
 Outside CI, `make formal-deep` runs the longer proofs (the sequencer's
-k-induction and the bounded runs of the block harness among them), `make model` runs the ordering models (it needs the
-`rumur` package), `make synth` synthesizes the full-size design flat and
-times the written netlist at the slow corner (it fails on a negative setup
-slack),
+k-induction and the bounded runs of the block harness among them), `make
+model` runs the ordering models (it needs the `rumur` package), `make synth`
+synthesizes the full-size design flat and times the written netlist at the
+slow corner (it fails on a negative setup, hold, recovery or removal slack),
 `make synth-units` reports cells and registers per unit, `make pnr` lays out
 the reduced configuration unit by unit and checks each routed unit for
-equivalence with its RTL (`make eqcheck`), `make pnr-block` lays out the
-whole reduced block stage by stage (it needs more than 10 GB), `make gls` runs the synthesized
-netlist of the reduced configuration in the simulator, and
-`python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long
-tests (add `--sim verilator` to run them in Verilator). The seed sweep,
+equivalence with its RTL (`make eqcheck`), `make pnr-block` lays out the whole
+reduced block stage by stage (it needs more than 10 GB), `make gls` runs the
+synthesized netlist of the reduced configuration in the simulator, and
+`python3 dv/run_tests.py --list dv/tests/tests_long.list` runs the long tests
+(add `--sim verilator` to run them in Verilator). The seed sweep,
 
 ```
 nice -n 10 make sweep
@@ -160,9 +160,9 @@ listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures are given only where a make target measured them, and every figure
-below was measured on the current RTL, except those of the long list, whose
-rows name it. The
+Figures are given only where a make target or the long-list runner measured
+them. Every figure below was measured on this RTL, except the long-list rows
+and the whole-block layout, whose RTL is named where they appear. The
 targets are those of the specification (interface specification, section on
 timing budgets). The lookup-rate figures use uniformly random lookups at one
 per clock, and the modify rates also the specification's minimum idle
@@ -170,19 +170,13 @@ pattern. Simulator figures are from the regression simulator, and a figure
 from Verilator names it.
 
 `make ci` (lint, elab, test-sim, coverage, formal and mutants) passed on a
-clean clone of the final RTL with an empty home folder in 20 min 58 s on
+clean clone of this RTL with an empty home folder in 20 min 58 s on
 eight cores (`.ci/run`), beside the seed sweep. Its steps took 151 s
 (lint), 5 s (elab), 1,036 s (test-sim), 1,245 s (coverage), 329 s (formal)
 and 793 s (mutants) side by side.
 
-The update figures of the short runs below moved from release 1.0 by up to
-0.15 cycles per command and 33 cycles, every one within its target. The
-testbench now holds its command stream behind every barrier until the
-telemetry check is done, and the planner front's head select was rebuilt,
-so the command timing of those runs differs. The reset branches and the
-allocator's registered read select changed none of the figures of
-`make test`. The long-list rows were measured on the RTL before those two
-changes and were not run again.
+The long-list rows were measured on the RTL before the reset branches and the
+allocator's registered read select, and not on this RTL.
 
 | Figure | Target | Measured | By |
 |---|---|---|---|
@@ -190,9 +184,9 @@ changes and were not run again.
 | /24 insert with a new level-24 chunk | 400 cycles | 49 cycles | `make test` (`meas_insert24`) |
 | The same, one bank of every level hammered | 1,200 cycles | 500 cycles | `make test` (`meas_insert24_hammer`) |
 | The same, one level-16 and one level-24 bank hammered, with level-16 and level-24 reads of seven later commands offered just before each idle slot | 1,200 cycles | 503 cycles | `make test` (`hammer_insert24_reads_before_slot`) |
-| The same, level-16 bank hammered, with a later /1 change whose range read covers 1,024 rows of that bank | 1,200 cycles | 512 cycles (132,096 before the scheduler's aging rule) | `make test` (`hammer_insert24_behind_range`) |
+| The same, level-16 bank hammered, with a later /1 change whose range read covers 1,024 rows of that bank | 1,200 cycles | 512 cycles | `make test` (`hammer_insert24_behind_range`) |
 | Single-word /16 modify in a hammered level-16 bank, with reads of seven later commands offered just before each idle slot | 784 cycles (400, and one idle period for each of its three accesses in the hammered bank) | 378 cycles | `make test` (`hammer_modify16_reads_before_slot`) |
-| Error report of a level-16 word read by the sweep, header arrays hammered | 64 cycles from the read | 8 cycles (up to 264 before the sweep reported at its read) | `make test` (`sweep_report_bound`) |
+| Error report of a level-16 word read by the sweep, header arrays hammered | 64 cycles from the read | 8 cycles | `make test` (`sweep_report_bound`) |
 | /0 change with inheriting chunks, reduced pools | 20,000 cycles | 2,417 cycles | `make test` (`meas_default_change`) |
 | The same, full-size pools (8,176 inheriting level-24 chunks with level-32 children) | 20,000 cycles | 9,063 cycles | long list in the simulator (`meas_default_change.full`) |
 | /8 change with inheriting level-24 and level-32 chunks, reduced pools | 20,000 cycles | 640 cycles | `make test` (`meas_change8`) |
@@ -205,10 +199,10 @@ changes and were not run again.
 | Single-entry modify, IPv6 /64 (IPv6 lookups, IPv4 lookups) | 16 cycles each | 11.43, 11.28 cycles | `make test` (`meas_modify_rate64_short`, `meas_modify_rate_v6_64_short`) |
 | 100,000 single-entry modifies, IPv4 /24, /32, IPv6 /48 (IPv6 and IPv4 lookups), /64 | 16 cycles each | 8.36, 8.39, 9.22 and 9.23, 11.24 cycles | long list in Verilator (`meas_modify_rate`, `meas_modify_rate32`, `meas_modify_rate48`, `meas_modify_rate_v6`, `meas_modify_rate64`) |
 | Longest update latency of 5,000 and 100,000 single-entry modifies (LATENCY_MAX), against the bounds the testbench measures at the ports | within the bounds | 80 and 95 cycles, within both bounds | `make test` (`tel_latency_modify_short`), long list in the simulator (`tel_latency_modify`) |
-| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes, with the telemetry check behind every barrier: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 447 s beside `.ci/run`) and 48 of 48 in the simulator (the longest 288 s) | the two runs of `make sweep`, side by side, three and two runs at a time |
+| Seed sweep of the random and hammer tests (ten further seeds in Verilator, three in the simulator) | every run passes | every run passes: 160 of 160 in Verilator (ten seeds each of 16 tests, the longest 447 s beside `.ci/run`) and 48 of 48 in the simulator (the longest 288 s) | the two runs of `make sweep`, side by side, three and two runs at a time |
 | Full-size synthesis, netlist timed at the slow corner | worst setup, hold, recovery and removal slack of 0 or more at 1,667 ps | met: 702,929 cells (150,064 registers), worst setup +62.1 ps (`sched_entry`), hold +17.2 ps, recovery +721.0 ps (the delay limit into the synchronizer; +1,159.3 ps at the branches' clear pins), removal +141.7 ps over 124,016 set and clear pins, with the reset trees that the timing script builds (table below; known issues, `timing.reset_tree_estimate`) | `make synth` |
-| Mutants | every one caught or proved equivalent, at most 2 waived | 40 in the table (two rows left with the register-block counters they named, eight drawn on the telemetry's new and changed lines): 33 caught, 5 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
-| Formal proofs | every property proved | `make formal` passes in 255 s inside `make ci`, the split counter's read rule among its proofs (`hf_event_counter`, wrapping and saturating); `make formal-deep` passes as a whole, every one of its 27 runs, in 2,192 s with two jobs beside other long runs, among them the progress head proof (354 s, known issues `formal.progress_head_time`), the sequencer k-induction (341 s), the plan part's runs (454 to 573 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are still bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
+| Mutants | every one caught or proved equivalent, at most 2 waived | 40 in the table (eight of them on the telemetry's lines): 33 caught, 5 proved equivalent, 2 waived with their reasons (m28, m36) | `make mutants` |
+| Formal proofs | every property proved | `make formal` passes in 329 s inside `make ci`, the split counter's read rule among its proofs (`hf_event_counter`, wrapping and saturating); `make formal-deep` passes as a whole, every one of its 27 runs, in 2,192 s with two jobs beside other long runs, among them the progress head proof (354 s, known issues `formal.progress_head_time`), the sequencer k-induction (341 s), the plan part's runs (454 to 573 s), the block runs of depth 16 and 20, and the split and push engine proofs at three levels, whose covers `c_return` and `c_op` are reached, so `p_return`, `p_return_unlinked` and `p_push_op` hold with returns and header ops taking place; `p_push_wake` is proved at two levels only; the three block invariants are split into unit proofs, some of whose planner contracts are bounded (known issues `formal.ag_discipline`, `formal.ag_open`) | `make formal`, `make formal-deep` |
 | Ordering models | every run passes and every one-rule variant fails, each within 5 minutes | message model 2,511,964 states in 71 s; pipeline model (3 of 8 commands, 2 of 6 walks) 548,352 states in 112 s; read latency 4: safety 1,348,150 states in 74 s, liveness without scrub reads 702,146 states in 105 s; 4 commands with 3 walks, safety without copies or scrub reads, 1,922,320 states in 136 s; every variant and planted fault fails as expected (known issues, `model.pipe_in_flight`, `model.pipe_slots`) | `make model` |
 | Line and branch coverage of the RTL | 90% each | 99.1% of lines (4,297 of 4,335) and 94.4% of branches (23,840 of 25,262) over 123 Verilator runs in the reduced configuration; test plan cover point bins 100% (647 of 647, the telemetry's among them) | `make coverage` |
 | Synthesized netlist in the simulator | the smoke test passes and every control output is known after reset from an unknown state | both pass on the reduced netlist (698,524 cells) | `make gls` |
@@ -226,7 +220,7 @@ one registered write port and one read port each.
 | Unit | Instances | Cells | Registers |
 |---|---|---|---|
 | Arrays `hf_array` (banked RAMs 176,159 cells and schedulers 34,363 among them) | 16 | 227,531 | 43,250 |
-| Chunk allocators `hf_chunk_alloc` (metadata ports 46,510 cells among them) | 6 | 150,516 | 33,143 |
+| Chunk allocators `hf_chunk_alloc` (metadata ports 46,510 cells and the reclaim waits among them) | 6 | 150,516 | 33,143 |
 | Write queues `hf_write_queue` | 8 | 122,760 | 32,564 |
 | Planner `hf_planner` (push engine 42,011 and front 34,423 cells among them) | 1 | 106,952 | 25,292 |
 | Scrubber `hf_scrubber` | 1 | 28,646 | 4,172 |
@@ -234,7 +228,7 @@ one registered write port and one read port each.
 | Level stages `hf_level_stage` | 7 | 9,633 | 2,319 |
 | Registers `hf_csr` (completion FIFO and error log among them) | 1 | 7,030 | 1,355 |
 | Sequencer `hf_sequencer` | 1 | 6,581 | 1,622 |
-| Reclaim waits `hf_reclaim_wait` | 6 | 5,372 | 1,350 |
+| Reclaim waits `hf_reclaim_wait`, inside the allocators | 6 | 5,372 | 1,350 |
 | Command window `hf_cmd_axi` (command FIFO among them) | 1 | 4,973 | 898 |
 | ECMP `hf_ecmp` | 1 | 1,851 | 494 |
 | Resolver `hf_resolver` | 1 | 619 | 187 |
@@ -245,23 +239,16 @@ one registered write port and one read port each.
 The full-size netlist is timed by `make synth`, which prints the worst setup
 slack and the failing endpoints of each path group, one group per update
 unit and one for the lookup pipeline, named by the unit of the capturing
-register. The design is synthesized flat. A run that kept every module border
-(the `make synth-units` netlist, timed the same way with the synthesis
-estimate used before the one described below) missed the clock by 93.9 ps on
+register. The design is synthesized flat so that synthesis can optimize
 paths that cross unit borders, such as the header schedulers' candidates into
-the sequencer's pop counts, which a flat run optimises across, so `make synth`
-stays flat.
+the sequencer's pop counts. The `make synth-units` netlist gives only the
+counts above and is not timed.
 
 Synthesis charges each further reader of a net the wire that the netlist
-timing's load model gives it (`tools/README.rst`). Even so, the slack of a
-path group whose RTL did not change moves by up to about 150 ps between runs
-of different RTL, because synthesis sizes the whole netlist anew. With the
-port drive and load and the reset branches, the write queues' abort path,
-which missed by 19.6 ps before, met the clock with +125.9 ps (+133.9 ps on
-the final RTL), and one endpoint of the level-24 allocator missed by 9.9 ps, from the register that
-marks a late header scrub through the free-map read select. That select is
-now a register of its own, formed a cycle ahead. The final RTL gives the
-groups below (702,929 cells, 150,064 registers), every one met.
+timing's load model gives it (`tools/README.rst`). Because synthesis sizes
+the whole netlist anew, the slack of a path group can move when other parts
+of the RTL change. `make synth` on this RTL gives the groups below (702,929
+cells, 150,064 registers), every one met.
 
 Synthesis leaves the nets of the register set and clear pins unbuffered, so
 the timing script first builds on each a balanced tree of BUFx4 at the
@@ -270,10 +257,8 @@ buffers), and then times recovery and removal at all 124,016 set and clear
 pins (recovery +1,159.3 ps at the branches' clear pins, removal +141.7 ps).
 Only removal from `rst_ni` into the synchronizer's own registers is untimed,
 and a delay limit of half a period replaces recovery there (+721.0 ps in the
-`reset_sync` group). The same netlist of the RTL before the reset branches,
-timed without the trees, gave recovery -554,201.0 ps on 61,688 pins through
-one inverter, and with the trees +1,167.7 ps. The `outputs` group now drives
-4.0 fF on every output (+750.9 ps before, with no load).
+`reset_sync` group). Every output carries 4.0 fF, and its paths form the
+`outputs` group.
 
 | Path group | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|
@@ -304,24 +289,22 @@ one inverter, and with the trees +1,167.7 ps. The `outputs` group now drives
 
 ### Layout
 
-The reduced configuration synthesizes to 698,524 cells. `make pnr` lays it
-out unit by unit, each unit synthesized on its own from one config
-(`pnr/config.mk`, with the parameters of each laid-out unit in
+The reduced configuration synthesizes to 698,524 cells (`make gls`). `make
+pnr` lays it out unit by unit, each unit synthesized on its own from one
+config (`pnr/config.mk`, with the parameters of each laid-out unit in
 `pnr/units.mk`) and the block's constraints. The planner is laid out as its
 front, walk, read port, back, plan, end, emitter, split and metadata parts,
-and the push engine both as a whole and as one level. Every port of a unit
-has the block's input or output delay, every input but the clock is driven
-by a BUFx2 and every output carries 4.0 fF. A unit's `rst_ni` is a branch of
-the synchronized reset and is timed like any other input, so recovery and
-removal are timed at every set and clear pin. Each unit below had every net
-routed and no router DRC violation, met setup, hold, recovery and removal at
-both corners, and had its routed netlist proved equal to its RTL by `make
-eqcheck`, whose reference had no unknown value left. Cells are those of the
-unit's synthesis, and slacks those of the final report at 1,667 ps, measured
-by `make pnr-UNIT`. Every unit was laid out again on this RTL and these
-constraints. With the constraints before them, the lookup front end's
-layout times no recovery or removal at all, which the report check now
-fails.
+and the push engine both as a whole and as one level. Every port of a unit has
+the block's input or output delay, every input but the clock is driven by a
+BUFx2 and every output carries 4.0 fF. A unit's `rst_ni` is a branch of the
+synchronized reset and is timed like any other input, so recovery and removal
+are timed at every set and clear pin. Each unit below had every net routed and
+no router DRC violation, met setup, hold, recovery and removal at both
+corners, and had its routed netlist proved equal to its RTL by `make eqcheck`,
+whose reference had no unknown value left. Cells are those of the unit's
+synthesis, and slacks those of the final report at 1,667 ps, measured by `make
+pnr-UNIT`. Every unit was laid out on this RTL and these constraints, and the
+report check fails a layout that leaves recovery or removal untimed.
 
 | Unit | Cells | Slow corner setup / hold / recovery / removal (ps) | Fast corner setup / hold / recovery / removal (ps) |
 |---|---|---|---|
@@ -360,17 +343,17 @@ fails.
 | `hf_push_level`, level 24 | 6,766 | 400.9 / 22.3 / 739.7 / 24.8 | 530.6 / 16.1 / 876.7 / 58.1 |
 | `hf_push`, the whole push engine | 43,496 | 235.1 / 22.6 / 440.8 / 106.2 | 387.2 / 12.1 / 736.7 / 95.2 |
 
-The whole reduced block (679,489 cells and 262 RAM macros) is laid out by
-`make pnr-block`, one flow stage per make call on the block's netlist as
-written, with the same config and constraints, NUM_CORES set from `nproc`,
-and timing repair left out after the clock tree and global routing to save
-memory. Both attempts were stopped by the kernel for want of memory while
-other jobs held 12 to 13 GB of the machine's 24 GiB, the first in the
-timing repair after the clock tree and the second in detailed routing, so
-the block has no finished layout (known issues, `pnr.block`). The stages of
-the second attempt, which kept the first one's placement, are given below
-with their wall-clock time and peak memory (`make pnr-block`, re-read by
-`make pnr-block-report`).
+The whole reduced block is laid out by `make pnr-block`, one flow stage per
+make call on the block's netlist as written, with the same config and
+constraints, NUM_CORES set from `nproc`, and timing repair left out after the
+clock tree and global routing to save memory. It was last run on an RTL before
+release 1.0 (679,489 cells and 262 RAM macros), and both attempts were stopped
+by the kernel for want of memory while other jobs held 12 to 13 GB of the
+machine's 24 GiB, the first in the timing repair after the clock tree and the
+second in detailed routing, so the block has no finished layout (known issues,
+`pnr.block`). The stages of the second attempt, which kept the first one's
+placement, are given below with their wall-clock time and peak memory (`make
+pnr-block`, re-read by `make pnr-block-report`).
 
 | Stage | Wall clock | Peak memory |
 |---|---|---|
@@ -395,13 +378,13 @@ because detailed routing did not finish.
 | Fast (BC) | -3,796.9 / -876.5 | -1,065.4 / -1,000.6 |
 
 The completion FIFO sits on two single-port RAM macros split by address
-parity, with its read data registered before the decoder, because the
-register-file macros it used before left router DRC violations at their
-pins. The level-56 array places its eight macros, which shows the RAM
-wrapper working with the ASAP7 macros. `make gls` runs the test `smoke` and
-a reset from an unknown state on the synthesized netlist of the whole
-reduced configuration. The netlist run leaves out the top-level assertions,
-which name RTL signals inside the block, and relies on the scoreboard.
+parity, with its read data registered before the decoder, because
+register-file macros leave router DRC violations at their pins. The level-56
+array places its eight macros, which shows the RAM wrapper working with the
+ASAP7 macros. `make gls` runs the test `smoke` and a reset from an unknown
+state on the synthesized netlist of the whole reduced configuration. The
+netlist run leaves out the top-level assertions, which name RTL signals inside
+the block, and relies on the scoreboard.
 
 Tests that fail, targets missed and features not yet built are listed, each
 with its reason, in `dv/known_issues.list`.
